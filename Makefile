@@ -1,0 +1,46 @@
+# Badalona-TIADC build, lint and test entry points.
+
+RTL_CORRECTOR_F := rtl/bdl_corrector.f
+RTL_TRIM_ONLY_F := rtl/bdl_trim_only.f
+VARIANT_FILES := $(RTL_CORRECTOR_F) $(RTL_TRIM_ONLY_F)
+BUILD := build
+export TMPDIR := /tmp
+
+.PHONY: all ci lint lint-verilator lint-slang elab
+
+all: ci
+
+ci: lint elab test
+
+# LINT
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@for f in $(VARIANT_FILES); do \
+	  echo "verilator -Wall $$f"; \
+	  verilator --lint-only -Wall --top-module bdl_top rtl/verilator.vlt -F $$f || exit 1; \
+	done
+
+lint-slang:
+	@for f in $(VARIANT_FILES); do \
+	  echo "slang $$f"; \
+	  slang --top bdl_top --error-limit 50 -Werror -F $$f || exit 1; \
+	done
+
+# ELABORATION
+# Latches, logic loops, undriven and multiply driven nets fail the build.
+elab:
+	@mkdir -p $(BUILD)/elab
+	@for f in $(VARIANT_FILES); do \
+	  name=$$(basename $$f .f); \
+	  echo "yosys elab $$f"; \
+	  yosys -q -l $(BUILD)/elab/$$name.log -p "read_slang --top bdl_top -F $$f; \
+	    hierarchy -check -top bdl_top; proc; flatten; opt_clean; \
+	    check -assert; \
+	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr" || exit 1; \
+	done
+
+-include dv/dv.mk
+-include dv/model/model.mk
+-include $(wildcard dv/unit/*/unit.mk)
+-include syn/syn.mk

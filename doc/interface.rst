@@ -1,0 +1,1034 @@
+Badalona-TIADC interface specification
+======================================
+
+The engine sits between sixteen SAR sub-ADCs and the capture logic of a
+7.2 GS/s digitizer. Every cycle of the 450 MHz clock it takes one 12-bit code
+from each lane, corrects offset, gain and sampling skew, and sends the sixteen
+corrected samples out as one AXI4-Stream beat. Calibration runs in the
+background on windows of the corrected output. This document defines what is
+seen at the ports and registers, exactly enough to build a bit-accurate model
+from it.
+
+Two variants are built from one source tree with the top-level parameter
+``TRIM_ONLY``:
+
+* the corrector (``TRIM_ONLY = 0``) corrects offset and gain digitally and skew
+  with a first-order Farrow filter plus the DTCs, with a latency of 16 cycles
+* trim-only (``TRIM_ONLY = 1``) has no skew filter, corrects skew through the
+  DTCs alone, and has a latency of 6 cycles
+
+In this release the skew loop, the automatic trim handovers, the out-of-band
+statistics and the snapshot buffer are not built. Their registers and fields
+are listed where they exist and their behaviour in this release is stated.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - description
+   * - ``clk``
+     - in
+     - 1
+     - 450 MHz clock, the only clock
+   * - ``rst_n``
+     - in
+     - 1
+     - asynchronous active-low reset, released through a two-flop synchronizer
+   * - ``adc_code``
+     - in
+     - 192
+     - lane k in bits [12k+11:12k], two's complement
+   * - ``adc_ovr``
+     - in
+     - 16
+     - overrange flag of lane k in bit k
+   * - ``sysref``
+     - in
+     - 1
+     - synchronous to ``clk``, sampled with the codes
+   * - ``m_axis_tvalid``
+     - out
+     - 1
+     - low in reset, high from the first output beat on
+   * - ``m_axis_tdata``
+     - out
+     - 256
+     - lane k in bits [16k+15:16k], 12.4 two's complement
+   * - ``m_axis_tuser``
+     - out
+     - 21
+     - see the TUSER table
+   * - ``dtc_code``
+     - out
+     - 112
+     - DTC code of lane k in bits [7k+6:7k], signed
+   * - ``dtc_update``
+     - out
+     - 16
+     - strobe: the DTC of lane k loads its code
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1
+     - APB4
+   * - ``paddr``
+     - in
+     - 16
+     - byte address, bits [1:0] ignored
+   * - ``pwdata``, ``prdata``
+     - in, out
+     - 32
+     - APB4
+   * - ``pstrb``
+     - in
+     - 4
+     - byte strobes, honoured on every writable register
+   * - ``pprot``
+     - in
+     - 3
+     - ignored
+   * - ``pready``, ``pslverr``
+     - out
+     - 1
+     - APB4
+   * - ``irq``
+     - out
+     - 1
+     - level, high while any enabled status bit is set
+
+There is no TREADY. The consumer must take every beat.
+
+Clock, reset and cycle numbering
+--------------------------------
+
+All ports are synchronous to ``clk``. ``rst_n`` resets every control flop
+asynchronously and is released through a two-flop synchronizer. If ``rst_n``
+is high at the rising edges E and E+1, the edge E+2 is the first at which the
+logic runs, and it samples **input cycle 0**. Input cycle c is the beat sampled
+at the input pins at edge E_c = E+2+c. Lane k of input cycle c is sample
+16c + k before any SYSREF realignment.
+
+While the block is in reset ``pready``, ``m_axis_tvalid``, ``dtc_update`` and
+``irq`` are low and no APB transfer completes. The first APB access after the
+release is served normally, and can complete as early as E_0.
+
+An APB access that completes at edge E_t (``psel``, ``penable`` and ``pready``
+high) **acts on cycle t**. Its effects apply from input cycle t on. Values it
+reads reflect the state after input cycle t-1 has been taken in, and a counter
+comparison it makes uses the cycle number cyc(t-1) + 1, which is written
+``now`` below (``now`` is 0 for an access that completes at E_0). In the same
+way, every scheduled comparison made for input cycle c uses cyc(c-1) + 1, the
+number that cycle c has unless it realigns itself.
+
+Data path
+---------
+
+Latency
+~~~~~~~
+
+The latency is counted in registers from pin to pin. The output beat of input
+cycle c is sampled by the consumer at edge E_{c+16} in the corrector and at
+E_{c+6} in trim-only. ``m_axis_tvalid`` is first seen high at E_16 (E_6 in
+trim-only) and stays high until the next reset. Nothing in the path depends on
+SYSREF, so the latency is the same after every reset and realignment.
+
+Formats
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - quantity
+     - format
+   * - input code x
+     - 12-bit two's complement
+   * - corrected sample y
+     - 16-bit two's complement, 4 fraction bits, saturating
+   * - offset coefficient
+     - 12-bit signed, 1/16 LSB, range +-128 LSB
+   * - gain coefficient g
+     - 16-bit signed, gain = 1 + g 2^-20, range +-3.125 %
+   * - derivative estimate d
+     - 18-bit signed, same scale as y
+   * - digital skew coefficient c
+     - 16-bit signed, 2^-22 of a sample period (33.1 as)
+   * - DTC code q
+     - 7-bit signed, -64 to +63, a positive code samples earlier
+   * - DTC step equivalent Q
+     - 12-bit unsigned, skew coefficient units, reset 1510
+   * - total skew T
+     - T = q Q + c, skew coefficient units
+
+A lane sampled late by tau seconds needs a correction of
+T = tau / (138.9 ps) x 2^22.
+
+Offset and gain
+~~~~~~~~~~~~~~~
+
+Per lane, with x the code, ofs the lane's active offset and g its active gain
+coefficient:
+
+* s = 16 x - ofs
+* y = sat16(s + ((s g + 2^19) >>> 20))
+
+Here ``>>>`` is an arithmetic shift right (rounding toward minus infinity) and
+sat16 clamps to [-32768, 32767]. A sample's own overrange flag is the input
+flag of its lane OR-ed with a clamp in sat16.
+
+Skew correction (corrector)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The skew filter works on the sample sequence y[n], n = 16m + k, across beat
+boundaries. With the differentiator taps
+
+.. list-table::
+   :header-rows: 1
+
+   * - i
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+   * - h[i] (2^-15)
+     - 32210
+     - -15289
+     - 9333
+     - -6174
+     - 4228
+     - -3383
+     - 1648
+
+each sample is corrected as follows, with c the active skew coefficient of its
+lane:
+
+* a = sum over i = 1..7 of h[i] (y[n+i] - y[n-i])
+* d = sat18((a + 2^14) >>> 15), clamped to [-131072, 131071]
+* out = sat16(y - ((c d + 2^21) >>> 22))
+
+The sample's own flag becomes its flag from the offset and gain stage, OR-ed
+with a clamp in sat16 of the output and with a clamp of d when c is nonzero.
+The flag sent in TUSER is the OR of the offset-and-gain flags of samples n-7
+to n+7, OR-ed with the sample's own output and d clamps, because a clipped
+neighbour spoils d. In trim-only, the TUSER flag is the sample's own flag and
+out = y.
+
+Zero offset, gain and skew coefficients give out = 16 x exactly in both
+variants.
+
+TUSER
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - name
+     - meaning
+   * - 15:0
+     - ``ovr``
+     - overrange flag of lane k, as defined above
+   * - 16
+     - ``marker``
+     - the beat's lane-0 sample index is a multiple of 2^MARKER_SHIFT
+   * - 17
+     - ``realign``
+     - the counter was realigned on this beat
+   * - 18
+     - ``update``
+     - a calibration update lands on this beat
+   * - 19
+     - ``commit``
+     - a commit lands on at least one lane of this beat
+   * - 20
+     - ``win_start``
+     - the beat is the first of a calibration window
+
+Coefficient events
+~~~~~~~~~~~~~~~~~~
+
+Every coefficient changes only on an event tied to an input cycle. An update
+event on input cycle X moves the new offsets, gains and skew coefficients of
+all sixteen lanes into effect from lane 0 of cycle X on. A commit event moves
+committed values into effect from its sample index N on (see Commits). In
+every case the corrected sample of index n uses exactly one set of
+coefficients, the old one before the event and the new one from it.
+
+Timebase
+--------
+
+The block counts samples in a 64-bit index. idx(c), the index of lane 0 of
+input cycle c, is a multiple of 16, and the cycle number is
+cyc(c) = idx(c) / 16 (60 bits). After reset idx(0) = 0 and
+idx(c+1) = idx(c) + 16 modulo 2^64, unless cycle c+1 realigns.
+
+SYSREF
+~~~~~~
+
+``sysref`` is sampled with the codes. A rising edge is on input cycle c when
+``sysref`` is high on cycle c and was low on cycle c-1 (it counts as low
+before cycle 0). On every rising edge, in every mode, the value idx(c) that the
+cycle would have had without realignment is captured in SYSREF_CAPT. Whether
+the edge realigns depends on the mode in SYSREF_CTRL:
+
+.. list-table::
+   :header-rows: 1
+
+   * - mode
+     - realigns
+   * - off (0)
+     - never
+   * - one-shot (1)
+     - on the first rising edge at or after the cycle of the write that set ARM,
+       which then clears ARM
+   * - continuous (2)
+     - when the phase counter p(c) is not 0
+   * - 3
+     - treated as off
+
+The phase counter runs in every mode. p(0) = 0, and
+p(c+1) = 0 if p(c) >= P - 1, else p(c) + 1, where P is SYSREF_PERIOD. A
+realignment on cycle c sets p(c) to 0 for that cycle. With P of 0 or 1 the
+phase counter is always 0.
+
+A realignment on cycle c sets idx(c) to RELOAD with its low four bits cleared,
+sets TUSER ``realign`` on that beat, sets the status bit REALIGN, increments
+its counter, and cancels an armed commit that has not fired on an earlier
+cycle (see Commits).
+
+Markers
+~~~~~~~
+
+TUSER ``marker`` is set on every beat whose idx(c) has its low MARKER_SHIFT
+bits zero, MARKER_SHIFT from 4 to 63.
+
+Window timing never uses the counter, so a realignment does not move windows
+or updates.
+
+DTC port
+--------
+
+``dtc_code`` always holds the code last strobed on each lane. ``dtc_update[k]``
+high at the edge E_c means that the DTC of lane k loads ``dtc_code[k]`` there.
+The block assumes that the DTC applies the new code to the samples of input
+cycle c + L_apply onward, where L_apply (0 to 127) is the L_APPLY register, and
+the test harness models the DTC the same way. The strobe for a change landing
+on input cycle X is at E_{X - L_apply}.
+
+After reset the state of the DTCs is unknown, so every lane is strobed with its
+reset code (0) at E_1. The block assumes the codes are in effect from input
+cycle 1 + L_apply.
+
+Calibration windows
+-------------------
+
+Calibration works on windows of W = 2^w beats, w = WIN_LOG2 of the active
+configuration at the window's first beat (12 to 24). Windows are placed on
+input cycles by a schedule that does not depend on the counter.
+
+* Window j starts on input cycle X_j and covers cycles X_j to X_j + W - 1.
+* It is followed by a gap of G_j beats, and X_{j+1} = X_j + W + G_j.
+* G_j = 512 + (l_j & 511), where l_j is the gap LFSR state after it has
+  stepped at the start of window j. The LFSR is 16 bits, resets to 0xACE1,
+  and steps once at the start of every window, abandoned ones included, by
+  l <- {l[14:0], l[15] ^ l[13] ^ l[12] ^ l[10]}. It is never reseeded except
+  by a hardware reset. The pseudo-random gap keeps a tone from sitting at the
+  same phase of every window.
+* After reset the schedule starts with X_0 = 1024.
+
+The update computed from window j is an update event on X_{j+1}. It lands
+whether or not any loop is enabled or qualified, and carries the present value
+of every integrator. The update is decided on cycle X_{j+1} - L_apply - 3, and
+the statistics of window j and the integrator results are ready by then.
+
+The schedule can be stopped and restarted (by commits, a realignment that
+cancels a commit, and calibration restart, each described below). Stopping it
+on cycle s means:
+
+* a window in progress (X_j <= s <= X_j + W - 1) is abandoned: its statistics
+  are discarded, no update comes from it, and WINDOW_COUNT does not move
+* an update whose landing cycle X satisfies X - s <= L_apply + 3 still lands on
+  X, because its values and strobes may already be out
+* a later update is dropped, which sets UPDATE_DROPPED and increments its
+  counter. The integrators keep the values it would have carried, and the next
+  update that lands carries them.
+
+Restarting the schedule from cycle r puts the next window at X = r, with the
+gap LFSR continuing from its state.
+
+Statistics
+----------
+
+The statistics are taken on the corrected output beat. For each lane k and
+window, with y the output samples (sample n is lane k of cycle m, sample n-1 of
+lane 0 is lane 15 of cycle m-1 and sample n+1 of lane 15 is lane 0 of cycle
+m+1, whether or not those beats belong to the window):
+
+.. list-table::
+   :header-rows: 1
+
+   * - name
+     - definition
+     - width
+   * - SUM_k
+     - sum of y[n]
+     - 56-bit signed
+   * - POWER_k
+     - sum of y[n]^2
+     - 56-bit unsigned
+   * - MSD_k
+     - sum of (y[n] - y[n-1])^2
+     - 56-bit unsigned
+   * - SENS_k
+     - sum of (y[n+1] - y[n-1])^2
+     - 56-bit unsigned
+   * - OVR_k
+     - number of samples with their own overrange flag
+     - 25-bit
+   * - SAT_k
+     - one sticky saturation flag per accumulator
+     - 6 flags
+
+Each accumulator saturates at 2^55 - 1 (SUM also at -2^55) and sets its flag
+instead of wrapping. The out-of-band correlations are not built in this
+release and read as zero.
+
+When a window completes, its values are copied into a readout bank that the
+loops and the APB read until the next window completes. The copy happens no
+later than 64 cycles after the window's last beat leaves the block, and
+WINDOW_COUNT increments and WINDOW_DONE is set with it. An abandoned window
+leaves the readout bank alone. A read of two statistics can straddle a copy,
+so software reads WINDOW_COUNT before and after a group of reads.
+
+Loops
+-----
+
+The loops run once per completed window on the readout bank. Below, M_k is
+SUM_k, A_k is POWER_k, S_k is SENS_k, and w is the window's WIN_LOG2.
+
+Integrators
+~~~~~~~~~~~
+
+Each offset and gain coefficient is the top of an integrator with 12 fraction
+bits:
+
+.. list-table::
+   :header-rows: 1
+
+   * - integrator
+     - width
+     - coefficient
+   * - offset I_k
+     - 24-bit signed
+     - I_k >>> 12
+   * - gain G_k
+     - 28-bit signed
+     - G_k >>> 12
+
+Every integrator saturates at its own range instead of wrapping, and a
+saturation sets INT_LIMIT. A commit or calibration restart loads an integrator
+with the coefficient shifted left by 12 (fraction zero).
+
+Step, gear and leak
+~~~~~~~~~~~~~~~~~~~
+
+Each loop has a step exponent e, a gear counter and a leak shift. The step is
+2^e integrator LSBs. On reset, calibration restart, and a commit that lands the
+loop's STEP or GEAR register, e is set to START_EXP and the gear counter to 0.
+After every window in which the loop advances (at least one of its lanes is
+qualified, see below), the gear counter increments. When it reaches
+GEAR_WINDOWS, it returns to 0 and e decrements, unless e <= FINAL_EXP. With
+GEAR_WINDOWS = 0 the step stays at START_EXP. The gear is *final* when
+e <= FINAL_EXP.
+
+A qualified lane's integrator is updated as
+
+  I <- sat(I - leak(I) + sign x 2^e)
+
+with leak(I) = I >>> LEAK_SHIFT, or 0 when LEAK_SHIFT is 0, and sign in
+{-1, 0, +1}. A lane that is not qualified keeps its integrator, does not leak,
+and does not move the gear.
+
+Offset loop
+~~~~~~~~~~~
+
+For lanes k = 1 to 15, sign = sgn(M_k - M_0), so each lane is driven to the
+mean of lane 0. Lane 0 is updated only when DC_REMOVE is set, with
+sign = sgn(M_0). Without DC_REMOVE lane 0's offset moves only by commits and
+restarts.
+
+Gain loop
+~~~~~~~~~
+
+With P_k = A_k - floor(M_k^2 / 2^w), the AC power of lane k times W (exact,
+M_k^2 computed without rounding, and never negative), lanes 1 to 15 use
+sign = -sgn(P_k - P_0).
+Lane 0 is never driven by its own error. After the update, on every window in
+which the gain loop advanced, the midrange m = (max G + min G) >>> 1 over all
+sixteen lanes is subtracted from all sixteen gain integrators (saturating).
+A common gain is not an interleaving error, and re-centering leaves each lane
+about half the coefficient range.
+
+Qualification
+~~~~~~~~~~~~~
+
+The freeze reasons are evaluated on every completed window, whether or not the
+loops are enabled. Each reason that holds sets its status bit and increments
+its 16-bit saturating counter once per window, at the latest on the decision
+cycle of the window's update. INT_LIMIT from an update is set by the same
+cycle, and UPDATE_DROPPED on the stop cycle that drops the update.
+
+.. list-table::
+   :header-rows: 1
+
+   * - reason
+     - holds when
+   * - FRZ_OVR
+     - OVR_k > 0 for some lane
+   * - FRZ_SAT
+     - some accumulator of some lane saturated
+   * - FRZ_POWER
+     - sum of P_k < PWR_FLOOR << w
+   * - FRZ_SENS
+     - sum of S_k < (sum of P_k) >> SENS_SHIFT
+   * - FRZ_MEAN_SPREAD
+     - max M_k - min M_k > MEAN_SPREAD << w
+   * - FRZ_PWR_SPREAD
+     - max P_k - min P_k > (max P_k) >> PWR_SPREAD_SHIFT
+   * - FRZ_OFS_DELTA
+     - the offset gear is final, a previous value is held, and for some lane
+       k = 1 to 15, abs(dm_k - dm'_k) > OFS_DELTA << w
+
+Here dm_k = M_k - M_0 and dm'_k is its value on the last window in which the
+offset loop advanced. The previous values are stored on every window in which
+the offset loop advances, and are forgotten on reset, calibration restart and
+every commit landing. A weak tone at a multiple of fs/16 moves the lane means
+against each other at once, far more than a converged offset loop does, and
+this rule keeps the loop from cancelling such a tone.
+
+A lane is qualified for a loop when the loop is enabled and none of its freeze
+conditions hold:
+
+.. list-table::
+   :header-rows: 1
+
+   * - loop and lane
+     - frozen by
+   * - offset, lane k >= 1
+     - FRZ_MEAN_SPREAD, FRZ_OFS_DELTA, OVR_k or OVR_0 > 0, SUM flag of lane k or 0
+   * - offset, lane 0 (DC_REMOVE only)
+     - FRZ_MEAN_SPREAD, FRZ_OFS_DELTA, OVR_0 > 0, SUM flag of lane 0
+   * - gain, lane k >= 1
+     - FRZ_POWER, FRZ_PWR_SPREAD, OVR_k or OVR_0 > 0, SUM or POWER flag of lane
+       k or 0
+
+A tone at a multiple of fs/32 folds onto DC or onto Nyquist in every lane, so
+each lane sees a different constant or alternating value, and the spread rules
+freeze the loops that would otherwise fit it.
+
+Update values
+~~~~~~~~~~~~~
+
+An update event carries, for every lane, offset I_k >>> 12 and gain
+G_k >>> 12, and the skew coefficient c_k held by the trim.
+
+The skew loop is not built in this release. SKEW_EN, the SKEW_STEP and
+SKEW_GEAR registers and the TRIM_WIN and TRIM_HOLD registers are stored and
+committed but have no effect, and the total skew T of a lane changes only by
+commits.
+
+Trim
+----
+
+The trim keeps for every lane the DTC code q, the digital coefficient c and the
+fraction of c (12 bits), so that T = q Q + c. Changing Q by a commit keeps q and
+c and so recomputes T. Every change of c or q is clamped so that c stays in
+[-32768, 32767], which keeps the digital correction from saturating and makes
+every future handover move c by exactly Q. A clamp sets INT_LIMIT.
+
+When a commit lands on a lane with its total skew or DTC code dirty:
+
+* q' = the committed code if DTC is dirty, else the present code
+* Q' = the committed Q if TRIM_Q is dirty, else the present Q
+* T' = the committed T if SKEW is dirty, else the present q Q + c
+* c' = clamp(T' - q' Q', -32768, 32767), with its fraction cleared
+
+A committed DTC code is strobed as described under Commits, and c' lands with
+the commit. In trim-only c is kept and read back but has no effect on the
+output.
+
+Commits
+-------
+
+Software writes shadow registers and then arms a commit at a 64-bit sample
+index N. Let n = floor(N / 16) and f = N mod 16.
+
+Shadows and dirty bits
+~~~~~~~~~~~~~~~~~~~~~~
+
+The per-lane OFS, GAIN, SKEW and DTC registers and the calibration
+configuration registers (CAL_CTRL to TRIM_HOLD) are shadowed. A write with at
+least one byte strobe sets the register's dirty bit, whatever the value. Only
+dirty registers land, so committing one setting never reloads coefficients
+the loops have moved.
+
+Arming and refusal
+~~~~~~~~~~~~~~~~~~
+
+Writing COMMIT_CTRL with ARM arms a commit at N = {COMMIT_N_HI, COMMIT_N_LO}.
+Writing it with NOW arms a commit at
+N = 16 (now + 1024 + L_apply + 8), and N is written into COMMIT_N_LO and HI.
+The firing cycle is F = n - L_apply - 8.
+The access is refused, with PSLVERR, the status bit COMMIT_REFUSED and no other
+effect, when:
+
+* a commit is already armed or fired and not yet landed
+* F - now < 1024, taken as a signed 60-bit difference (the minimum lead)
+* more than one of ARM, NOW and CANCEL is set
+* a realignment happened on cycle t-3, t-2 or t-1, where t is the cycle the
+  access acts on
+
+A write of COMMIT_CTRL with none of the three bits does nothing. Writing
+COMMIT_CTRL with CANCEL cancels an armed commit that has not fired.
+This sets COMMIT_CANCELLED and increments its counter. CANCEL with no armed
+commit, or after firing, does nothing.
+
+Schedule stop
+~~~~~~~~~~~~~
+
+While the commit waits, calibration goes on. On the first cycle c, from the
+arming cycle on, with cyc(c) - (F - 1024) >= 0 (signed), the window schedule
+stops, as defined under Calibration windows. Any update that still lands then
+does so before F.
+
+Firing and landing
+~~~~~~~~~~~~~~~~~~
+
+The commit fires on the first cycle c, from the arming cycle on, with
+cyc(c) - F >= 0 (signed), which is F itself. Firing freezes the commit's
+contents at the end of cycle F: the dirty shadows are taken and their dirty bits
+cleared. A shadow write that acts on cycle F or earlier is part of the commit,
+and one that acts on F + 1 or later belongs to the next commit.
+
+The commit lands on sample N:
+
+* lanes f to 15 switch on input cycle n and lanes 0 to f-1 on cycle n+1
+* DTC codes of dirty lanes are strobed at E_{n - L_apply} for lanes f to 15
+  and E_{n + 1 - L_apply} for lanes 0 to f-1
+* TUSER ``commit`` is set on cycle n, and on cycle n+1 when f is not 0
+* the calibration configuration takes effect on the last landing cycle
+  (n, or n+1 when f is not 0), and COMMIT_LANDED is set
+* offset and gain integrators of dirty lanes take the committed values, and
+  a loop whose STEP or GEAR register landed restarts its gear
+* the window schedule restarts on the cycle after the last landing cycle
+
+A realignment on any cycle up to and including F cancels the commit, as does
+CANCEL before F. A cancelled commit that had stopped the schedule restarts it
+1024 cycles after the cancelling cycle. A commit that has fired always
+completes, whatever the counter does afterwards.
+
+Calibration restart
+-------------------
+
+Writing CTRL with CAL_RESTART on cycle t returns the calibration to its
+committed values:
+
+* the schedule stops on cycle t and restarts at t + 1024
+* the offset and gain integrators reload the values last committed for each
+  lane (0 after reset), each loop's gear restarts, and the previous offset
+  differences are forgotten
+* each lane's c is recomputed as clamp(T'' - q Q) with the present q and Q,
+  where T'' is the T' of the last commit that landed the lane's SKEW or DTC
+  (0 after reset)
+* the window that starts at t + 1024 carries these values as an ordinary
+  update event
+
+CAL_RESTART is refused with PSLVERR and RESTART_REFUSED while a commit is armed
+or fired.
+
+A window that completed before cycle t still counts its freeze reasons, but
+its integrator update is discarded.
+
+Registers
+---------
+
+All registers are 32 bits wide at word addresses. Unused bits read as zero and
+ignore writes. An access to an address not in the map, or a write to a
+read-only register, completes with PSLVERR, writes nothing, and sets APB_ERR.
+Reads of unmapped addresses return zero.
+
+Most accesses complete without wait states. Reads of the active coefficient
+block and the statistics block take exactly one wait state. Writes to
+COMMIT_CTRL take exactly three.
+
+A 64-bit value is read low word first. Reading any LO word of TB_COUNT,
+SYSREF_CAPT or a statistic loads one shared high-word latch, and reading any
+HI word of those returns the latch.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x42444C01
+     -
+   * - 0x004
+     - VARIANT
+     - RO
+     - 0 or 1
+     - [0] TRIM_ONLY
+   * - 0x008
+     - CTRL
+     - W
+     - 0
+     - [0] CAL_RESTART (reads 0)
+   * - 0x00C
+     - STATUS
+     - RW1C
+     - 0
+     - sticky bits, see the status table
+   * - 0x010
+     - IRQ_EN
+     - RW
+     - 0
+     - [18:0] one enable per status bit
+   * - 0x014
+     - WINDOW_COUNT
+     - RO
+     - 0
+     - completed windows, wraps at 2^32
+   * - 0x018
+     - L_APPLY
+     - RW
+     - 0
+     - [6:0] analog apply latency in cycles
+   * - 0x020, 0x024
+     - TB_COUNT_LO, HI
+     - RO
+     - 0
+     - idx(t-1) for an access on cycle t (0 on cycle 0)
+   * - 0x028
+     - SYSREF_CTRL
+     - RW
+     - 0
+     - [1:0] MODE, [4] ARM (used in one-shot mode, cleared by the
+       realignment it causes)
+   * - 0x02C
+     - SYSREF_PERIOD
+     - RW
+     - 64
+     - [23:0] P, cycles
+   * - 0x030, 0x034
+     - RELOAD_LO, HI
+     - RW
+     - 0
+     - realignment value, low four bits stored but ignored
+   * - 0x038, 0x03C
+     - SYSREF_CAPT_LO, HI
+     - RO
+     - 0
+     - idx of the last rising edge, without realignment
+   * - 0x040
+     - MARKER_SHIFT
+     - RW
+     - 16
+     - [5:0], 4 to 63
+   * - 0x050, 0x054
+     - COMMIT_N_LO, HI
+     - RW
+     - 0
+     - commit sample index N
+   * - 0x058
+     - COMMIT_CTRL
+     - RW
+     - 0
+     - write: [0] ARM, [1] NOW, [2] CANCEL; read: [0] armed, [1] fired, [2]
+       schedule stopped
+   * - 0x060
+     - DIRTY_OFS
+     - RO
+     - 0
+     - [15:0] dirty bit per lane
+   * - 0x064
+     - DIRTY_GAIN
+     - RO
+     - 0
+     - [15:0]
+   * - 0x068
+     - DIRTY_SKEW
+     - RO
+     - 0
+     - [15:0]
+   * - 0x06C
+     - DIRTY_DTC
+     - RO
+     - 0
+     - [15:0]
+   * - 0x070
+     - DIRTY_CFG
+     - RO
+     - 0
+     - [13:0] bit i for the configuration register at 0x080 + 4i
+   * - 0x080
+     - CAL_CTRL
+     - shadow
+     - 0x0C03
+     - [0] OFS_EN, [1] GAIN_EN, [2] SKEW_EN, [3] TRIM_EN, [4] DC_REMOVE, [5]
+       OOB_MODE, [12:8] WIN_LOG2
+   * - 0x084
+     - OFS_STEP
+     - shadow
+     - 0x00000810
+     - [4:0] START_EXP, [12:8] FINAL_EXP, [20:16] LEAK_SHIFT
+   * - 0x088
+     - OFS_GEAR
+     - shadow
+     - 8
+     - [15:0] GEAR_WINDOWS
+   * - 0x08C
+     - GAIN_STEP
+     - shadow
+     - 0x00000C16
+     - as OFS_STEP
+   * - 0x090
+     - GAIN_GEAR
+     - shadow
+     - 8
+     - as OFS_GEAR
+   * - 0x094
+     - SKEW_STEP
+     - shadow
+     - 0x00000C16
+     - as OFS_STEP
+   * - 0x098
+     - SKEW_GEAR
+     - shadow
+     - 16
+     - as OFS_GEAR
+   * - 0x09C
+     - PWR_FLOOR
+     - shadow
+     - 65536
+     - [31:0]
+   * - 0x0A0
+     - QUAL_SHIFT
+     - shadow
+     - 0x0306
+     - [5:0] SENS_SHIFT, [13:8] PWR_SPREAD_SHIFT
+   * - 0x0A4
+     - MEAN_SPREAD
+     - shadow
+     - 1024
+     - [15:0] 1/16 LSB
+   * - 0x0A8
+     - OFS_DELTA
+     - shadow
+     - 3
+     - [15:0] 1/16 LSB
+   * - 0x0AC
+     - TRIM_WIN
+     - shadow
+     - 1000
+     - [15:0]
+   * - 0x0B0
+     - TRIM_Q
+     - shadow
+     - 1510
+     - [11:0] Q
+   * - 0x0B4
+     - TRIM_HOLD
+     - shadow
+     - 4
+     - [7:0]
+   * - 0x0C0 + 4i
+     - counters
+     - RO
+     - 0
+     - [15:0] saturating, i as in the counter table
+   * - 0x100 + 16k
+     - OFS k
+     - shadow
+     - 0
+     - [11:0] signed, read sign-extended
+   * - 0x104 + 16k
+     - GAIN k
+     - shadow
+     - 0
+     - [15:0] signed, read sign-extended
+   * - 0x108 + 16k
+     - SKEW k
+     - shadow
+     - 0
+     - [19:0] total skew T, signed, read sign-extended
+   * - 0x10C + 16k
+     - DTC k
+     - shadow
+     - 0
+     - [6:0] signed, read sign-extended
+   * - 0x200 + 16k
+     - ACT_OFS k
+     - RO
+     - 0
+     - active offset, sign-extended
+   * - 0x204 + 16k
+     - ACT_GAIN k
+     - RO
+     - 0
+     - active gain, sign-extended
+   * - 0x208 + 16k
+     - ACT_SKEW k
+     - RO
+     - 0
+     - T = q Q + c, sign-extended
+   * - 0x20C + 16k
+     - ACT_TRIM k
+     - RO
+     - 0
+     - [15:0] q sign-extended, [31:16] c
+   * - 0x400 + 64k + 8j
+     - STAT k, j
+     - RO
+     - 0
+     - LO and HI words of SUM (j=0), POWER (1), MSD (2), SENS (3), OOB_B (4),
+       OOB_C (5), sign-extended to 64 bits
+   * - 0x430 + 64k
+     - STAT_OVR k
+     - RO
+     - 0
+     - [24:0]
+   * - 0x434 + 64k
+     - STAT_SAT k
+     - RO
+     - 0
+     - [5:0] saturation flags in the order of the fields above
+
+Shadow registers read back the shadow. A write of WIN_LOG2 outside 12 to 24,
+of MARKER_SHIFT below 4, or of L_APPLY while a commit is armed or fired, is
+refused with PSLVERR and APB_ERR and changes nothing.
+
+Reading ACT_OFS and ACT_GAIN returns the coefficient in effect for the beat at
+the offset and gain stages. Within the four cycles after a landing beat enters
+the block, either value may be returned. ACT_SKEW and ACT_TRIM return the
+trim's q and c, which may change on any cycle from the firing cycle of a commit
+(or the restart cycle) to its first landing cycle.
+
+Status and counters
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - bit
+     - name
+     - set by
+   * - 0
+     - ACC_SAT
+     - a completed window with a saturated accumulator
+   * - 1
+     - INT_LIMIT
+     - an integrator saturated or a c clamped
+   * - 2
+     - TRIM_LIMIT
+     - a trim step refused at a code limit (not built in this release)
+   * - 3 to 9
+     - FRZ_OVR, FRZ_SAT, FRZ_POWER, FRZ_SENS, FRZ_MEAN_SPREAD, FRZ_PWR_SPREAD,
+       FRZ_OFS_DELTA
+     - the freeze reason held on a completed window
+   * - 10
+     - REALIGN
+     - a realignment
+   * - 11
+     - COMMIT_CANCELLED
+     - a commit cancelled by CANCEL or a realignment
+   * - 12
+     - COMMIT_REFUSED
+     - a refused arming
+   * - 13
+     - COMMIT_LANDED
+     - a commit landed on every lane
+   * - 14
+     - WINDOW_DONE
+     - a window completed
+   * - 15
+     - UPDATE_DROPPED
+     - an update dropped by a schedule stop
+   * - 16
+     - SNAP_READ_ERR
+     - reserved for the snapshot buffer (not built in this release)
+   * - 17
+     - APB_ERR
+     - an access completed with PSLVERR other than a refused commit or restart
+   * - 18
+     - RESTART_REFUSED
+     - a refused CAL_RESTART
+
+Writing 1 to a status bit clears it. When a bit is set and cleared on the same
+cycle, the set wins. ``irq`` is high while STATUS AND IRQ_EN is nonzero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - i
+     - counter
+   * - 0 to 6
+     - FRZ_OVR, FRZ_SAT, FRZ_POWER, FRZ_SENS, FRZ_MEAN_SPREAD, FRZ_PWR_SPREAD,
+       FRZ_OFS_DELTA
+   * - 7
+     - UPDATE_DROPPED
+   * - 8
+     - REALIGN
+   * - 9
+     - COMMIT_CANCELLED
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - a shadow write acting on the firing cycle F or earlier
+     - part of the commit
+   * - a shadow write acting on F + 1 or later
+     - belongs to the next commit, its dirty bit stays set
+   * - arming while a commit is armed or fired
+     - refused
+   * - a realignment on the firing cycle or earlier
+     - cancels the commit, which does not fire
+   * - a realignment after firing
+     - the commit completes on its sample index as computed at arming
+   * - a commit and an update on the same beat
+     - cannot happen because of the schedule stop. If it did, the commit would
+       win and the update would be dropped and counted
+   * - CAL_RESTART while a commit is armed or fired
+     - refused
+   * - CAL_RESTART while a restart is pending
+     - the later one restarts the schedule again, the earlier reload is
+       dropped if not yet decided
+   * - a status bit set and cleared on one cycle
+     - set wins
+   * - software and hardware reading a statistic as a window completes
+     - either window, see Statistics
+   * - a write to L_APPLY while a commit is armed or fired
+     - refused
+
+Reset
+-----
+
+A hardware reset returns every register, coefficient, integrator, statistic and
+counter to its reset value, cancels any commit and stops the schedule. The
+schedule then starts at X_0 = 1024, and every DTC is strobed with code 0 at
+E_1.

@@ -1,0 +1,33 @@
+UNIT_STATS_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
+UNIT_STATS_ROOT := $(abspath $(UNIT_STATS_DIR)/../../..)
+UNIT_STATS_BUILD ?= $(UNIT_STATS_ROOT)/build/unit-stats
+UNIT_STATS_SEEDS ?= 1 2 3
+
+UNIT_STATS_RTL := \
+	$(UNIT_STATS_ROOT)/rtl/bdl_pkg.sv \
+	$(UNIT_STATS_ROOT)/rtl/bdl_stats_acc.sv \
+	$(UNIT_STATS_ROOT)/rtl/bdl_stats_lane.sv \
+	$(UNIT_STATS_ROOT)/rtl/bdl_stats.sv \
+	$(UNIT_STATS_ROOT)/dv/checkers/bdl_stats_chk.sv
+
+# The checker reads rst_n through disable iff, which Verilator counts as a
+# synchronous use of an asynchronous reset.
+UNIT_STATS_VFLAGS := --cc --exe --build -j 0 --assert -O3 \
+	-Wno-SYNCASYNCNET \
+	--x-initial unique --x-assign unique \
+	--top-module bdl_stats --Mdir $(UNIT_STATS_BUILD) -o Vtb_stats \
+	-CFLAGS "-O2 -std=c++17"
+
+.PHONY: unit-stats unit-stats-sat
+
+$(UNIT_STATS_BUILD)/Vtb_stats: $(UNIT_STATS_RTL) $(UNIT_STATS_DIR)tb_stats.cpp $(UNIT_STATS_DIR)stats_model.h
+	verilator $(UNIT_STATS_VFLAGS) $(UNIT_STATS_RTL) $(abspath $(UNIT_STATS_DIR)tb_stats.cpp)
+
+unit-stats: $(UNIT_STATS_BUILD)/Vtb_stats
+	@for seed in $(UNIT_STATS_SEEDS); do \
+	  $< +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed || exit 1; \
+	done
+
+# Two windows of about 2^23 beats at full scale, about 75 s
+unit-stats-sat: $(UNIT_STATS_BUILD)/Vtb_stats
+	$< +verilator+rand+reset+2 +verilator+seed+1 +seed=1 +windows=4 +sat=1

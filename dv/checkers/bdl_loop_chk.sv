@@ -1,0 +1,285 @@
+module bdl_loop_chk
+  import bdl_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic [WIN_LOG2_W-1:0] win_log2,
+    input logic [ L_APPLY_W-1:0] l_apply,
+
+    input logic win_start_next,
+    input logic win_last_next,
+    input logic win_abort_next,
+    input logic upd_land_next,
+    input logic stop_next,
+    input logic resume_next,
+    input logic resume_lead,
+    input logic restart_next,
+
+    input logic [LANES-1:0] ofs_wr,
+    input logic [LANES-1:0] gain_wr,
+    input logic [LANES-1:0] ofs_pending,
+    input logic [LANES-1:0] gain_pending,
+    input logic             decide,
+    input logic             restart,
+    input logic             update_dropped,
+
+    input logic window_done,
+    input logic window_complete,
+    input logic window_owed,
+    input logic eval_busy,
+
+    input logic                         ofs_write,
+    input logic signed [          33:0] ofs_sum,
+    input logic signed [ OFS_INT_W-1:0] ofs_new,
+    input logic signed [          33:0] gain_sum,
+    input logic signed [GAIN_INT_W-1:0] gain_new
+);
+
+  localparam int SINCE_W = WIN_LOG2_MAX + 2;
+  localparam int DUE_W = 11;
+
+  // WINDOW TRACKING
+  logic start_beat;
+  logic in_window;
+  logic [SINCE_W-1:0] since_start;  // beats since the last window start
+  logic [SINCE_W-1:0] window_beats;
+  logic period_clean;  // no stop, restart or resume since the last start
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_beat <= 1'b0;
+      in_window <= 1'b0;
+      since_start <= '0;
+      window_beats <= '0;
+      period_clean <= 1'b0;
+    end else begin
+      start_beat <= win_start_next;
+      if (win_start_next) begin
+        since_start <= '0;
+      end else begin
+        since_start <= since_start + 1'b1;
+      end
+      if (start_beat) window_beats <= SINCE_W'(1) << win_log2;
+      if (win_abort_next || win_last_next) begin
+        in_window <= 1'b0;
+      end else if (win_start_next) begin
+        in_window <= 1'b1;
+      end
+      if (win_start_next && !stop_next && !restart_next) begin
+        period_clean <= 1'b1;
+      end else if (stop_next || restart_next || resume_lead) begin
+        period_clean <= 1'b0;
+      end
+    end
+  end
+
+  // RESTART DUE
+  logic stopped;
+  logic due_active;
+  logic [DUE_W-1:0] due_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stopped <= 1'b1;
+      due_active <= 1'b1;
+      due_count <= DUE_W'(RESTART_LEAD);
+    end else begin
+      if (restart_next) begin
+        due_active <= 1'b1;
+        due_count  <= DUE_W'(RESTART_LEAD - 1);
+      end else if (resume_lead) begin
+        due_active <= 1'b1;
+        due_count  <= DUE_W'(RESTART_LEAD - 2);
+      end else if (stop_next || (due_active && due_count == '0)) begin
+        due_active <= 1'b0;
+      end else if (due_active) begin
+        due_count <= due_count - 1'b1;
+      end
+      if (stop_next || restart_next) begin
+        stopped <= 1'b1;
+      end else if (win_start_next) begin
+        stopped <= 1'b0;
+      end
+    end
+  end
+
+  // UPDATE BOOKKEEPING
+  logic window_update;  // a completed window has an update not yet landed or dropped
+  logic [1:0] reload_updates;  // restarts whose reload may still land
+  logic dropped_quiet;  // a commit stop dropped the update, nothing may be written
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_update  <= 1'b0;
+      reload_updates <= '0;
+      dropped_quiet  <= 1'b0;
+    end else begin
+      if (win_last_next) begin
+        window_update <= 1'b1;
+      end else if (upd_land_next || update_dropped) begin
+        window_update <= 1'b0;
+      end
+      if (restart_next && reload_updates != 2'd3) begin
+        reload_updates <= reload_updates + 1'b1;
+      end else if (!restart_next && upd_land_next && !window_update && reload_updates != '0) begin
+        reload_updates <= reload_updates - 1'b1;
+      end
+      if (win_last_next || restart) begin
+        dropped_quiet <= 1'b0;
+      end else if (update_dropped) begin
+        dropped_quiet <= 1'b1;
+      end
+    end
+  end
+
+  // ENGINE BUDGET
+  localparam int ENGINE_BUDGET = 250;
+
+  logic [8:0] engine_cycles;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      engine_cycles <= '0;
+    end else if (window_done) begin
+      engine_cycles <= 9'd1;
+    end else if (engine_cycles != '0 && window_owed && engine_cycles != '1) begin
+      engine_cycles <= engine_cycles + 1'b1;
+    end else if (!window_owed) begin
+      engine_cycles <= '0;
+    end
+  end
+
+  a_engine_budget :
+  assert property (@(posedge clk) disable iff (!rst_n) engine_cycles <= 9'(ENGINE_BUDGET));
+
+  // SCHEDULE
+  a_first_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      win_start_next && stopped && !resume_next |-> due_active && due_count == '0);
+
+  a_restart_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      due_active && due_count == '0 && !stop_next |-> win_start_next);
+
+  a_window_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      win_last_next |-> !start_beat && since_start + 1'b1 == window_beats - 1'b1);
+
+  a_window_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      win_start_next && period_clean && !resume_next |->
+      since_start + 1'b1 >= window_beats + SINCE_W'(GAP_BASE) &&
+      since_start + 1'b1 <= window_beats + SINCE_W'(2 * GAP_BASE - 1));
+
+  a_last_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n) win_last_next |-> in_window);
+
+  a_abort_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      win_abort_next |-> (in_window || win_start_next) && (stop_next || restart_next));
+
+  a_last_not_aborted :
+  assert property (@(posedge clk) disable iff (!rst_n) win_last_next |-> !win_abort_next);
+
+  // UPDATES
+  a_ready_at_decision :
+  assert property (@(posedge clk) disable iff (!rst_n) decide |-> !window_owed);
+
+  a_one_update_per_window :
+  assert property (@(posedge clk) disable iff (!rst_n) win_last_next |-> !window_update);
+
+  a_update_on_next_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      win_start_next && period_clean && window_update |-> upd_land_next);
+
+  a_landing_has_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      upd_land_next |-> window_update || reload_updates != '0);
+
+  a_dropped_not_written :
+  assert property (@(posedge clk) disable iff (!rst_n) dropped_quiet |-> !decide);
+
+  a_window_evaluated :
+  assert property (@(posedge clk) disable iff (!rst_n) window_complete |-> !window_owed);
+
+  a_no_overlapping_evaluation :
+  assert property (@(posedge clk) disable iff (!rst_n) window_done |-> !eval_busy);
+
+  // PENDING VALUES
+  a_ofs_pending_free :
+  assert property (@(posedge clk) disable iff (!rst_n) (ofs_wr & ofs_pending) == '0);
+
+  a_gain_pending_free :
+  assert property (@(posedge clk) disable iff (!rst_n) (gain_wr & gain_pending) == '0);
+
+  a_update_writes_all :
+  assert property (@(posedge clk) disable iff (!rst_n) decide |-> &ofs_wr && &gain_wr);
+
+  // INTEGRATORS
+  // A written value equals the wide sum, or the rail on the side it left.
+  function automatic logic fits(logic signed [33:0] sum, logic signed [33:0] value, int width);
+    logic signed [33:0] top;
+    logic signed [33:0] bottom;
+    top = (34'sd1 <<< (width - 1)) - 34'sd1;
+    bottom = -(34'sd1 <<< (width - 1));
+    if (sum > top) return value == top;
+    if (sum < bottom) return value == bottom;
+    return value == sum;
+  endfunction
+
+  a_ofs_no_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n) ofs_write |-> fits(
+      ofs_sum, 34'(ofs_new), OFS_INT_W
+  ));
+
+  a_gain_no_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n) ofs_write |-> fits(
+      gain_sum, 34'(gain_new), GAIN_INT_W
+  ));
+
+  // COVERAGE
+  c_abort :
+  cover property (@(posedge clk) disable iff (!rst_n) win_abort_next);
+
+  c_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n) update_dropped);
+
+  c_landing_after_stop :
+  cover property (@(posedge clk) disable iff (!rst_n) upd_land_next && stopped);
+
+  c_long_lead :
+  cover property (@(posedge clk) disable iff (!rst_n) decide && l_apply == 7'd127);
+
+endmodule
+
+bind bdl_loop bdl_loop_chk u_loop_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .win_log2       (regs_cal_cfg.win_log2),
+    .l_apply        (regs_l_apply),
+    .win_start_next (loop_tb_win_start_next),
+    .win_last_next  (loop_tb_win_last_next),
+    .win_abort_next (loop_tb_win_abort_next),
+    .upd_land_next  (loop_tb_upd_land_next),
+    .stop_next      (tb_loop_stop_next),
+    .resume_next    (tb_loop_resume_next),
+    .resume_lead    (tb_loop_resume_lead),
+    .restart_next   (regs_loop_restart_next),
+    .ofs_wr         (loop_front_ofs_wr),
+    .gain_wr        (loop_front_gain_wr),
+    .ofs_pending    (front_loop_ofs_pending),
+    .gain_pending   (front_loop_gain_pending),
+    .decide         (loop_trim_decide),
+    .restart        (loop_trim_restart),
+    .update_dropped (loop_regs_update_dropped),
+    .window_done    (stats_loop_window_done),
+    .window_complete(seq_window_complete),
+    .window_owed    (int_window_owed),
+    .eval_busy      (eval_busy),
+    .ofs_write      (u_integrator.update_valid[2]),
+    .ofs_sum        (u_integrator.ofs_sum_s3),
+    .ofs_new        (u_integrator.ofs_new),
+    .gain_sum       (u_integrator.gain_sum_s3),
+    .gain_new       (u_integrator.gain_new)
+);

@@ -1,0 +1,635 @@
+#include <algorithm>
+#include <cmath>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <map>
+#include <memory>
+#include <random>
+#include <vector>
+
+#include "Vbdl_loop.h"
+#include "verilated.h"
+
+using i64 = int64_t;
+using u64 = uint64_t;
+using i128 = __int128;
+
+namespace {
+
+constexpr int kLanes = 16;
+constexpr i64 kOfsMax = (1LL << 23) - 1;
+constexpr i64 kGainMax = (1LL << 27) - 1;
+
+// CONFIGURATION
+struct Step {
+  unsigned start_exp, final_exp, gear_windows, leak_shift;
+};
+
+struct Config {
+  bool ofs_en, gain_en, dc_remove;
+  unsigned win_log2;
+  Step ofs, gain;
+  u64 pwr_floor;
+  unsigned sens_shift, pwr_spread_shift;
+  u64 mean_spread, ofs_delta;
+};
+
+template <size_t N>
+void put(VlWide<N>& word, int lsb, int width, u64 value) {
+  for (int i = 0; i < width; i++) {
+    const int bit = lsb + i;
+    const uint32_t mask = 1u << (bit % 32);
+    if ((value >> i) & 1)
+      word[bit / 32] |= mask;
+    else
+      word[bit / 32] &= ~mask;
+  }
+}
+
+template <size_t N>
+u64 get(const VlWide<N>& word, int lsb, int width) {
+  u64 value = 0;
+  for (int i = 0; i < width; i++) {
+    const int bit = lsb + i;
+    value |= u64((word[bit / 32] >> (bit % 32)) & 1) << i;
+  }
+  return value;
+}
+
+u64 pack_step(const Step& s) {
+  return (u64(s.start_exp) << 26) | (u64(s.final_exp) << 21) | (u64(s.gear_windows) << 5) |
+         s.leak_shift;
+}
+
+void drive_config(Vbdl_loop& dut, const Config& c) {
+  auto& w = dut.regs_cal_cfg;
+  for (size_t i = 0; i < w.Words; i++) w[i] = 0;
+  put(w, 36, 16, c.ofs_delta);
+  put(w, 52, 6, c.pwr_spread_shift);
+  put(w, 58, 16, c.mean_spread);
+  put(w, 74, 6, c.sens_shift);
+  put(w, 80, 32, c.pwr_floor);
+  put(w, 143, 31, pack_step(c.gain));
+  put(w, 174, 31, pack_step(c.ofs));
+  put(w, 205, 5, c.win_log2);
+  put(w, 211, 1, c.dc_remove);
+  put(w, 214, 1, c.gain_en);
+  put(w, 215, 1, c.ofs_en);
+}
+
+i64 sign_extend(u64 value, int width) {
+  return i64(value << (64 - width)) >> (64 - width);
+}
+
+int sgn(i128 v) { return v > 0 ? 1 : (v < 0 ? -1 : 0); }
+
+// READOUT BANK
+struct Bank {
+  i64 sum[kLanes];
+  u64 power[kLanes], sens[kLanes], ovr[kLanes], sat[kLanes];
+};
+
+// LOOP REFERENCE
+struct Gear {
+  unsigned exp, count;
+};
+
+struct Outcome {
+  unsigned frz;
+  bool limit;
+};
+
+struct Loops {
+  i64 ofs[kLanes], gain[kLanes];
+  i64 ofs_committed[kLanes], gain_committed[kLanes];
+  Gear ofs_gear, gain_gear;
+  bool delta_held;
+  i128 delta_prev[kLanes];
+
+  void reset(const Config& c) {
+    for (int k = 0; k < kLanes; k++) ofs[k] = gain[k] = ofs_committed[k] = gain_committed[k] = 0;
+    reload_gears(c, true, true);
+    delta_held = false;
+  }
+
+  void reload_gears(const Config& c, bool of, bool ga) {
+    if (of) ofs_gear = {c.ofs.start_exp, 0};
+    if (ga) gain_gear = {c.gain.start_exp, 0};
+  }
+
+  void restart(const Config& c) {
+    for (int k = 0; k < kLanes; k++) {
+      ofs[k] = ofs_committed[k] << 12;
+      gain[k] = gain_committed[k] << 12;
+    }
+    reload_gears(c, true, true);
+    delta_held = false;
+  }
+
+  static i64 clamp(i128 v, i64 top, bool& hit) {
+    if (v > top) return hit = true, top;
+    if (v < -top - 1) return hit = true, -top - 1;
+    return i64(v);
+  }
+
+  static void advance(Gear& g, const Step& s) {
+    if (s.gear_windows == 0) return;
+    if (++g.count >= s.gear_windows) {
+      g.count = 0;
+      if (g.exp > s.final_exp) g.exp--;
+    }
+  }
+
+  // Returns the freeze reasons in status order and whether an integrator saturated.
+  Outcome window(const Bank& b, unsigned w, const Config& c, bool apply) {
+    i128 p[kLanes];
+    i128 sum_p = 0, sum_s = 0;
+    bool any_ovr = false, any_sat = false;
+    for (int k = 0; k < kLanes; k++) {
+      const i128 m = b.sum[k];
+      p[k] = i128(b.power[k]) - ((m * m) >> w);
+      sum_p += p[k];
+      sum_s += b.sens[k];
+      any_ovr |= b.ovr[k] != 0;
+      any_sat |= b.sat[k] != 0;
+    }
+    i128 max_p = p[0], min_p = p[0], max_m = b.sum[0], min_m = b.sum[0];
+    for (int k = 1; k < kLanes; k++) {
+      max_p = std::max(max_p, p[k]);
+      min_p = std::min(min_p, p[k]);
+      max_m = std::max<i128>(max_m, b.sum[k]);
+      min_m = std::min<i128>(min_m, b.sum[k]);
+    }
+    i128 delta[kLanes];
+    bool drift = false;
+    for (int k = 1; k < kLanes; k++) {
+      delta[k] = i128(b.sum[k]) - b.sum[0];
+      const i128 d = delta[k] - delta_prev[k];
+      drift |= (d < 0 ? -d : d) > (i128(c.ofs_delta) << w);
+    }
+    const bool frz_power = sum_p < (i128(c.pwr_floor) << w);
+    const bool frz_sens = sum_s < (sum_p >> c.sens_shift);
+    const bool frz_mean = max_m - min_m > (i128(c.mean_spread) << w);
+    const bool frz_spread = max_p - min_p > (max_p >> c.pwr_spread_shift);
+    const bool frz_delta = ofs_gear.exp <= c.ofs.final_exp && delta_held && drift;
+    const unsigned frz = any_ovr | any_sat << 1 | frz_power << 2 | frz_sens << 3 | frz_mean << 4 |
+                         frz_spread << 5 | frz_delta << 6;
+    if (!apply) return {frz, false};
+
+    bool limit = false, ofs_adv = false, gain_adv = false;
+    const bool bad0 = b.ovr[0] != 0 || (b.sat[0] & 1);
+    for (int k = 0; k < kLanes; k++) {
+      bool qual = c.ofs_en && !frz_mean && !frz_delta && !bad0 && !b.ovr[k] && !(b.sat[k] & 1);
+      if (k == 0) qual = qual && c.dc_remove;
+      if (qual) {
+        const int s = k == 0 ? sgn(b.sum[0]) : sgn(delta[k]);
+        const i64 leak = c.ofs.leak_shift ? ofs[k] >> c.ofs.leak_shift : 0;
+        ofs[k] = clamp(i128(ofs[k]) - leak + i128(s) * (i128(1) << ofs_gear.exp), kOfsMax, limit);
+        ofs_adv = true;
+      }
+    }
+    for (int k = 1; k < kLanes; k++) {
+      const bool qual = c.gain_en && !frz_power && !frz_spread && !bad0 && !(b.sat[0] & 2) &&
+                        !b.ovr[k] && !(b.sat[k] & 3);
+      if (qual) {
+        const int s = -sgn(p[k] - p[0]);
+        const i64 leak = c.gain.leak_shift ? gain[k] >> c.gain.leak_shift : 0;
+        gain[k] =
+            clamp(i128(gain[k]) - leak + i128(s) * (i128(1) << gain_gear.exp), kGainMax, limit);
+        gain_adv = true;
+      }
+    }
+    if (gain_adv) {
+      i64 hi = gain[0], lo = gain[0];
+      for (int k = 1; k < kLanes; k++) hi = std::max(hi, gain[k]), lo = std::min(lo, gain[k]);
+      const i64 mid = (hi + lo) >> 1;
+      for (int k = 0; k < kLanes; k++) gain[k] = clamp(i128(gain[k]) - mid, kGainMax, limit);
+      advance(gain_gear, c.gain);
+    }
+    if (ofs_adv) {
+      advance(ofs_gear, c.ofs);
+      for (int k = 1; k < kLanes; k++) delta_prev[k] = delta[k];
+      delta_held = true;
+    }
+    return {frz, limit};
+  }
+};
+
+// BANK GENERATOR
+// Lane means drift slowly with occasional jumps, lane powers sit near a
+// common level, and rare overrange, saturation and weak-signal windows hit
+// every freeze reason.
+struct Generator {
+  std::mt19937_64 rng;
+  double mean[kLanes], level;
+
+  explicit Generator(u64 seed) : rng(seed) {
+    for (auto& m : mean) m = uniform(-400, 400);
+    level = 4.0e6;
+  }
+
+  double uniform(double lo, double hi) { return std::uniform_real_distribution<>(lo, hi)(rng); }
+  bool chance(double p) { return uniform(0, 1) < p; }
+  int lane() { return int(rng() % kLanes); }
+
+  Bank draw(unsigned w) {
+    Bank b{};
+    const double n = double(1ULL << w);
+    if (chance(0.15)) mean[lane()] += uniform(-200, 200);
+    if (chance(0.1)) level = chance(0.5) ? uniform(100, 8000) : uniform(1e6, 2e8);
+    const double spread = chance(0.2) ? 0.4 : 0.05;
+    const bool huge = chance(0.05);
+    const double sens = chance(0.15) ? 0.002 : 0.5;
+    for (int k = 0; k < kLanes; k++) {
+      // A huge mean keeps SUM^2 / W below 2^54, which leaves POWER in range.
+      const double mu = huge ? uniform(-1.0, 1.0) * std::ldexp(1.0, (54 - int(w)) / 2)
+                             : mean[k] + uniform(-0.02, 0.02);
+      b.sum[k] = i64(mu * n);
+      const i128 m = b.sum[k];
+      const u64 ac = u64(level * (1.0 + uniform(-spread, spread)) * n);
+      b.power[k] = u64(((m * m) >> w) + ac);
+      b.sens[k] = u64(ac * uniform(0.0, sens));
+      b.ovr[k] = chance(0.01) ? rng() % 100 + 1 : 0;
+      b.sat[k] = chance(0.01) ? 1u << (rng() % 4) : 0;
+    }
+    return b;
+  }
+};
+
+u64 read_field(const Bank& b, int lane, int field) {
+  const u64 mask = (1ULL << 56) - 1;
+  switch (field) {
+    case 0: return u64(b.sum[lane]) & mask;
+    case 1: return b.power[lane];
+    case 3: return b.sens[lane];
+    case 6: return b.ovr[lane];
+    case 7: return b.sat[lane];
+    default: return 0;
+  }
+}
+
+// SCHEDULE REFERENCE
+struct Update {
+  i64 land;  // -1 once dropped
+  bool decided;
+};
+
+struct Events {
+  bool stop = false, resume = false, lead = false, restart = false, fire = false;
+};
+
+struct Coverage {
+  unsigned frz = 0, windows = 0, limits = 0, drops = 0, restarts = 0, commits = 0, aborts = 0;
+  unsigned gear_moves = 0, leaks = 0, kept = 0, start_aborts = 0;
+};
+
+int errors = 0;
+
+void expect(bool ok, i64 cycle, const char* what) {
+  if (!ok && errors++ < 20) std::printf("cycle %lld: %s\n", (long long)cycle, what);
+}
+
+uint16_t lfsr_step(uint16_t l) {
+  return uint16_t((l << 1) | (((l >> 15) ^ (l >> 13) ^ (l >> 12) ^ (l >> 10)) & 1));
+}
+
+i64 lane_bits(const VlWide<6>& w, int k) { return sign_extend(get(w, 12 * k, 12), 12); }
+i64 lane_bits(const VlWide<8>& w, int k) { return sign_extend(get(w, 16 * k, 16), 16); }
+
+void tick(Vbdl_loop& dut) {
+  dut.clk = 1;
+  dut.eval();
+  dut.clk = 0;
+}
+
+// PHASE
+// One phase runs from reset with its own configuration and event plan: a
+// calibration restart, a commit that lands a new gear setting, and a
+// commit cancelled after it stopped the schedule.
+void run_phase(Vbdl_loop& dut, u64 seed, Coverage& cov) {
+  std::mt19937_64 rng(seed);
+  auto pick = [&](unsigned lo, unsigned hi) { return unsigned(lo + rng() % (hi - lo + 1)); };
+  auto step = [&](bool big) {
+    Step s{};
+    s.start_exp = big ? pick(22, 31) : pick(6, 16);
+    s.final_exp = s.start_exp - std::min(s.start_exp, pick(0, 4));
+    s.gear_windows = pick(0, 3);
+    s.leak_shift = rng() % 3 ? 0 : pick(1, 12);
+    return s;
+  };
+  Config cfg{};
+  cfg.ofs_en = rng() % 8 != 0;
+  cfg.gain_en = rng() % 8 != 0;
+  cfg.dc_remove = rng() % 2;
+  cfg.win_log2 = seed % 7 == 3 ? 16 : 12 + rng() % 2;
+  cfg.ofs = step(rng() % 4 == 0);
+  cfg.gain = step(rng() % 4 == 0);
+  cfg.pwr_floor = 65536;
+  cfg.sens_shift = pick(3, 8);
+  cfg.pwr_spread_shift = pick(2, 4);
+  cfg.mean_spread = pick(800, 4000);
+  cfg.ofs_delta = pick(1, 6);
+  Config landed = cfg;
+  landed.ofs.start_exp = pick(8, 14);
+  landed.ofs.final_exp = landed.ofs.start_exp - 2;
+  landed.gain.gear_windows = pick(1, 3);
+  landed.win_log2 = 12;
+  const unsigned l_apply = std::vector<unsigned>{0, 1, 127, pick(2, 126)}[rng() % 4];
+  const int windows = cfg.win_log2 == 16 ? 6 : 40;
+  const i64 span = i64(windows) * ((1LL << cfg.win_log2) + 768);
+
+  // Odd phases place the commit stop against the schedule: on a decision
+  // cycle, one cycle before it, or on a window start. They also repeat the
+  // calibration restart around the decision of its reload.
+  std::map<i64, Events> plan;
+  const bool aimed = seed % 2 == 1;
+  const int aim = int(rng() % 4);
+  const i64 restart_at = 20000 + i64(rng() % u64(span / 3));
+  const i64 again_at = restart_at + 1024 - i64(l_apply) - 3 + i64(rng() % 3) - 1;
+  const i64 landing_skew = i64(l_apply) + 8 + i64(rng() % 2);
+  i64 fire_at = span / 2 + i64(rng() % 8000);
+  i64 last_landing = aimed ? 4 * span : fire_at + landing_skew;
+  const i64 cancel_stop = span * 3 / 4 + i64(rng() % 8000);
+  const i64 cancel_at = cancel_stop + i64(rng() % 900);
+  auto plan_commit = [&](i64 stop_at) {
+    fire_at = stop_at + 1024;
+    last_landing = fire_at + landing_skew;
+    plan[stop_at - 1].stop = true;
+    plan[fire_at].fire = true;
+    plan[last_landing].resume = true;
+  };
+  plan[restart_at - 1].restart = true;
+  if (aimed) plan[again_at - 1].restart = true;
+  if (!aimed) plan_commit(fire_at - 1024 - i64(rng() % 3));
+  plan[cancel_stop - 1].stop = true;
+  plan[cancel_at].lead = true;
+  bool commit_planned = !aimed;
+
+  const unsigned dirty_cfg = unsigned(rng() & 0x1E);
+  const bool ofs_gear_landed = dirty_cfg & 0x6, gain_gear_landed = dirty_cfg & 0x18;
+  const u64 dirty_ofs = rng() & 0xFFFF, dirty_gain = rng() & 0xFFFF;
+  i64 shadow_ofs[kLanes], shadow_gain[kLanes];
+  for (int k = 0; k < kLanes; k++) {
+    shadow_ofs[k] = sign_extend(rng(), 12);
+    shadow_gain[k] = sign_extend(rng(), 16);
+  }
+
+  // Reset
+  Loops ref{};
+  ref.reset(cfg);
+  Generator gen(seed * 7919 + 1);
+  dut.rst_n = 0;
+  dut.clk = 0;
+  dut.regs_l_apply = l_apply;
+  drive_config(dut, cfg);
+  dut.tb_loop_stop_next = dut.tb_loop_resume_next = dut.tb_loop_resume_lead = 0;
+  dut.regs_loop_restart_next = dut.tb_fire = dut.stats_loop_window_done = 0;
+  dut.front_loop_ofs_pending = dut.front_loop_gain_pending = 0;
+  for (int k = 0; k < kLanes; k++) {
+    put(dut.regs_shadow_ofs, 12 * k, 12, u64(shadow_ofs[k]));
+    put(dut.regs_shadow_gain, 16 * k, 16, u64(shadow_gain[k]));
+  }
+  dut.regs_dirty_ofs = dirty_ofs;
+  dut.regs_dirty_gain = dirty_gain;
+  dut.regs_dirty_cfg = dirty_cfg;
+  dut.eval();
+  tick(dut);
+  dut.rst_n = 1;
+  dut.eval();
+
+  uint16_t lfsr = 0xACE1;
+  i64 next_start = 1024;  // -1 while stopped
+  i64 period_next = -1;  // X_{j+1} of the window in progress
+  i64 window_first = -1, window_last = -1;
+  unsigned window_log2 = 12;
+  std::vector<Update> updates;
+  bool drop_due = false;
+  i64 pend_ofs[kLanes] = {}, pend_gain[kLanes] = {};
+  for (int k = 0; k < kLanes; k++) pend_ofs[k] = pend_gain[k] = -100;
+
+  Bank bank{};
+  i64 done_at = -1, check_at = -1;
+  unsigned owed_log2 = 12;
+  bool owed = false, owed_discard = false;
+  Outcome want{};
+  unsigned seen_frz = 0;
+  bool seen_limit = false;
+  i64 commit_write_at = -100;
+  u64 rd_data = 0;
+  int evaluated = 0;
+
+  for (i64 c = -1; evaluated < windows && c < 3 * span; c++) {
+    // A restart inside an evaluation moves past it, because the reference
+    // applies a window at once and would still count its INT_LIMIT.
+    if (plan.count(c) && plan[c].restart && done_at >= 0 && c + 1 >= done_at && c + 1 <= check_at) {
+      plan[c].restart = false;
+      plan[check_at + 1].restart = true;
+    }
+    const Events ev = plan.count(c) ? plan[c] : Events{};
+    const bool stop = ev.stop || ev.restart;
+    const Config& now_cfg = c > last_landing ? landed : cfg;
+    const i64 beat = c + 1;
+
+    // Schedule reference for the flags of beat c + 1
+    const bool want_start = next_start == beat || ev.resume;
+    if (want_start) {
+      lfsr = lfsr_step(lfsr);
+      window_log2 = (beat > last_landing ? landed : cfg).win_log2;
+      window_first = beat;
+      window_last = beat + (1LL << window_log2) - 1;
+      period_next = beat + (1LL << window_log2) + 512 + (lfsr & 511);
+      next_start = period_next;
+    }
+    const bool want_last = !stop && window_first >= 0 && window_last == beat;
+    bool want_abort = false, want_drop = false;
+    if (stop) {
+      want_abort = window_first >= 0 && beat >= window_first && beat <= window_last;
+      window_first = window_last = -1;
+      next_start = -1;
+      for (auto& u : updates) {
+        if (u.land >= 0 && !u.decided && u.land - beat > i64(l_apply) + 3) {
+          u.land = -1;
+          want_drop = true;
+        }
+      }
+    }
+    if (ev.restart) {
+      next_start = beat + 1024;
+      updates.push_back({beat + 1024, false});
+    }
+    if (ev.lead) next_start = c + 1024;
+    if (want_last) {
+      window_first = window_last = -1;
+      updates.push_back({period_next, false});
+      if (!commit_planned && c > span / 2) {
+        const i64 decision = period_next - i64(l_apply) - 3;
+        plan_commit(std::vector<i64>{decision, decision + 1, decision - 1, period_next}[aim]);
+        commit_planned = true;
+      }
+    }
+    bool want_land = false, want_decide = false;
+    for (auto& u : updates) {
+      if (u.land >= 0 && u.decided && u.land == beat) want_land = true;
+      if (u.land >= 0 && !u.decided && u.land - i64(l_apply) - 3 == c) {
+        u.decided = true;
+        want_decide = true;
+      }
+    }
+
+    // Inputs of cycle c
+    dut.tb_loop_stop_next = ev.stop;
+    dut.regs_loop_restart_next = ev.restart;
+    dut.tb_loop_resume_next = ev.resume;
+    dut.tb_loop_resume_lead = ev.lead;
+    dut.tb_fire = ev.fire;
+    dut.stats_loop_window_done = c == done_at;
+    dut.stats_loop_rd_data = rd_data;
+    drive_config(dut, now_cfg);
+    uint32_t po = 0, pg = 0;
+    for (int k = 0; k < kLanes; k++) {
+      po |= uint32_t(c <= pend_ofs[k]) << k;
+      pg |= uint32_t(c <= pend_gain[k]) << k;
+    }
+    dut.front_loop_ofs_pending = po;
+    dut.front_loop_gain_pending = pg;
+    dut.eval();
+
+    // Schedule and events
+    expect(dut.loop_tb_win_start_next == want_start, c, "win_start");
+    expect(dut.loop_tb_win_last_next == want_last, c, "win_last");
+    expect(dut.loop_tb_win_abort_next == want_abort, c, "win_abort");
+    expect(dut.loop_tb_upd_land_next == want_land, c, "upd_land");
+    expect(dut.loop_trim_decide == want_decide, c, "decide");
+    expect(dut.loop_regs_update_dropped == drop_due, c, "update_dropped");
+    expect(dut.loop_trim_restart == (plan.count(c - 1) && plan[c - 1].restart), c, "trim restart");
+    expect(dut.loop_trim_cmd_valid == 0 && dut.loop_trim_strobe_next == 0, c, "skew outputs");
+    cov.aborts += want_abort;
+    cov.kept += want_land && next_start < 0;
+    cov.start_aborts += want_start && want_abort;
+    cov.drops += drop_due;
+    drop_due = want_drop;
+
+    // Pending writes
+    if (want_decide) {
+      expect(dut.loop_front_ofs_wr == 0xFFFF && dut.loop_front_gain_wr == 0xFFFF, c, "update mask");
+      for (int k = 0; k < kLanes; k++) {
+        expect(lane_bits(dut.loop_front_ofs_val, k) == ref.ofs[k] >> 12, c, "offset value");
+        if (lane_bits(dut.loop_front_ofs_val, k) != ref.ofs[k] >> 12 && errors < 20)
+          std::printf("  lane %d ofs %lld want %lld\n", k, (long long)lane_bits(dut.loop_front_ofs_val, k), (long long)(ref.ofs[k] >> 12));
+        expect(lane_bits(dut.loop_front_gain_val, k) == ref.gain[k] >> 12, c, "gain value");
+        i64 land = 0;
+        for (auto& u : updates)
+          if (u.decided && u.land - i64(l_apply) - 3 == c) land = u.land;
+        pend_ofs[k] = pend_gain[k] = land;
+      }
+    } else if (c == commit_write_at) {
+      expect(dut.loop_front_ofs_wr == dirty_ofs && dut.loop_front_gain_wr == dirty_gain, c,
+             "commit mask");
+      for (int k = 0; k < kLanes; k++) {
+        if ((dirty_ofs >> k) & 1) {
+          expect(lane_bits(dut.loop_front_ofs_val, k) == shadow_ofs[k], c, "commit offset");
+          pend_ofs[k] = last_landing;
+        }
+        if ((dirty_gain >> k) & 1) {
+          expect(lane_bits(dut.loop_front_gain_val, k) == shadow_gain[k], c, "commit gain");
+          pend_gain[k] = last_landing;
+        }
+      }
+      cov.commits++;
+    } else {
+      expect(dut.loop_front_ofs_wr == 0 && dut.loop_front_gain_wr == 0, c, "stray write");
+    }
+
+    // Freeze reasons and INT_LIMIT of the window under evaluation
+    seen_frz |= dut.loop_regs_frz;
+    seen_limit |= dut.loop_regs_int_limit;
+    if (c == check_at) {
+      expect(seen_frz == want.frz, c, "freeze reasons");
+      expect(seen_limit == want.limit, c, "INT_LIMIT");
+      if (seen_frz != want.frz && errors < 20)
+        std::printf("  frz %02x want %02x\n", seen_frz, want.frz);
+      cov.frz |= want.frz;
+      cov.limits += want.limit;
+      evaluated++;
+    }
+
+    // Stats read port with one cycle of latency
+    u64 next_data = rd_data;
+    if (dut.loop_stats_rd_en)
+      next_data = read_field(bank, dut.loop_stats_rd_lane, dut.loop_stats_rd_field);
+
+    // Reference state at the edge ending cycle c
+    if (ev.restart) {
+      ref.restart(now_cfg);
+      owed_discard = owed;
+      cov.restarts++;
+    }
+    if (ev.fire) {
+      for (int k = 0; k < kLanes; k++) {
+        if ((dirty_ofs >> k) & 1) {
+          ref.ofs[k] = shadow_ofs[k] << 12;
+          ref.ofs_committed[k] = shadow_ofs[k];
+        }
+        if ((dirty_gain >> k) & 1) {
+          ref.gain[k] = shadow_gain[k] << 12;
+          ref.gain_committed[k] = shadow_gain[k];
+        }
+      }
+      commit_write_at = c + 1;
+    }
+    if (ev.resume) {
+      ref.delta_held = false;
+      ref.reload_gears(landed, ofs_gear_landed, gain_gear_landed);
+    }
+    if (want_last) {
+      owed = true;
+      owed_discard = false;
+      owed_log2 = window_log2;
+      done_at = beat + 20 + i64(rng() % 60);
+    }
+    if (c == done_at) {
+      bank = gen.draw(owed_log2);
+      const unsigned exp_before = ref.ofs_gear.exp + 64 * ref.gain_gear.exp;
+      i64 before[kLanes];
+      for (int k = 0; k < kLanes; k++) before[k] = ref.ofs[k];
+      want = ref.window(bank, owed_log2, now_cfg, !owed_discard);
+      cov.gear_moves += exp_before != ref.ofs_gear.exp + 64 * ref.gain_gear.exp;
+      if (now_cfg.ofs.leak_shift)
+        for (int k = 0; k < kLanes; k++)
+          cov.leaks += (before[k] >> now_cfg.ofs.leak_shift) != 0 && before[k] != ref.ofs[k];
+      cov.windows++;
+      check_at = c + 260;
+      seen_frz = 0;
+      seen_limit = false;
+      owed = false;
+    }
+
+    tick(dut);
+    rd_data = next_data;
+  }
+  expect(evaluated == windows, -1, "phase ended early");
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  auto ctx = std::make_unique<VerilatedContext>();
+  auto dut = std::make_unique<Vbdl_loop>(ctx.get());
+  const int phases = argc > 1 ? std::atoi(argv[1]) : 12;
+  Coverage cov;
+  for (int p = 0; p < phases && errors == 0; p++) run_phase(*dut, 1000 + p, cov);
+  dut->final();
+  std::printf(
+      "windows %u, restarts %u, commits %u, aborts %u (%u on a start), drops %u, landings while "
+      "stopped %u, limits %u, gear moves %u, leaks %u, reasons %02x\n",
+      cov.windows, cov.restarts, cov.commits, cov.aborts, cov.start_aborts, cov.drops, cov.kept,
+      cov.limits, cov.gear_moves, cov.leaks, cov.frz);
+  const bool covered = cov.frz == 0x7F && cov.limits > 0 && cov.gear_moves > 0 && cov.leaks > 0 &&
+                       cov.restarts > 0 && cov.commits > 0 && cov.drops > 0 && cov.aborts > 0 &&
+                       cov.kept > 0 && cov.start_aborts > 0;
+  if (!covered) std::printf("coverage goal missed\n");
+  std::printf("%s\n", errors == 0 && covered ? "PASS" : "FAIL");
+  return errors == 0 && covered ? 0 : 1;
+}

@@ -1,0 +1,211 @@
+// Calibration loops: window schedule, window evaluation and integrators.
+module bdl_loop
+  import bdl_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input bdl_cal_cfg_t                 regs_cal_cfg,
+    input logic         [L_APPLY_W-1:0] regs_l_apply,
+
+    output logic loop_tb_win_start_next,
+    output logic loop_tb_win_last_next,
+    output logic loop_tb_win_abort_next,
+    output logic loop_tb_upd_land_next,
+    input  logic tb_loop_stop_next,
+    input  logic tb_loop_resume_next,
+    input  logic tb_loop_resume_lead,
+    input  logic tb_fire,
+    input  logic regs_loop_restart_next,
+
+    input logic [   LANES-1:0][ OFS_W-1:0] regs_shadow_ofs,
+    input logic [   LANES-1:0][GAIN_W-1:0] regs_shadow_gain,
+    input logic [   LANES-1:0]             regs_dirty_ofs,
+    input logic [   LANES-1:0]             regs_dirty_gain,
+    input logic [CFG_REGS-1:0]             regs_dirty_cfg,
+
+    output logic                         loop_stats_rd_en,
+    output logic            [LANE_W-1:0] loop_stats_rd_lane,
+    output bdl_stat_field_e              loop_stats_rd_field,
+    input  logic            [ ACC_W-1:0] stats_loop_rd_data,
+    input  logic                         stats_loop_window_done,
+
+    output logic [LANES-1:0]             loop_front_ofs_wr,
+    output logic [LANES-1:0][ OFS_W-1:0] loop_front_ofs_val,
+    output logic [LANES-1:0]             loop_front_gain_wr,
+    output logic [LANES-1:0][GAIN_W-1:0] loop_front_gain_val,
+    input  logic [LANES-1:0]             front_loop_ofs_pending,
+    input  logic [LANES-1:0]             front_loop_gain_pending,
+
+    output logic                      loop_trim_cmd_valid,
+    output bdl_skew_cmd_t             loop_trim_cmd,
+    output logic                      loop_trim_decide,
+    output logic          [LANES-1:0] loop_trim_strobe_next,
+    output logic                      loop_trim_restart,
+
+    output bdl_frz_t loop_regs_frz,
+    output logic     loop_regs_int_limit,
+    output logic     loop_regs_update_dropped
+);
+
+  // SEQUENCER
+  logic seq_decide;
+  logic seq_restart;
+  logic seq_window_complete;
+  logic [WIN_LOG2_W-1:0] seq_done_win_log2;
+
+  bdl_loop_seq u_seq (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .regs_win_log2         (regs_cal_cfg.win_log2),
+      .regs_l_apply          (regs_l_apply),
+      .tb_loop_stop_next     (tb_loop_stop_next),
+      .tb_loop_resume_next   (tb_loop_resume_next),
+      .tb_loop_resume_lead   (tb_loop_resume_lead),
+      .regs_loop_restart_next(regs_loop_restart_next),
+      .loop_tb_win_start_next(loop_tb_win_start_next),
+      .loop_tb_win_last_next (loop_tb_win_last_next),
+      .loop_tb_win_abort_next(loop_tb_win_abort_next),
+      .loop_tb_upd_land_next (loop_tb_upd_land_next),
+      .seq_decide            (seq_decide),
+      .seq_update_dropped    (loop_regs_update_dropped),
+      .seq_restart           (seq_restart),
+      .seq_window_complete   (seq_window_complete),
+      .seq_done_win_log2     (seq_done_win_log2)
+  );
+
+  // WINDOW EVALUATION
+  logic eval_int_done;
+  bdl_frz_t eval_int_frz;
+  logic [LANES-1:0] eval_int_ofs_up;
+  logic [LANES-1:0] eval_int_ofs_down;
+  logic [LANES-1:0] eval_int_gain_up;
+  logic [LANES-1:0] eval_int_gain_down;
+  logic [LANES-1:0] eval_int_lane_ovr;
+  logic [LANES-1:0] eval_int_sat_sum;
+  logic [LANES-1:0] eval_int_sat_power;
+  logic eval_busy;
+  logic int_eval_ofs_final;
+  logic int_eval_delta_store;
+  logic int_eval_delta_forget;
+
+  bdl_loop_eval u_eval (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .stats_loop_window_done(stats_loop_window_done),
+      .seq_eval_win_log2     (seq_done_win_log2),
+      .regs_pwr_floor        (regs_cal_cfg.pwr_floor),
+      .regs_sens_shift       (regs_cal_cfg.sens_shift),
+      .regs_mean_spread      (regs_cal_cfg.mean_spread),
+      .regs_pwr_spread_shift (regs_cal_cfg.pwr_spread_shift),
+      .regs_ofs_delta        (regs_cal_cfg.ofs_delta),
+      .int_eval_ofs_final    (int_eval_ofs_final),
+      .int_eval_delta_store  (int_eval_delta_store),
+      .int_eval_delta_forget (int_eval_delta_forget),
+      .loop_stats_rd_en      (loop_stats_rd_en),
+      .loop_stats_rd_lane    (loop_stats_rd_lane),
+      .loop_stats_rd_field   (loop_stats_rd_field),
+      .stats_loop_rd_data    (stats_loop_rd_data),
+      .eval_int_done         (eval_int_done),
+      .eval_int_frz          (eval_int_frz),
+      .eval_int_ofs_up       (eval_int_ofs_up),
+      .eval_int_ofs_down     (eval_int_ofs_down),
+      .eval_int_gain_up      (eval_int_gain_up),
+      .eval_int_gain_down    (eval_int_gain_down),
+      .eval_int_lane_ovr     (eval_int_lane_ovr),
+      .eval_int_sat_sum      (eval_int_sat_sum),
+      .eval_int_sat_power    (eval_int_sat_power),
+      .eval_busy             (eval_busy)
+  );
+
+  // INTEGRATORS
+  logic [LANES-1:0][OFS_W-1:0] int_front_ofs_val;
+  logic [LANES-1:0][GAIN_W-1:0] int_front_gain_val;
+  logic int_front_commit_wr;
+  logic [LANES-1:0] int_front_ofs_mask;
+  logic [LANES-1:0] int_front_gain_mask;
+  logic int_window_owed;
+  logic int_busy;
+
+  bdl_loop_integrator u_integrator (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .regs_ofs_en          (regs_cal_cfg.ofs_en),
+      .regs_gain_en         (regs_cal_cfg.gain_en),
+      .regs_dc_remove       (regs_cal_cfg.dc_remove),
+      .regs_ofs_step        (regs_cal_cfg.ofs_step),
+      .regs_gain_step       (regs_cal_cfg.gain_step),
+      .eval_int_done        (eval_int_done),
+      .eval_int_ofs_frozen  (eval_int_frz.mean_spread || eval_int_frz.ofs_delta),
+      .eval_int_gain_frozen (eval_int_frz.power || eval_int_frz.pwr_spread),
+      .eval_int_ofs_up      (eval_int_ofs_up),
+      .eval_int_ofs_down    (eval_int_ofs_down),
+      .eval_int_gain_up     (eval_int_gain_up),
+      .eval_int_gain_down   (eval_int_gain_down),
+      .eval_int_lane_ovr    (eval_int_lane_ovr),
+      .eval_int_sat_sum     (eval_int_sat_sum),
+      .eval_int_sat_power   (eval_int_sat_power),
+      .seq_window_complete  (seq_window_complete),
+      .seq_restart          (seq_restart),
+      .tb_fire              (tb_fire),
+      .tb_loop_resume_next  (tb_loop_resume_next),
+      .regs_shadow_ofs      (regs_shadow_ofs),
+      .regs_shadow_gain     (regs_shadow_gain),
+      .regs_dirty_ofs       (regs_dirty_ofs),
+      .regs_dirty_gain      (regs_dirty_gain),
+      .regs_dirty_cfg       (regs_dirty_cfg),
+      .int_front_ofs_val    (int_front_ofs_val),
+      .int_front_gain_val   (int_front_gain_val),
+      .int_front_commit_wr  (int_front_commit_wr),
+      .int_front_ofs_mask   (int_front_ofs_mask),
+      .int_front_gain_mask  (int_front_gain_mask),
+      .int_eval_ofs_final   (int_eval_ofs_final),
+      .int_eval_delta_store (int_eval_delta_store),
+      .int_eval_delta_forget(int_eval_delta_forget),
+      .int_regs_int_limit   (loop_regs_int_limit),
+      .int_window_owed      (int_window_owed),
+      .int_busy             (int_busy)
+  );
+
+  // PENDING WRITES
+  // An update writes every lane. A commit writes its dirty lanes on the
+  // cycle after firing, when the integrators already hold the committed
+  // values.
+  always_comb begin
+    loop_front_ofs_val  = int_front_ofs_val;
+    loop_front_gain_val = int_front_gain_val;
+    if (seq_decide) begin
+      loop_front_ofs_wr  = '1;
+      loop_front_gain_wr = '1;
+    end else if (int_front_commit_wr) begin
+      loop_front_ofs_wr  = int_front_ofs_mask;
+      loop_front_gain_wr = int_front_gain_mask;
+    end else begin
+      loop_front_ofs_wr  = '0;
+      loop_front_gain_wr = '0;
+    end
+  end
+
+  // TRIM AND STATUS
+  assign loop_trim_decide = seq_decide;
+  assign loop_trim_restart = seq_restart;
+  assign loop_trim_cmd_valid = 1'b0;
+  assign loop_trim_cmd = '0;
+  assign loop_trim_strobe_next = '0;
+
+  assign loop_regs_frz = eval_int_done ? eval_int_frz : '0;
+
+  // UNUSED INPUTS
+  // The pending flags and the busy and owed states are only watched by the
+  // bound checker. The skew and trim fields of the configuration have no
+  // effect in this release.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [LANES-1:0] unused_pending;
+  logic [2:0] unused_state;
+  bdl_cal_cfg_t unused_cfg;
+  assign unused_pending = front_loop_ofs_pending | front_loop_gain_pending;
+  assign unused_state = {eval_busy, int_window_owed, int_busy};
+  assign unused_cfg = regs_cal_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

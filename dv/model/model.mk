@@ -1,0 +1,17 @@
+# Self-test of the transaction model, run from the repository root
+
+MODEL_DIR ?= build/model
+MODEL_CXX ?= g++
+MODEL_CXXFLAGS ?= -O2 -std=c++17 -Wall -Wextra
+
+MODEL_SRC := $(filter-out dv/model/model_test.cpp,$(wildcard dv/model/*.cpp))
+MODEL_HDR := $(wildcard dv/model/*.h)
+MODEL_TEST := $(MODEL_DIR)/model_test
+
+$(MODEL_TEST): $(MODEL_SRC) $(MODEL_HDR) dv/model/model_test.cpp dv/model/model.mk
+	@mkdir -p $(MODEL_DIR)
+	$(MODEL_CXX) $(MODEL_CXXFLAGS) -DBDL_MODEL_TEST -Idv/model -o $@ $(MODEL_SRC) dv/model/model_test.cpp
+
+.PHONY: model-test
+model-test: $(MODEL_TEST)
+	$(MODEL_TEST)

@@ -1,0 +1,330 @@
+#include <algorithm>
+
+#include "model_state.h"
+
+namespace bdl {
+
+namespace {
+
+constexpr int kOfsIntegratorWidth = 24;
+constexpr int kGainIntegratorWidth = 28;
+constexpr int kIntegratorFraction = 12;
+constexpr int kGapBase = 512;
+
+int64_t saturate(int64_t value, int width, bool* clamped) {
+  const int64_t high = (int64_t{1} << (width - 1)) - 1;
+  const int64_t low = -high - 1;
+  if (value > high) {
+    *clamped = true;
+    return high;
+  }
+  if (value < low) {
+    *clamped = true;
+    return low;
+  }
+  return value;
+}
+
+template <typename T>
+int sign_of(T value) {
+  return (value > 0) - (value < 0);
+}
+
+uint16_t step_lfsr(uint16_t state) {
+  const uint16_t feedback = ((state >> 15) ^ (state >> 13) ^ (state >> 12) ^ (state >> 10)) & 1u;
+  return static_cast<uint16_t>((state << 1) | feedback);
+}
+
+}  // namespace
+
+// EVENTS AND COUNTERS
+
+void ModelState::count_event(int counter, uint32_t status_bit) {
+  status_.set(status_bit);
+  if (counters_[counter] < 0xFFFF) ++counters_[counter];
+}
+
+uint32_t ModelState::config_field(ConfigReg reg, int lsb, int width) const {
+  return (config_[reg] >> lsb) & ((1u << width) - 1);
+}
+
+void ModelState::restart_gear(Gear& gear, ConfigReg step_reg) {
+  gear.exp = static_cast<int>(config_field(step_reg, 0, 5));
+  gear.count = 0;
+}
+
+// WINDOW SCHEDULE
+
+void ModelState::start_window() {
+  const uint64_t c = cycle;
+  lfsr_ = step_lfsr(lfsr_);
+  const uint64_t gap = kGapBase + (lfsr_ & 511u);
+
+  schedule_stopped_ = false;
+  window_active_ = true;
+  if (++window_seq_ == 0) window_seq_ = 1;
+  window_log2_ = static_cast<int>(config_field(kCalCtrl, 8, 5));
+  window_first_ = c;
+  window_last_ = c + (1ull << window_log2_) - 1;
+  window_next_ = c + (1ull << window_log2_) + gap;
+  next_start_ = window_next_;
+}
+
+void ModelState::complete_window() {
+  window_active_ = false;
+  completing_.valid = true;
+  completing_.seq = window_seq_;
+  completing_.log2 = window_log2_;
+  completing_.last_beat = cycle;
+  completing_.next_start = window_next_;
+  completing_.discard = false;
+
+  PendingUpdate& update = updates_[update_count_++];
+  update.land = window_next_;
+  update.decided = false;
+}
+
+// Updates take their values on the decision cycle X - L_apply - 3
+void ModelState::decide_updates() {
+  for (int i = 0; i < update_count_; ++i) {
+    PendingUpdate& update = updates_[i];
+    if (update.decided || cycle + l_apply_ + 3 < update.land) continue;
+    update.decided = true;
+    for (int k = 0; k < kLanes; ++k) {
+      update.ofs[k] = static_cast<int32_t>(ofs_integrator_[k] >> kIntegratorFraction);
+      update.gain[k] = static_cast<int32_t>(gain_integrator_[k] >> kIntegratorFraction);
+      update.skew[k] = trim_c_[k];
+    }
+  }
+}
+
+void ModelState::stop_schedule(uint64_t restart) {
+  window_active_ = false;
+
+  int kept = 0;
+  for (int i = 0; i < update_count_; ++i) {
+    if (updates_[i].decided) {
+      updates_[kept++] = updates_[i];
+    } else {
+      count_event(kCntUpdateDropped, kStUpdateDropped);
+    }
+  }
+  update_count_ = kept;
+
+  schedule_stopped_ = true;
+  next_start_ = restart;
+}
+
+bool ModelState::land_updates(bool commit_lands) {
+  bool landed = false;
+  int kept = 0;
+  for (int i = 0; i < update_count_; ++i) {
+    const PendingUpdate& update = updates_[i];
+    if (update.land != cycle) {
+      updates_[kept++] = update;
+      continue;
+    }
+    if (commit_lands) {
+      count_event(kCntUpdateDropped, kStUpdateDropped);
+      continue;
+    }
+    for (int k = 0; k < kLanes; ++k) set_active(k, update.ofs[k], update.gain[k], update.skew[k]);
+    landed = true;
+  }
+  update_count_ = kept;
+  return landed;
+}
+
+// CALIBRATION RESTART
+
+void ModelState::calibration_restart() {
+  const uint64_t t = cycle;
+  stop_schedule(t + kRestartLead);
+
+  PendingUpdate& update = updates_[update_count_++];
+  update.land = t + kRestartLead;
+  update.decided = false;
+
+  for (int k = 0; k < kLanes; ++k) {
+    ofs_integrator_[k] = int64_t{committed_ofs_[k]} * kIntegratorOne;
+    gain_integrator_[k] = int64_t{committed_gain_[k]} * kIntegratorOne;
+  }
+  restart_gear(ofs_gear_, kOfsStep);
+  restart_gear(gain_gear_, kGainStep);
+  previous_dm_held_ = false;
+
+  bool clamped = false;
+  for (int k = 0; k < kLanes; ++k) {
+    const int64_t wanted = int64_t{committed_total_[k]} - int64_t{trim_q_[k]} * q_step_;
+    const int64_t c = std::clamp<int64_t>(wanted, -32768, 32767);
+    clamped |= c != wanted;
+    change_trim(k, trim_q_[k], static_cast<int>(c), q_step_, t, t + kRestartLead);
+  }
+  if (clamped) status_.set_within(kStIntLimit, t, t + kRestartLead, true, false);
+
+  // A completed window still counts its freeze reasons, but its integrator
+  // update is discarded. One whose loop already ran may or may not have
+  // flagged INT_LIMIT in hardware.
+  if (completing_.valid) completing_.discard = true;
+  status_.make_uncertain(kStIntLimit, t);
+}
+
+// READOUT BANK AND LOOPS
+
+void ModelState::post_window() {
+  const CompletingWindow window = completing_;
+  completing_.valid = false;
+
+  const uint64_t first = window.last_beat + 1;
+  const uint64_t last = window.last_beat + latency() + kPostingSlack;
+  const uint64_t decision = window.next_start - l_apply_ - 3;
+
+  old_bank_ = bank_;
+  bank_ = accumulator_;
+  bank_first_ = first;
+  bank_last_ = last;
+  window_count_ambiguity_.note(window_count_, window_count_ + 1, first, last);
+  ++window_count_;
+
+  uint32_t bits = kStWindowDone;
+  for (const LaneStats& lane : bank_) {
+    if (lane.sat != 0) bits |= kStAccSat;
+  }
+  status_.set_within(bits, first, last, true, false);
+
+  run_loops(window, first, decision);
+}
+
+void ModelState::run_loops(const CompletingWindow& window, uint64_t first, uint64_t deadline) {
+  const int w = window.log2;
+
+  // Window figures
+  std::array<int64_t, kLanes> mean{};
+  std::array<int64_t, kLanes> power{};
+  __int128 power_sum = 0;
+  __int128 sens_sum = 0;
+  bool overrange = false;
+  bool saturated = false;
+  for (int k = 0; k < kLanes; ++k) {
+    const LaneStats& lane = bank_[k];
+    const __int128 square = static_cast<__int128>(lane.sum) * lane.sum;
+    mean[k] = lane.sum;
+    power[k] = static_cast<int64_t>(lane.power - (square >> w));
+    power_sum += power[k];
+    sens_sum += lane.sens;
+    overrange |= lane.ovr != 0;
+    saturated |= lane.sat != 0;
+  }
+  const auto [mean_min, mean_max] = std::minmax_element(mean.begin(), mean.end());
+  const auto [power_min, power_max] = std::minmax_element(power.begin(), power.end());
+
+  // Freeze reasons
+  const int sens_shift = static_cast<int>(config_field(kQualShift, 0, 6));
+  const int spread_shift = static_cast<int>(config_field(kQualShift, 8, 6));
+  const __int128 power_floor = static_cast<__int128>(config_[kPwrFloor]) << w;
+  const int64_t mean_spread = int64_t{config_field(kMeanSpread, 0, 16)} << w;
+  const int64_t ofs_delta = int64_t{config_field(kOfsDelta, 0, 16)} << w;
+  const int ofs_final = static_cast<int>(config_field(kOfsStep, 8, 5));
+
+  bool delta_jump = false;
+  if (ofs_gear_.exp <= ofs_final && previous_dm_held_) {
+    for (int k = 1; k < kLanes; ++k) {
+      const int64_t dm = mean[k] - mean[0];
+      const int64_t change = dm - previous_dm_[k];
+      if ((change < 0 ? -change : change) > ofs_delta) delta_jump = true;
+    }
+  }
+
+  const bool frz_ovr = overrange;
+  const bool frz_sat = saturated;
+  const bool frz_power = power_sum < power_floor;
+  const bool frz_sens = sens_sum < (power_sum >> sens_shift);
+  const bool frz_mean_spread = *mean_max - *mean_min > mean_spread;
+  const bool frz_pwr_spread = *power_max - *power_min > (*power_max >> spread_shift);
+  const std::array<bool, 7> reasons = {frz_ovr,         frz_sat,        frz_power, frz_sens,
+                                       frz_mean_spread, frz_pwr_spread, delta_jump};
+
+  uint32_t reason_bits = 0;
+  for (int i = 0; i < 7; ++i) {
+    if (!reasons[i]) continue;
+    reason_bits |= 1u << (kFreezeShift + i);
+    const uint32_t old_count = counters_[kCntFrzOvr + i];
+    if (old_count < 0xFFFF) ++counters_[kCntFrzOvr + i];
+    counter_ambiguity_[kCntFrzOvr + i].note(old_count, counters_[kCntFrzOvr + i], first, deadline);
+  }
+  if (reason_bits != 0) status_.set_within(reason_bits, first, deadline, true, false);
+
+  if (window.discard) return;
+
+  bool limit = false;
+  const uint32_t cal_ctrl = config_[kCalCtrl];
+  const bool lane0_clean = bank_[0].ovr == 0;
+
+  // Offset loop
+  const bool ofs_enable = (cal_ctrl & 1u) != 0;
+  const bool dc_remove = (cal_ctrl & 0x10u) != 0;
+  const int ofs_leak = static_cast<int>(config_field(kOfsStep, 16, 5));
+  bool ofs_advanced = false;
+  if (ofs_enable && !frz_mean_spread && !delta_jump && lane0_clean &&
+      (bank_[0].sat & kSatSum) == 0) {
+    for (int k = 0; k < kLanes; ++k) {
+      int sign = 0;
+      if (k == 0) {
+        if (!dc_remove) continue;
+        sign = sign_of(mean[0]);
+      } else {
+        if (bank_[k].ovr != 0 || (bank_[k].sat & kSatSum) != 0) continue;
+        sign = sign_of(mean[k] - mean[0]);
+      }
+      int64_t& integrator = ofs_integrator_[k];
+      const int64_t leak = ofs_leak == 0 ? 0 : integrator >> ofs_leak;
+      integrator = saturate(integrator - leak + sign * (int64_t{1} << ofs_gear_.exp),
+                            kOfsIntegratorWidth, &limit);
+      ofs_advanced = true;
+    }
+  }
+  if (ofs_advanced) {
+    for (int k = 1; k < kLanes; ++k) previous_dm_[k] = mean[k] - mean[0];
+    previous_dm_held_ = true;
+    const uint32_t gear_windows = config_field(kOfsGear, 0, 16);
+    if (gear_windows != 0 && ++ofs_gear_.count >= gear_windows) {
+      ofs_gear_.count = 0;
+      if (ofs_gear_.exp > ofs_final) --ofs_gear_.exp;
+    }
+  }
+
+  // Gain loop
+  const bool gain_enable = (cal_ctrl & 2u) != 0;
+  const int gain_leak = static_cast<int>(config_field(kGainStep, 16, 5));
+  const uint8_t gain_sat = kSatSum | kSatPower;
+  bool gain_advanced = false;
+  if (gain_enable && !frz_power && !frz_pwr_spread && lane0_clean &&
+      (bank_[0].sat & gain_sat) == 0) {
+    for (int k = 1; k < kLanes; ++k) {
+      if (bank_[k].ovr != 0 || (bank_[k].sat & gain_sat) != 0) continue;
+      const int sign = -sign_of(power[k] - power[0]);
+      int64_t& integrator = gain_integrator_[k];
+      const int64_t leak = gain_leak == 0 ? 0 : integrator >> gain_leak;
+      integrator = saturate(integrator - leak + sign * (int64_t{1} << gain_gear_.exp),
+                            kGainIntegratorWidth, &limit);
+      gain_advanced = true;
+    }
+  }
+  if (gain_advanced) {
+    const auto [low, high] = std::minmax_element(gain_integrator_.begin(), gain_integrator_.end());
+    const int64_t midrange = (*low + *high) >> 1;
+    for (int64_t& integrator : gain_integrator_) {
+      integrator = saturate(integrator - midrange, kGainIntegratorWidth, &limit);
+    }
+    const uint32_t gear_windows = config_field(kGainGear, 0, 16);
+    const int gain_final = static_cast<int>(config_field(kGainStep, 8, 5));
+    if (gear_windows != 0 && ++gain_gear_.count >= gear_windows) {
+      gain_gear_.count = 0;
+      if (gain_gear_.exp > gain_final) --gain_gear_.exp;
+    }
+  }
+
+  if (limit) status_.set_within(kStIntLimit, first, deadline, true, true);
+}
+
+}  // namespace bdl

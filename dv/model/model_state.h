@@ -1,0 +1,351 @@
+#pragma once
+
+#include <array>
+#include <cstdint>
+
+#include "bdl_model.h"
+
+namespace bdl {
+
+// CONSTANTS
+constexpr uint64_t kNever = ~0ull;
+constexpr int kConfigRegs = 14;
+constexpr int kCounters = 10;
+constexpr int kStatusBits = 19;
+constexpr uint32_t kStatusMask = (1u << kStatusBits) - 1;
+constexpr uint64_t kCycleMask = (1ull << 60) - 1;
+constexpr int kLatencyCorrector = 16;
+constexpr int kLatencyTrimOnly = 6;
+constexpr int kRestartLead = 1024;
+constexpr int kCommitMinLead = 1024;
+constexpr int kCommitPrep = 8;
+constexpr int kFirstWindow = 1024;
+constexpr int kPostingSlack = 64;
+constexpr int kActiveSettle = 4;
+constexpr int64_t kIntegratorOne = 4096;  // 12 fraction bits
+
+enum ConfigReg {
+  kCalCtrl,
+  kOfsStep,
+  kOfsGear,
+  kGainStep,
+  kGainGear,
+  kSkewStep,
+  kSkewGear,
+  kPwrFloor,
+  kQualShift,
+  kMeanSpread,
+  kOfsDelta,
+  kTrimWin,
+  kTrimQ,
+  kTrimHold
+};
+
+enum StatusBit : uint32_t {
+  kStAccSat = 1u << 0,
+  kStIntLimit = 1u << 1,
+  kStTrimLimit = 1u << 2,
+  kStFrzOvr = 1u << 3,
+  kStFrzSat = 1u << 4,
+  kStFrzPower = 1u << 5,
+  kStFrzSens = 1u << 6,
+  kStFrzMeanSpread = 1u << 7,
+  kStFrzPwrSpread = 1u << 8,
+  kStFrzOfsDelta = 1u << 9,
+  kStRealign = 1u << 10,
+  kStCommitCancelled = 1u << 11,
+  kStCommitRefused = 1u << 12,
+  kStCommitLanded = 1u << 13,
+  kStWindowDone = 1u << 14,
+  kStUpdateDropped = 1u << 15,
+  kStSnapReadErr = 1u << 16,
+  kStApbErr = 1u << 17,
+  kStRestartRefused = 1u << 18
+};
+constexpr int kFreezeShift = 3;  // freeze reasons sit at status bits 3 to 9
+constexpr uint32_t kStFreezeAll = 0x7Fu << kFreezeShift;
+constexpr uint32_t kStWindowResult = kStAccSat | kStIntLimit | kStFreezeAll | kStWindowDone;
+
+enum Counter {
+  kCntFrzOvr = 0,
+  kCntUpdateDropped = 7,
+  kCntRealign = 8,
+  kCntCommitCancelled = 9
+};
+
+enum TuserBit : uint32_t {
+  kTuMarker = 1u << 16,
+  kTuRealign = 1u << 17,
+  kTuUpdate = 1u << 18,
+  kTuCommit = 1u << 19,
+  kTuWinStart = 1u << 20
+};
+
+enum SatFlag : uint8_t { kSatSum = 1, kSatPower = 2, kSatMsd = 4, kSatSens = 8 };
+
+// STATUS
+// Sticky bits whose hardware set can fall anywhere in a range of cycles. A
+// bit is unknown while such a range is open, and stays unknown after it if
+// software cleared it inside the range.
+class StatusRegister {
+ public:
+  void set(uint32_t bits);
+  void set_within(uint32_t bits, uint64_t first, uint64_t last, bool certain, bool from_loop);
+  void make_uncertain(uint32_t bits, uint64_t from);
+  void clear(uint32_t bits, uint64_t cycle);
+  void retire(uint64_t cycle);
+  bool busy() const { return count_ != 0; }
+  uint32_t value() const { return value_; }
+  uint32_t fixed(uint64_t read_cycle) const;
+
+ private:
+  struct Pending {
+    uint32_t bits;
+    uint32_t cleared;
+    uint64_t first;
+    uint64_t last;
+    bool certain;
+    bool from_loop;
+  };
+  static constexpr int kSlots = 8;
+
+  uint32_t value_ = 0;
+  uint32_t unknown_ = 0;
+  std::array<Pending, kSlots> pending_{};
+  int count_ = 0;
+  std::array<uint64_t, kStatusBits> last_clear_{};
+};
+
+// A register value that reads either its old or its new value for reads
+// acting on cycles first + 1 to last.
+struct Ambiguity {
+  uint32_t fixed = ~0u;
+  uint64_t first = 0;
+  uint64_t last = 0;
+
+  void note(uint32_t old_value, uint32_t new_value, uint64_t from, uint64_t to);
+  void note_mask(uint32_t same, uint64_t from, uint64_t to);
+  uint32_t mask(uint64_t read_cycle) const {
+    return (read_cycle > first && read_cycle <= last) ? fixed : ~0u;
+  }
+};
+
+// DATA
+struct LaneStats {
+  int64_t sum = 0;
+  int64_t power = 0;
+  int64_t msd = 0;
+  int64_t sens = 0;
+  uint32_t ovr = 0;
+  uint8_t sat = 0;
+};
+using StatsBank = std::array<LaneStats, kLanes>;
+using LaneValues = std::array<int32_t, kLanes>;
+
+// One input beat after the offset and gain stage
+struct FrontBeat {
+  LaneValues y{};
+  LaneValues skew{};
+  uint16_t flag = 0;
+  uint32_t side = 0;    // TUSER bits 20:16
+  uint32_t window = 0;  // window sequence number, 0 outside a window
+  bool window_first = false;
+  bool window_last = false;
+};
+
+struct CorrectedBeat {
+  LaneValues out{};
+  uint16_t own = 0;
+  uint32_t window = 0;
+  bool window_first = false;
+  bool window_last = false;
+};
+
+struct Gear {
+  int exp = 0;
+  uint32_t count = 0;
+};
+
+struct PendingUpdate {
+  uint64_t land = 0;
+  bool decided = false;
+  LaneValues ofs{};
+  LaneValues gain{};
+  LaneValues skew{};
+};
+
+// A completed window whose statistics are not yet in the readout bank
+struct CompletingWindow {
+  bool valid = false;
+  uint32_t seq = 0;
+  int log2 = 12;
+  uint64_t last_beat = 0;
+  uint64_t next_start = 0;
+  bool discard = false;
+};
+
+struct Commit {
+  bool armed = false;
+  bool fired = false;
+  bool stopped_schedule = false;
+  int split = 0;  // N mod 16
+  uint64_t stop_cycle = kNever;
+  uint64_t fire_cycle = kNever;
+  uint64_t land_first = kNever;
+  uint64_t land_last = kNever;
+
+  // Contents frozen at firing
+  uint16_t dirty_ofs = 0;
+  uint16_t dirty_gain = 0;
+  uint16_t dirty_trim = 0;  // SKEW or DTC dirty
+  uint16_t dirty_dtc = 0;
+  uint16_t dirty_cfg = 0;
+  LaneValues ofs{};
+  LaneValues gain{};
+  LaneValues skew{};
+  LaneValues dtc{};
+  std::array<uint32_t, kConfigRegs> config{};
+};
+
+// MODEL STATE
+class ModelState {
+ public:
+  explicit ModelState(bool trim_only_variant);
+
+  OutBeat step(const InBeat& in, DtcDrive* dtc);
+  ApbResult access(const ApbAccess& access);
+  int latency() const { return trim_only ? kLatencyTrimOnly : kLatencyCorrector; }
+
+  const bool trim_only;
+  uint64_t cycle = 0;  // next input cycle
+
+ private:
+  // TIMEBASE
+  uint32_t timebase_step(bool sysref);
+  uint64_t now() const;
+
+  // SCHEDULE AND LOOPS
+  void start_window();
+  void decide_updates();
+  void stop_schedule(uint64_t restart);
+  void calibration_restart();
+  void complete_window();
+  bool land_updates(bool commit_lands);
+  void run_loops(const CompletingWindow& window, uint64_t first, uint64_t deadline);
+  void restart_gear(Gear& gear, ConfigReg step_reg);
+  void count_event(int counter, uint32_t status_bit);
+
+  // COMMITS
+  void fire_commit();
+  bool land_commit(uint32_t* side);
+  void cancel_commit();
+  void change_trim(int lane, int q, int c, int q_step, uint64_t first, uint64_t last);
+
+  // DATA PATH
+  void front_stage(const InBeat& in, FrontBeat& beat) const;
+  void correct_beat(uint64_t beat, OutBeat* out);
+  void accumulate(uint64_t beat);
+  void post_window();
+  void set_active(int lane, int ofs, int gain, int skew);
+
+  // REGISTERS
+  bool read_register(uint16_t addr, uint32_t* data, uint32_t* mask, int* waits);
+  bool write_register(uint16_t addr, uint32_t data, uint32_t byte_mask, uint8_t strb,
+                      int* waits, bool* quiet_error);
+  void write_commit_ctrl(uint32_t op, bool* refused);
+  uint32_t stat_word(const StatsBank& bank, int lane, int field, bool high) const;
+  uint32_t config_field(ConfigReg reg, int lsb, int width) const;
+
+  // Timebase
+  uint64_t index_ = 0;  // idx of the last input cycle
+  uint32_t phase_ = 0;
+  bool last_sysref_ = false;
+  uint64_t last_realign_ = kNever;
+  uint64_t capture_ = 0;
+
+  // Registers
+  uint32_t irq_enable_ = 0;
+  uint32_t window_count_ = 0;
+  int l_apply_ = 0;
+  uint32_t sysref_mode_ = 0;
+  bool sysref_arm_ = false;
+  uint32_t sysref_period_ = 64;
+  uint64_t reload_ = 0;
+  int marker_shift_ = 16;
+  uint64_t commit_n_ = 0;
+  std::array<uint32_t, kConfigRegs> shadow_config_{};
+  std::array<uint32_t, kConfigRegs> config_{};
+  uint16_t dirty_cfg_ = 0;
+  LaneValues shadow_ofs_{};
+  LaneValues shadow_gain_{};
+  LaneValues shadow_skew_{};
+  LaneValues shadow_dtc_{};
+  uint16_t dirty_ofs_ = 0;
+  uint16_t dirty_gain_ = 0;
+  uint16_t dirty_skew_ = 0;
+  uint16_t dirty_dtc_ = 0;
+  std::array<uint32_t, kCounters> counters_{};
+  std::array<Ambiguity, kCounters> counter_ambiguity_{};
+  Ambiguity window_count_ambiguity_;
+  uint32_t high_latch_ = 0;
+  uint32_t high_latch_mask_ = ~0u;
+  StatusRegister status_;
+  bool restart_request_ = false;
+
+  // Coefficients in effect at the front and skew stages
+  LaneValues active_ofs_{};
+  LaneValues active_gain_{};
+  LaneValues active_skew_{};
+  std::array<Ambiguity, kLanes> active_ofs_ambiguity_{};
+  std::array<Ambiguity, kLanes> active_gain_ambiguity_{};
+
+  // Trim
+  LaneValues trim_q_{};
+  LaneValues trim_c_{};
+  int q_step_ = 1510;
+  LaneValues committed_total_{};  // T' of the last commit that landed SKEW or DTC
+  std::array<Ambiguity, kLanes> trim_ambiguity_{};
+  std::array<Ambiguity, kLanes> skew_ambiguity_{};
+  std::array<int8_t, kLanes> dtc_code_{};
+
+  // Loops
+  std::array<int64_t, kLanes> ofs_integrator_{};
+  std::array<int64_t, kLanes> gain_integrator_{};
+  LaneValues committed_ofs_{};
+  LaneValues committed_gain_{};
+  Gear ofs_gear_;
+  Gear gain_gear_;
+  std::array<int64_t, kLanes> previous_dm_{};
+  bool previous_dm_held_ = false;
+
+  // Schedule
+  bool schedule_stopped_ = true;
+  uint64_t next_start_ = kFirstWindow;
+  bool window_active_ = false;
+  uint32_t window_seq_ = 0;
+  uint64_t window_first_ = 0;
+  uint64_t window_last_ = 0;
+  uint64_t window_next_ = 0;
+  int window_log2_ = 12;
+  uint16_t lfsr_ = 0xACE1;
+  CompletingWindow completing_;
+  std::array<PendingUpdate, 4> updates_{};
+  int update_count_ = 0;
+
+  // Commit
+  Commit commit_;
+
+  // Statistics
+  StatsBank accumulator_{};
+  uint32_t accumulator_window_ = 0;
+  StatsBank bank_{};
+  StatsBank old_bank_{};
+  uint64_t bank_first_ = 0;
+  uint64_t bank_last_ = 0;
+
+  // Beat rings
+  std::array<FrontBeat, 4> front_{};
+  std::array<CorrectedBeat, 4> corrected_{};
+};
+
+}  // namespace bdl

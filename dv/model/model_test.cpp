@@ -1,0 +1,684 @@
+// The testbench build compiles every source in this folder, so the main of
+// this test is only built when model.mk defines BDL_MODEL_TEST.
+#ifdef BDL_MODEL_TEST
+
+#include <cstdio>
+#include <functional>
+#include <string>
+#include <vector>
+
+#include "bdl_model.h"
+#include "bdl_model_lag.h"
+
+namespace {
+
+int failures = 0;
+int checks = 0;
+
+void expect(bool ok, const std::string& what) {
+  ++checks;
+  if (!ok) {
+    ++failures;
+    std::printf("FAIL %s\n", what.c_str());
+  }
+}
+
+void expect_eq(long long got, long long want, const std::string& what) {
+  expect(got == want,
+         what + ": got " + std::to_string(got) + ", expected " + std::to_string(want));
+}
+
+// REGISTER OFFSETS
+constexpr uint16_t kCtrl = 0x008;
+constexpr uint16_t kStatus = 0x00C;
+constexpr uint16_t kWindowCount = 0x014;
+constexpr uint16_t kLApply = 0x018;
+constexpr uint16_t kTbCountLo = 0x020;
+constexpr uint16_t kSysrefCtrl = 0x028;
+constexpr uint16_t kSysrefPeriod = 0x02C;
+constexpr uint16_t kReloadLo = 0x030;
+constexpr uint16_t kSysrefCaptLo = 0x038;
+constexpr uint16_t kMarkerShift = 0x040;
+constexpr uint16_t kCommitNLo = 0x050;
+constexpr uint16_t kCommitCtrl = 0x058;
+constexpr uint16_t kDirtyOfs = 0x060;
+constexpr uint16_t kCalCtrl = 0x080;
+constexpr uint16_t kCounter = 0x0C0;
+
+constexpr uint16_t ofs_reg(int lane) { return static_cast<uint16_t>(0x100 + 16 * lane); }
+constexpr uint16_t gain_reg(int lane) { return static_cast<uint16_t>(0x104 + 16 * lane); }
+constexpr uint16_t skew_reg(int lane) { return static_cast<uint16_t>(0x108 + 16 * lane); }
+constexpr uint16_t dtc_reg(int lane) { return static_cast<uint16_t>(0x10C + 16 * lane); }
+constexpr uint16_t act_reg(int lane, int word) {
+  return static_cast<uint16_t>(0x200 + 16 * lane + 4 * word);
+}
+constexpr uint16_t stat_reg(int lane, int field) {
+  return static_cast<uint16_t>(0x400 + 64 * lane + 8 * field);
+}
+
+constexpr uint32_t kTuMarker = 1u << 16;
+constexpr uint32_t kTuRealign = 1u << 17;
+constexpr uint32_t kTuUpdate = 1u << 18;
+constexpr uint32_t kTuCommit = 1u << 19;
+constexpr uint32_t kTuWinStart = 1u << 20;
+
+// BENCH
+class Bench {
+ public:
+  explicit Bench(bool trim_only)
+      : trim_only(trim_only), model_(trim_only), lag_(bdl::output_lag(trim_only)) {}
+
+  const bool trim_only;
+  std::function<void(uint64_t, bdl::InBeat&)> source;
+
+  uint64_t cycle() const { return model_.cycle_count(); }
+  const bdl::OutBeat& beat(uint64_t c) const { return beats_.at(c); }
+  const bdl::DtcDrive& dtc(uint64_t c) const { return dtc_.at(c); }
+
+  void run(uint64_t count) {
+    for (uint64_t i = 0; i < count; ++i) {
+      const uint64_t c = cycle();
+      bdl::InBeat in;
+      if (source) source(c, in);
+      bdl::DtcDrive drive;
+      const bdl::OutBeat out = model_.cycle(in, &drive);
+      dtc_.push_back(drive);
+      if (c >= static_cast<uint64_t>(lag_)) beats_.push_back(out);
+    }
+  }
+
+  // Runs until every beat up to and including the given cycle is out
+  void run_past(uint64_t c) {
+    while (beats_.size() <= c) run(1);
+  }
+
+  void run_to(uint64_t c) {
+    if (cycle() < c) run(c - cycle());
+  }
+
+  // Every access acts on the cycle it is issued in, which then runs
+  bdl::ApbResult access(bool write, uint16_t addr, uint32_t data = 0, uint8_t strb = 0xF) {
+    bdl::ApbAccess request;
+    request.write = write;
+    request.addr = addr;
+    request.wdata = data;
+    request.strb = write ? strb : 0;
+    last_cycle = cycle();
+    const bdl::ApbResult result = model_.apb(request);
+    run(1);
+    return result;
+  }
+  bool write(uint16_t addr, uint32_t data, uint8_t strb = 0xF) {
+    return !access(true, addr, data, strb).slverr;
+  }
+  uint32_t read(uint16_t addr) { return access(false, addr).rdata; }
+  uint64_t read64(uint16_t addr) {
+    const uint64_t low = read(addr);
+    return low | (uint64_t{read(static_cast<uint16_t>(addr + 4))} << 32);
+  }
+
+  uint64_t last_cycle = 0;
+
+ private:
+  bdl::Model model_;
+  int lag_;
+  std::vector<bdl::OutBeat> beats_;
+  std::vector<bdl::DtcDrive> dtc_;
+};
+
+std::string variant(const Bench& bench) { return bench.trim_only ? "trim-only" : "corrector"; }
+
+// Commit now and return the landing cycle, which is now + 1024 + L_apply + 8
+uint64_t commit_now(Bench& bench, int l_apply) {
+  const bdl::ApbResult result = bench.access(true, kCommitCtrl, 2);
+  expect(!result.slverr, variant(bench) + " commit now accepted");
+  return bench.last_cycle + 1024 + l_apply + 8;
+}
+
+// OFFSET AND GAIN ARITHMETIC
+void test_front(bool trim_only) {
+  Bench bench(trim_only);
+  const std::string name = variant(bench) + " front";
+  const std::array<int, 16> code = {100, -2048, 2047, 0, 0, 5, 5, 5, 5, 5, 5, 5, 5, 5, 5, 5};
+  bench.source = [&](uint64_t, bdl::InBeat& in) {
+    for (int k = 0; k < 16; ++k) in.code[k] = static_cast<int16_t>(code[k]);
+  };
+
+  const std::array<int, 5> ofs = {32, 2047, -2048, 3, 17};
+  const std::array<int, 5> gain = {1048, -32768, 0, 32767, 32767};
+  for (int k = 0; k < 5; ++k) {
+    bench.write(ofs_reg(k), static_cast<uint32_t>(ofs[k]));
+    bench.write(gain_reg(k), static_cast<uint32_t>(gain[k]));
+  }
+  expect_eq(bench.read(ofs_reg(2)), 0xFFFFF800u, name + " OFS read sign-extended");
+  expect_eq(bench.read(kDirtyOfs), 0x1F, name + " DIRTY_OFS");
+
+  const uint64_t land = commit_now(bench, 0);
+  bench.run_past(land + 8);
+
+  // 16 x - ofs, then the gain with round-half-up at 2^-20
+  const std::array<int, 16> before = {1600, -32768, 32752, 0, 0, 80, 80, 80,
+                                      80,   80,     80,    80, 80, 80, 80, 80};
+  const std::array<int, 16> after = {1570, -32768, 32767, -3, -18, 80, 80, 80,
+                                     80,   80,     80,    80, 80, 80, 80, 80};
+  for (int k = 0; k < 16; ++k) {
+    const std::string lane = name + " lane " + std::to_string(k);
+    expect_eq(bench.beat(land - 1).sample[k], before[k], lane + " before");
+    expect_eq(bench.beat(land).sample[k], after[k], lane + " after");
+  }
+
+  // Front clamps on lanes 1 and 2 spread to samples n - 7 to n + 7 in the corrector
+  const uint32_t flags_before = trim_only ? 0 : 0xFC00;
+  const uint32_t flags_after = trim_only ? 0x0006 : 0xFFFF;
+  expect_eq(bench.beat(land - 1).tuser, flags_before, name + " TUSER before landing");
+  expect_eq(bench.beat(land).tuser, flags_after | kTuCommit, name + " TUSER on landing");
+  expect_eq(bench.beat(land + 1).tuser, flags_after | kTuWinStart,
+            name + " TUSER after landing, where the schedule restarts");
+
+  bench.run_to(land + 5);
+  expect_eq(bench.read(act_reg(0, 0)), 32, name + " ACT_OFS lane 0");
+  expect_eq(bench.read(act_reg(1, 1)), 0xFFFF8000u, name + " ACT_GAIN lane 1");
+  expect_eq(bench.read(kStatus) & (1u << 13), 1u << 13, name + " COMMIT_LANDED");
+}
+
+// SKEW FILTER
+void test_skew_filter() {
+  Bench bench(false);
+  uint64_t impulse_lane4 = ~0ull;
+  uint64_t impulse_lane3 = ~0ull;
+  bench.source = [&](uint64_t c, bdl::InBeat& in) {
+    if (c == impulse_lane4) in.code[4] = 1000;
+    if (c == impulse_lane3) in.code[3] = 1000;
+  };
+  bench.write(skew_reg(4), 32767);
+  bench.write(skew_reg(5), static_cast<uint32_t>(-20000));
+  const uint64_t land = commit_now(bench, 0);
+  impulse_lane4 = land + 10;
+  impulse_lane3 = land + 20;
+  bench.run_past(land + 30);
+
+  // d = (h[i] (y[n+i] - y[n-i]) + 2^14) >>> 15, out = y - ((c d + 2^21) >>> 22)
+  const bdl::OutBeat& first = bench.beat(land + 10);
+  expect_eq(first.sample[4], 16000, "skew filter impulse sample");
+  expect_eq(first.sample[5], -75, "skew filter lane 5 after impulse (d = -15728)");
+  expect_eq(first.sample[3], 0, "skew filter lane 3 has zero c");
+  const bdl::OutBeat& second = bench.beat(land + 20);
+  expect_eq(second.sample[4], 123, "skew filter lane 4 after impulse (d = -15728)");
+  expect_eq(second.sample[5], 36, "skew filter lane 5 two after impulse (d = 7465)");
+  expect_eq(second.tuser & 0xFFFF, 0, "skew filter no flags");
+
+  bench.run_to(land + 40);
+  expect_eq(bench.read(act_reg(4, 2)), 32767, "ACT_SKEW lane 4");
+  expect_eq(bench.read(act_reg(5, 3)), static_cast<uint32_t>(-20000) << 16, "ACT_TRIM lane 5");
+}
+
+// Output and derivative clamps of lane 4 with the taps at full scale against it
+void test_skew_clamp() {
+  Bench bench(false);
+  uint64_t centre = ~0ull;
+  bench.source = [&](uint64_t c, bdl::InBeat& in) {
+    for (int k = 0; k < 16; ++k) {
+      const long long n = 16 * static_cast<long long>(c) + k;
+      const long long offset = n - 16 * static_cast<long long>(centre) - 4;
+      int value = 0;
+      if (offset == 0) value = 2047;
+      if (offset >= 1 && offset <= 7) value = (offset % 2 == 0) ? 2047 : -2047;
+      if (offset <= -1 && offset >= -7) value = (offset % 2 == 0) ? -2047 : 2047;
+      in.code[k] = static_cast<int16_t>(value);
+    }
+  };
+  bench.write(skew_reg(4), 32767);
+  const uint64_t land = commit_now(bench, 0);
+  centre = land + 10;
+  bench.run_past(centre + 2);
+
+  // a = -72265 * 65504, d clamps at -131072, out = 32752 + 1024 clamps at 32767
+  const bdl::OutBeat& out = bench.beat(centre);
+  expect_eq(out.sample[4], 32767, "skew clamp sample");
+  expect_eq(out.tuser & 0xFFFF, 1u << 4, "skew clamp flags only the lane with nonzero c");
+}
+
+// GAP LFSR
+void test_schedule(bool trim_only) {
+  Bench bench(trim_only);
+  const std::string name = variant(bench) + " schedule";
+
+  // Window 0 ends on 5119 and is posted within 64 cycles of its last beat leaving
+  const uint64_t posted = 5119 + (trim_only ? 6 : 16) + 64;
+  bench.run_to(5120);
+  bdl::ApbResult count = bench.access(false, kWindowCount);
+  expect(count.rdata == 0 && count.rdata_mask == ~0u, name + " WINDOW_COUNT before posting");
+  count = bench.access(false, kWindowCount);
+  expect_eq(count.rdata_mask, ~1u, name + " WINDOW_COUNT mask while posting");
+  bench.run_to(posted);
+  count = bench.access(false, kWindowCount);
+  expect_eq(count.rdata_mask, ~1u, name + " WINDOW_COUNT mask at the posting limit");
+  count = bench.access(false, kWindowCount);
+  expect(count.rdata == 1 && count.rdata_mask == ~0u, name + " WINDOW_COUNT after posting");
+  bench.run_past(21000);
+
+  // l = 0x59C3, 0xB387, 0x670F, 0xCE1E gives gaps of 963, 903, 783 and 542
+  const std::vector<uint64_t> starts = {1024, 6083, 11082, 15961, 20599};
+  std::vector<uint64_t> seen;
+  std::vector<uint64_t> updates;
+  for (uint64_t c = 0; c <= 21000; ++c) {
+    if (bench.beat(c).tuser & kTuWinStart) seen.push_back(c);
+    if (bench.beat(c).tuser & kTuUpdate) updates.push_back(c);
+  }
+  expect(seen == starts, name + " window starts");
+  expect(updates == std::vector<uint64_t>(starts.begin() + 1, starts.end()), name + " updates");
+  expect_eq(bench.read(kWindowCount), 4, name + " WINDOW_COUNT");
+  expect_eq(bench.read(kCommitCtrl), 0, name + " COMMIT_CTRL while running");
+}
+
+// COMMIT LANE SPLIT
+void test_commit_split(bool trim_only) {
+  Bench bench(trim_only);
+  const std::string name = variant(bench) + " split";
+  bench.source = [](uint64_t, bdl::InBeat& in) { in.code.fill(100); };
+
+  const int l_apply = 5;
+  bench.write(kLApply, l_apply);
+  for (int k = 0; k < 16; ++k) bench.write(ofs_reg(k), static_cast<uint32_t>(16 * (k + 1)));
+  bench.write(dtc_reg(2), static_cast<uint32_t>(-7));
+  bench.write(dtc_reg(9), 12);
+
+  // N = 16 n + 6 with F = n - 13
+  const uint64_t n = bench.cycle() + 1500;
+  const uint64_t fire = n - l_apply - 8;
+  bench.write(kCommitNLo, static_cast<uint32_t>(16 * n + 6));
+  bench.write(kCommitNLo + 4, 0);
+  const bdl::ApbResult arm = bench.access(true, kCommitCtrl, 1);
+  expect(!arm.slverr, name + " arm accepted");
+  expect_eq(arm.wait_states, 3, name + " COMMIT_CTRL write wait states");
+  expect_eq(bench.read(kCommitCtrl), 0x5, name + " armed and schedule stopped");
+
+  // A gain write acting on F is in the commit, an offset write on F + 1 is not
+  bench.run_to(fire);
+  bench.write(gain_reg(1), 1048);
+  bench.write(ofs_reg(0), 1);
+  expect_eq(bench.read(kCommitCtrl), 0x6, name + " fired");
+  expect_eq(bench.read(kDirtyOfs), 0x1, name + " later write stays dirty");
+
+  // The schedule restarts on the cycle after the last landing cycle
+  bench.run_to(n + 2);
+  expect_eq(bench.read(kCommitCtrl), 0x4, name + " landed, schedule still stopped");
+  expect_eq(bench.read(kCommitCtrl), 0x0, name + " schedule restarted");
+  expect_eq(bench.beat(n + 2).tuser & kTuWinStart, kTuWinStart, name + " window after landing");
+  bench.run_past(n + 3);
+
+  for (int k = 0; k < 16; ++k) {
+    const int lowered = 1600 - 16 * (k + 1);
+    const std::string lane = name + " lane " + std::to_string(k);
+    expect_eq(bench.beat(n - 1).sample[k], 1600, lane + " before");
+    expect_eq(bench.beat(n).sample[k], k >= 6 ? lowered : 1600, lane + " on n");
+    expect_eq(bench.beat(n + 1).sample[k], k == 1 ? 1570 : lowered, lane + " on n + 1");
+  }
+  expect_eq(bench.beat(n - 1).tuser & kTuCommit, 0, name + " no commit bit before n");
+  expect_eq(bench.beat(n).tuser & kTuCommit, kTuCommit, name + " commit bit on n");
+  expect_eq(bench.beat(n + 1).tuser & kTuCommit, kTuCommit, name + " commit bit on n + 1");
+  expect_eq(bench.beat(n + 2).tuser & kTuCommit, 0, name + " no commit bit after");
+
+  // DTC strobes at E_1, E_{n - L} for lane 9 and E_{n + 1 - L} for lane 2
+  std::vector<uint64_t> strobe_cycles;
+  for (uint64_t c = 0; c < bench.cycle(); ++c) {
+    if (bench.dtc(c).update != 0) strobe_cycles.push_back(c);
+  }
+  expect(strobe_cycles == std::vector<uint64_t>{1, n - l_apply, n + 1 - l_apply},
+         name + " strobe cycles");
+  expect_eq(bench.dtc(1).update, 0xFFFF, name + " reset strobe");
+  expect_eq(bench.dtc(n - l_apply).update, 1u << 9, name + " strobe on n - L");
+  expect_eq(bench.dtc(n - l_apply).code[9], 12, name + " code of lane 9");
+  expect_eq(bench.dtc(n + 1 - l_apply).update, 1u << 2, name + " strobe on n + 1 - L");
+  expect_eq(bench.dtc(n + 1 - l_apply).code[2], -7, name + " code of lane 2");
+
+  // ACT_TRIM and ACT_SKEW of a committed DTC code with Q = 1510
+  bench.run_to(n + 10);
+  expect_eq(bench.read(act_reg(2, 3)), (static_cast<uint32_t>(10570) << 16) | 0xFFF9u,
+            name + " ACT_TRIM lane 2");
+  expect_eq(bench.read(act_reg(2, 2)), 0, name + " ACT_SKEW lane 2");
+}
+
+// REFUSALS AND ERRORS
+void test_refusals(bool trim_only) {
+  Bench bench(trim_only);
+  const std::string name = variant(bench) + " refusal";
+  constexpr uint32_t kApbErr = 1u << 17;
+  constexpr uint32_t kRefused = 1u << 12;
+  constexpr uint32_t kRestartRefused = 1u << 18;
+
+  bdl::ApbResult result = bench.access(false, 0x0FC);
+  expect(result.slverr && result.rdata == 0, name + " unmapped read");
+  expect_eq(bench.read(kStatus), kApbErr, name + " APB_ERR");
+  bench.write(kStatus, kApbErr);
+  expect(!bench.write(0x000, 1), name + " write to ID");
+  expect(!bench.write(kCalCtrl, 0x0B03), name + " WIN_LOG2 of 11");
+  expect(!bench.write(kMarkerShift, 3), name + " MARKER_SHIFT of 3");
+  expect_eq(bench.read(kCalCtrl), 0x0C03, name + " CAL_CTRL unchanged");
+  expect_eq(bench.read(0x070), 0, name + " no dirty bit from a refused write");
+  expect_eq(bench.read(kStatus), kApbErr, name + " APB_ERR again");
+  bench.write(kStatus, ~0u);
+
+  // Minimum lead: F - now must be at least 1024
+  uint64_t now = bench.cycle() + 1;
+  bench.write(kCommitNLo, static_cast<uint32_t>(16 * (now + 1023 + 8)));
+  result = bench.access(true, kCommitCtrl, 1);
+  expect(result.slverr && result.wait_states == 3, name + " lead of 1023");
+  expect_eq(bench.read(kStatus), kRefused, name + " COMMIT_REFUSED without APB_ERR");
+  now = bench.cycle() + 1;
+  bench.write(kCommitNLo, static_cast<uint32_t>(16 * (now + 1024 + 8)));
+  expect(bench.write(kCommitCtrl, 1), name + " lead of 1024");
+
+  // Armed commit
+  expect(!bench.write(kCommitCtrl, 2), name + " second arming");
+  expect(!bench.write(kCommitCtrl, 5), name + " two operations");
+  expect(!bench.write(kLApply, 3), name + " L_APPLY while armed");
+  expect(!bench.write(kCtrl, 1), name + " CAL_RESTART while armed");
+  expect_eq(bench.read(kStatus), kRefused | kApbErr | kRestartRefused, name + " status");
+  expect(bench.write(kCommitCtrl, 0), name + " empty COMMIT_CTRL write");
+  expect(bench.write(kCommitCtrl, 4), name + " cancel");
+  expect_eq(bench.read(kCounter + 4 * 9), 1, name + " COMMIT_CANCELLED counter");
+  expect_eq(bench.read(kCommitCtrl), 0x4, name + " nothing armed");
+  expect(bench.write(kLApply, 3), name + " L_APPLY after cancel");
+
+  // Wait states
+  expect_eq(bench.access(false, act_reg(3, 1)).wait_states, 1, name + " active block wait");
+  expect_eq(bench.access(false, stat_reg(7, 3)).wait_states, 1, name + " statistics wait");
+  expect_eq(bench.access(false, kStatus).wait_states, 0, name + " status wait");
+}
+
+// STATISTICS, FREEZE RULES AND THE OFFSET LOOP
+void test_offset_window(bool trim_only) {
+  Bench bench(trim_only);
+  const std::string name = variant(bench) + " offset window";
+  bench.source = [](uint64_t c, bdl::InBeat& in) {
+    in.code.fill(100);
+    in.code[3] = 110;
+    in.code[7] = 110;
+    if (c == 2000) in.ovr = 1u << 7;
+  };
+  // ACT_OFS may read either value for four cycles after the landing beat
+  bench.run_to(6083);
+  for (uint64_t t = 6083; t <= 6088; ++t) {
+    const bdl::ApbResult result = bench.access(false, act_reg(3, 0));
+    const bool settling = t >= 6084 && t <= 6087;
+    const std::string when = " on " + std::to_string(t);
+    expect_eq(result.rdata_mask, settling ? ~0x10u : ~0u, name + " ACT_OFS mask" + when);
+    if (!settling) expect_eq(result.rdata, t == 6083 ? 0 : 16, name + " ACT_OFS" + when);
+  }
+  bench.run_to(6100);
+
+  // Constant lanes: P_k = 0, so only FRZ_POWER and FRZ_OVR hold
+  expect_eq(bench.read(kWindowCount), 1, name + " WINDOW_COUNT");
+  expect_eq(bench.read(kStatus), (1u << 14) | (1u << 5) | (1u << 3), name + " STATUS");
+  expect_eq(bench.read(kCounter + 4 * 0), 1, name + " FRZ_OVR counter");
+  expect_eq(bench.read(kCounter + 4 * 2), 1, name + " FRZ_POWER counter");
+  expect_eq(bench.read(kCounter + 4 * 4), 0, name + " FRZ_MEAN_SPREAD counter");
+
+  // W = 4096 beats of y = 1600 and 1760
+  expect_eq(static_cast<long long>(bench.read64(stat_reg(0, 0))), 6553600, name + " SUM_0");
+  expect_eq(static_cast<long long>(bench.read64(stat_reg(3, 0))), 7208960, name + " SUM_3");
+  expect_eq(static_cast<long long>(bench.read64(stat_reg(3, 1))), 12687769600, name + " POWER_3");
+  expect_eq(static_cast<long long>(bench.read64(stat_reg(3, 2))), 104857600, name + " MSD_3");
+  expect_eq(static_cast<long long>(bench.read64(stat_reg(4, 2))), 104857600, name + " MSD_4");
+  expect_eq(static_cast<long long>(bench.read64(stat_reg(0, 2))), 0, name + " MSD_0");
+  expect_eq(static_cast<long long>(bench.read64(stat_reg(2, 3))), 104857600, name + " SENS_2");
+  expect_eq(static_cast<long long>(bench.read64(stat_reg(3, 3))), 0, name + " SENS_3");
+  expect_eq(bench.read(0x430 + 64 * 7), 1, name + " OVR_7");
+  expect_eq(bench.read(0x430 + 64 * 6), 0, name + " OVR_6");
+
+  // Lane 3 steps by 2^16 integrator LSBs, lane 7 is frozen by its own overrange
+  bench.run_past(6090);
+  expect_eq(bench.beat(6082).sample[3], 1760, name + " lane 3 before the update");
+  expect_eq(bench.beat(6083).sample[3], 1744, name + " lane 3 on the update");
+  expect_eq(bench.beat(6083).sample[7], 1760, name + " lane 7 frozen");
+  expect_eq(bench.beat(6083).tuser & (kTuUpdate | kTuWinStart), kTuUpdate | kTuWinStart,
+            name + " update beat");
+  expect_eq(bench.read(act_reg(3, 0)), 16, name + " ACT_OFS lane 3");
+}
+
+// GAIN LOOP ON P_k
+void test_gain_window(bool trim_only) {
+  Bench bench(trim_only);
+  const std::string name = variant(bench) + " gain window";
+  bench.source = [](uint64_t c, bdl::InBeat& in) {
+    const int sign = (c % 2 == 0) ? 1 : -1;
+    in.code.fill(static_cast<int16_t>(100 * sign));
+    in.code[5] = static_cast<int16_t>(104 * sign);
+  };
+  bench.run_to(6100);
+
+  // P_k = A_k with zero means, lane 5 has the most power and is turned down
+  expect_eq(bench.read(kStatus), 1u << 14, name + " no freeze reason");
+  expect_eq(static_cast<long long>(bench.read64(stat_reg(5, 1))), 11341398016, name + " POWER_5");
+  expect_eq(static_cast<long long>(bench.read64(stat_reg(0, 0))), 0, name + " SUM_0");
+
+  // G_5 = -2^22, then the midrange -2^21 is taken from all sixteen lanes
+  expect_eq(bench.read(act_reg(5, 1)), static_cast<uint32_t>(-512), name + " ACT_GAIN lane 5");
+  expect_eq(bench.read(act_reg(0, 1)), 512, name + " ACT_GAIN lane 0");
+  bench.run_past(6090);
+  const bool even = 6084 % 2 == 0;
+  expect_eq(bench.beat(6084).sample[0], even ? 1601 : -1601, name + " lane 0 output");
+  expect_eq(bench.beat(6084).sample[5], even ? 1663 : -1663, name + " lane 5 output");
+  expect_eq(bench.beat(6085).sample[5], even ? -1663 : 1663, name + " lane 5 next output");
+}
+
+// TIMEBASE
+void test_timebase(bool trim_only) {
+  Bench bench(trim_only);
+  const std::string name = variant(bench) + " timebase";
+  uint64_t pulse = ~0ull;
+  bench.source = [&](uint64_t c, bdl::InBeat& in) { in.sysref = c >= pulse && c < pulse + 3; };
+
+  bench.write(kReloadLo, 0x9ABCDEF7u);
+  bench.write(kReloadLo + 4, 0x12345678u);
+  bench.write(kSysrefCtrl, 0x11);
+  expect_eq(bench.read(kSysrefCtrl), 0x11, name + " armed");
+  const uint64_t first_pulse = bench.cycle() + 10;
+  pulse = first_pulse;
+
+  // A clear on the realigning cycle loses against the set
+  bench.run_to(pulse);
+  bench.write(kStatus, 1u << 10);
+  expect_eq(bench.read(kStatus), 1u << 10, name + " REALIGN set wins");
+
+  // Commit arming is refused for three cycles after a realignment
+  expect_eq(static_cast<long long>(bench.cycle()), static_cast<long long>(pulse + 2),
+            name + " arming cycle");
+  expect(!bench.write(kCommitCtrl, 2), name + " arming two cycles after realign");
+  expect(!bench.write(kCommitCtrl, 2), name + " arming three cycles after realign");
+  expect(bench.write(kCommitCtrl, 2), name + " arming four cycles after realign");
+  expect_eq(bench.read(kSysrefCtrl), 0x01, name + " ARM cleared");
+  bench.run_past(pulse + 2);
+  expect_eq(bench.beat(pulse).tuser & kTuRealign, kTuRealign, name + " realign bit");
+  expect_eq(bench.beat(pulse - 1).tuser & kTuRealign, 0, name + " no realign before");
+  expect_eq(bench.beat(pulse + 1).tuser & kTuRealign, 0, name + " one realign only");
+
+  const uint64_t base = 0x123456789ABCDEF0ull;
+  const uint64_t t = bench.cycle();
+  expect_eq(static_cast<long long>(bench.read64(kTbCountLo)),
+            static_cast<long long>(base + 16 * (t - 1 - pulse)), name + " TB_COUNT");
+  expect_eq(static_cast<long long>(bench.read64(kSysrefCaptLo)), static_cast<long long>(16 * pulse),
+            name + " SYSREF_CAPT");
+  expect_eq(bench.read(kCounter + 4 * 8), 1, name + " REALIGN counter");
+
+  // A continuous-mode edge off phase realigns and cancels the armed commit
+  bench.write(kSysrefPeriod, 64);
+  bench.write(kSysrefCtrl, 2);
+  pulse = bench.cycle() + 5;
+  if ((pulse - first_pulse) % 64 == 0) ++pulse;
+  bench.run_past(pulse + 1);
+  expect_eq(bench.beat(pulse).tuser & kTuRealign, kTuRealign, name + " continuous realign");
+  expect_eq(bench.read(kCounter + 4 * 9), 1, name + " commit cancelled by realignment");
+  expect_eq(bench.read(kCommitCtrl) & 3, 0, name + " nothing armed");
+
+  // Markers at idx multiples of 2^MARKER_SHIFT
+  bench.write(kMarkerShift, 5);
+  bench.run_past(bench.cycle() + 4);
+  const uint64_t c = bench.cycle() - 3;
+  const bool marked = (bench.beat(c).tuser & kTuMarker) != 0;
+  const bool next_marked = (bench.beat(c + 1).tuser & kTuMarker) != 0;
+  expect(marked != next_marked, name + " marker every other beat at MARKER_SHIFT 5");
+}
+
+// CALIBRATION RESTART
+void test_restart(bool trim_only) {
+  Bench bench(trim_only);
+  const std::string name = variant(bench) + " restart";
+  bench.run_to(5500);
+  const bool ok = bench.write(kCtrl, 1);
+  expect(ok, name + " accepted");
+  const uint64_t t = bench.last_cycle;
+  bench.run_past(t + 1100);
+
+  // Window 0 completed and counts, its update on 6083 is dropped
+  expect_eq(bench.read(kWindowCount), 1, name + " WINDOW_COUNT");
+  expect_eq(bench.read(kCounter + 4 * 7), 1, name + " UPDATE_DROPPED counter");
+  expect_eq(bench.read(kStatus) & (1u << 15), 1u << 15, name + " UPDATE_DROPPED");
+  for (uint64_t c = t; c < t + 1100; ++c) {
+    const uint32_t side = bench.beat(c).tuser & (kTuUpdate | kTuWinStart);
+    expect_eq(side, c == t + 1024 ? (kTuUpdate | kTuWinStart) : 0,
+              name + " beat " + std::to_string(c));
+  }
+}
+
+// GEAR, LEAK AND DC REMOVAL
+void test_offset_gear(bool trim_only) {
+  Bench bench(trim_only);
+  const std::string name = variant(bench) + " offset gear";
+  bench.source = [](uint64_t, bdl::InBeat& in) {
+    in.code.fill(100);
+    in.code[3] = 110;
+  };
+  bench.write(kCalCtrl, 0x0C13);
+  bench.write(kCalCtrl + 4, 0x00020810);
+  bench.write(kCalCtrl + 8, 1);
+  const uint64_t restart = commit_now(bench, 0) + 1;
+
+  // Gaps of 963, 903 and 783 cycles after windows of 4096
+  const std::array<uint64_t, 3> update = {restart + 5059, restart + 10058, restart + 14937};
+  const std::array<std::array<int, 3>, 3> expected = {{{16, 0, 16}, {20, 8, 20}, {19, 10, 19}}};
+  for (int i = 0; i < 3; ++i) {
+    bench.run_past(update[i]);
+    expect_eq(bench.beat(update[i]).tuser & kTuUpdate, kTuUpdate, name + " update beat");
+    bench.run_to(update[i] + 10);
+    const std::string step = name + " update " + std::to_string(i + 1);
+    expect_eq(bench.read(act_reg(0, 0)), expected[i][0], step + " lane 0");
+    expect_eq(bench.read(act_reg(1, 0)), expected[i][1], step + " lane 1");
+    expect_eq(bench.read(act_reg(3, 0)), expected[i][2], step + " lane 3");
+  }
+}
+
+// Lane 5 rises by 1 LSB after window 0, so dm_5 moves by 65536 > 3 << 12
+void test_ofs_delta(bool trim_only) {
+  Bench bench(trim_only);
+  const std::string name = variant(bench) + " offset delta";
+  uint64_t bump = ~0ull;
+  bench.source = [&](uint64_t c, bdl::InBeat& in) {
+    in.code.fill(100);
+    in.code[3] = 110;
+    if (c >= bump) in.code[5] = 101;
+  };
+  bench.write(kCalCtrl + 4, 0x0808);
+  const uint64_t restart = commit_now(bench, 0) + 1;
+  bump = restart + 4096 + 100;
+
+  // Window 0 advances and stores dm', windows 1 and 2 are frozen against it
+  bench.run_to(restart + 5059);
+  expect_eq(bench.read(kCounter + 4 * 6), 0, name + " no delta on the first window");
+  bench.run_to(restart + 14937);
+  expect_eq(bench.read(kCounter + 4 * 6), 2, name + " FRZ_OFS_DELTA counter");
+  expect_eq(bench.read(kStatus) & (1u << 9), 1u << 9, name + " FRZ_OFS_DELTA");
+}
+
+// A restart after window 0 completes keeps its count but not its integrator step
+void test_restart_discard(bool trim_only, uint64_t t) {
+  Bench bench(trim_only);
+  const std::string name = variant(bench) + " restart on " + std::to_string(t);
+  bench.source = [](uint64_t, bdl::InBeat& in) {
+    in.code.fill(100);
+    in.code[3] = 110;
+  };
+  bench.run_to(t);
+  bench.write(kCtrl, 1);
+  bench.run_past(t + 1030);
+  expect_eq(bench.beat(t + 1024).tuser & kTuUpdate, kTuUpdate, name + " restart update");
+  expect_eq(bench.beat(t + 1025).sample[3], 1760, name + " lane 3 keeps its offset");
+  expect_eq(bench.read(kWindowCount), 1, name + " WINDOW_COUNT");
+  expect_eq(bench.read(kCounter + 4 * 2), 1, name + " FRZ_POWER counted");
+  expect_eq(bench.read(kCounter + 4 * 7), 1, name + " update of window 0 dropped");
+}
+
+// A commit stop drops the pending update, and the next update carries its step
+void test_commit_stop(bool trim_only) {
+  Bench bench(trim_only);
+  const std::string name = variant(bench) + " commit stop";
+  bench.source = [](uint64_t, bdl::InBeat& in) {
+    in.code.fill(100);
+    in.code[3] = 110;
+  };
+  bench.run_to(5200);
+  const uint64_t land = commit_now(bench, 0);
+  expect_eq(bench.read(kCounter + 4 * 7), 1, name + " UPDATE_DROPPED counter");
+  bench.run_past(land + 4096 + 903 + 2);
+  expect_eq(bench.beat(6083).tuser & kTuUpdate, 0, name + " no update on 6083");
+  expect_eq(bench.beat(land + 1).tuser & kTuWinStart, kTuWinStart, name + " restart after landing");
+  const uint64_t next = land + 1 + 4096 + 903;
+  expect_eq(bench.beat(next - 1).sample[3], 1760, name + " lane 3 before the next update");
+  expect_eq(bench.beat(next).sample[3], 1728, name + " lane 3 carries both steps");
+}
+
+// A committed total skew far from its code clamps c and sets INT_LIMIT
+void test_trim_clamp(bool trim_only) {
+  Bench bench(trim_only);
+  const std::string name = variant(bench) + " trim clamp";
+  bench.write(skew_reg(6), 100000);
+  bench.write(dtc_reg(6), 10);
+  const uint64_t land = commit_now(bench, 0);
+  const uint64_t fire = land - 8;
+
+  bench.run_to(fire + 1);
+  const bdl::ApbResult during = bench.access(false, act_reg(6, 3));
+  expect_eq(during.rdata_mask, ~(0x7FFF000Au), name + " ACT_TRIM mask in flight");
+  bench.run_to(land + 1);
+
+  // c' = 100000 - 10 * 1510 = 84900 clamps at 32767
+  expect_eq(bench.read(act_reg(6, 3)), 0x7FFF000Au, name + " ACT_TRIM");
+  expect_eq(bench.read(act_reg(6, 2)), 47867, name + " ACT_SKEW");
+  expect_eq(bench.read(kStatus) & 0x2, 0x2, name + " INT_LIMIT");
+
+  // A Q commit keeps q and c, so T follows
+  bench.write(kCalCtrl + 0x30, 1000);
+  const uint64_t second = commit_now(bench, 0);
+  bench.run_to(second + 1);
+  expect_eq(bench.read(act_reg(6, 2)), 42767, name + " ACT_SKEW after a Q commit");
+  expect_eq(bench.read(act_reg(6, 3)), 0x7FFF000Au, name + " ACT_TRIM after a Q commit");
+}
+
+}  // namespace
+
+int main() {
+  for (const bool trim_only : {false, true}) {
+    test_front(trim_only);
+    test_schedule(trim_only);
+    test_commit_split(trim_only);
+    test_refusals(trim_only);
+    test_offset_window(trim_only);
+    test_gain_window(trim_only);
+    test_timebase(trim_only);
+    test_restart(trim_only);
+    test_offset_gear(trim_only);
+    test_ofs_delta(trim_only);
+    test_restart_discard(trim_only, 5120);
+    test_restart_discard(trim_only, 5200);
+    test_commit_stop(trim_only);
+    test_trim_clamp(trim_only);
+  }
+  test_skew_filter();
+  test_skew_clamp();
+
+  std::printf("%s: %d checks, %d failed\n", failures == 0 ? "PASS" : "FAIL", checks, failures);
+  return failures == 0 ? 0 : 1;
+}
+
+#endif

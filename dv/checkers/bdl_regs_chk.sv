@@ -1,0 +1,500 @@
+module bdl_regs_chk
+  import bdl_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic                  psel,
+    input logic                  penable,
+    input logic                  pwrite,
+    input logic [APB_ADDR_W-1:0] paddr,
+    input logic [APB_DATA_W-1:0] pwdata,
+    input logic [           3:0] pstrb,
+    input logic                  pready,
+    input logic [APB_DATA_W-1:0] prdata,
+    input logic                  pslverr,
+    input logic                  irq,
+
+    input bdl_cal_cfg_t                              regs_cal_cfg,
+    input bdl_cal_cfg_t                              regs_shadow_cfg,
+    input logic         [ CFG_REGS-1:0]              regs_dirty_cfg,
+    input logic         [    LANES-1:0][  OFS_W-1:0] regs_shadow_ofs,
+    input logic         [    LANES-1:0][ GAIN_W-1:0] regs_shadow_gain,
+    input logic         [    LANES-1:0][TOTAL_W-1:0] regs_shadow_skew,
+    input logic         [    LANES-1:0][  DTC_W-1:0] regs_shadow_dtc,
+    input logic         [    LANES-1:0]              regs_dirty_ofs,
+    input logic         [    LANES-1:0]              regs_dirty_gain,
+    input logic         [    LANES-1:0]              regs_dirty_skew,
+    input logic         [    LANES-1:0]              regs_dirty_dtc,
+    input logic                                      regs_loop_restart_next,
+    input logic         [L_APPLY_W-1:0]              regs_l_apply,
+
+    input logic                         regs_tb_sysref_arm,
+    input logic                         tb_regs_sysref_arm_clear,
+    input logic           [        5:0] regs_tb_marker_shift,
+    input logic           [INDEX_W-1:0] tb_regs_count,
+    input logic           [INDEX_W-1:0] tb_regs_capture,
+    input logic                         regs_tb_commit_start,
+    input bdl_commit_op_t               regs_tb_commit_op,
+    input logic           [INDEX_W-1:0] regs_tb_commit_n,
+    input logic                         regs_tb_commit_go,
+    input logic                         tb_regs_commit_refuse,
+    input logic           [INDEX_W-1:0] tb_regs_commit_n_now,
+    input logic                         tb_regs_commit_armed,
+    input logic                         tb_regs_commit_fired,
+    input logic                         tb_fire,
+    input logic                         tb_regs_evt_landed,
+    input logic                         tb_regs_evt_cancelled,
+    input logic                         tb_regs_evt_realign,
+
+    input logic                 regs_stats_rd_en,
+    input logic     [ACC_W-1:0] stats_regs_rd_data,
+    input logic                 stats_regs_window_done,
+    input logic                 stats_regs_acc_sat,
+    input bdl_frz_t             loop_regs_frz,
+    input logic                 loop_regs_int_limit,
+    input logic                 loop_regs_update_dropped,
+    input logic                 trim_regs_int_limit,
+    input logic                 trim_regs_trim_limit,
+
+    input logic [STATUS_W-1:0]       status_value,
+    input logic [STATUS_W-1:0]       irq_enable,
+    input logic [COUNTERS-1:0][15:0] event_count,
+    input logic [        31:0]       window_count
+);
+
+  // PREADY and PSLVERR are gated by the reset directly, so the reference
+  // flops below also sample the reset. The checker never drives anything.
+  /* verilator lint_off SYNCASYNCNET */
+
+  localparam int FRZ_REASONS = $bits(bdl_frz_t);
+  localparam int CFG_BASE = int'(REG_CAL_CTRL[APB_ADDR_W-1:2]);
+
+  // ACCESS CLASSES
+  logic [APB_ADDR_W-1:0] addr;
+  logic [APB_DATA_W-1:0] byte_mask;
+  logic access;
+  logic done_read;
+  logic done_write;
+  logic write_taken;
+  logic in_active;
+  logic in_stats;
+  logic [3:0] stats_word;
+  logic stats_mapped;
+  logic stats_low;
+  logic high_word_read;
+  logic [2:0] expected_waits;
+  logic [2:0] access_cycles;
+
+  assign addr = {paddr[APB_ADDR_W-1:2], 2'b00};
+  assign byte_mask = {{8{pstrb[3]}}, {8{pstrb[2]}}, {8{pstrb[1]}}, {8{pstrb[0]}}};
+  assign access = psel && penable;
+  assign done_read = pready && !pwrite;
+  assign done_write = pready && pwrite;
+  assign write_taken = done_write && !pslverr;
+
+  assign in_active = addr >= REG_ACTIVE_BASE && addr < REG_ACTIVE_BASE + 16'(16 * LANES);
+  assign in_stats = addr >= REG_STATS_BASE && addr < REG_STATS_BASE + 16'(64 * LANES);
+  assign stats_word = addr[5:2];
+  assign stats_mapped = in_stats && stats_word < 4'd14;
+  assign stats_low = stats_mapped && stats_word < 4'd12 && !stats_word[0];
+  assign high_word_read = addr == REG_TB_COUNT_HI || addr == REG_SYSREF_CAPT_HI ||
+      (stats_mapped && stats_word < 4'd12 && stats_word[0]);
+
+  always_comb begin
+    if (pwrite && addr == REG_COMMIT_CTRL) begin
+      expected_waits = 3'(COMMIT_WAIT);
+    end else if (!pwrite && (in_active || in_stats)) begin
+      expected_waits = 3'd1;
+    end else begin
+      expected_waits = 3'd0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      access_cycles <= '0;
+    end else if (access) begin
+      access_cycles <= pready ? '0 : (access_cycles == '1 ? access_cycles : access_cycles + 3'd1);
+    end
+  end
+
+  // APB PROTOCOL
+  // The reset is checked as a level, not at a clock edge, because it is
+  // asserted asynchronously.
+  always_comb begin
+    if (!rst_n) begin
+      a_low_in_reset : assert (!pready && !pslverr && !irq);
+    end
+  end
+
+  a_ready_only_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) pready |-> access);
+
+  a_error_only_with_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> pready);
+
+  a_wait_states :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access |-> pready == (access_cycles == expected_waits));
+
+  a_setup_then_access :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> access);
+
+  // PWDATA and PSTRB carry nothing on a read, so only writes hold them
+  logic [APB_ADDR_W+APB_DATA_W+4:0] bus_request;
+  logic [APB_ADDR_W+APB_DATA_W+4:0] bus_held;
+  logic bus_waiting;
+
+  assign bus_request = {paddr, pwrite, pwrite ? {pwdata, pstrb} : '0};
+
+  always_ff @(posedge clk) begin
+    bus_held <= bus_request;
+    bus_waiting <= rst_n && access && !pready;
+  end
+
+  a_bus_stable_in_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bus_waiting |-> access && bus_request == bus_held);
+
+  a_read_data_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !done_read |-> prdata == '0);
+
+  a_read_data_known :
+  assert property (@(posedge clk) disable iff (!rst_n) done_read |-> !$isunknown(prdata));
+
+  a_unmapped_read_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) done_read && pslverr |-> prdata == '0);
+
+  // HIGH WORD LATCH
+  logic [APB_DATA_W-1:0] latch_model;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      latch_model <= '0;
+    end else if (done_read && addr == REG_TB_COUNT_LO) begin
+      latch_model <= tb_regs_count[INDEX_W-1:APB_DATA_W];
+    end else if (done_read && addr == REG_SYSREF_CAPT_LO) begin
+      latch_model <= tb_regs_capture[INDEX_W-1:APB_DATA_W];
+    end else if (done_read && stats_low) begin
+      latch_model <= {
+        {(INDEX_W - ACC_W) {stats_regs_rd_data[ACC_W-1]}}, stats_regs_rd_data[ACC_W-1:APB_DATA_W]
+      };
+    end
+  end
+
+  a_high_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_read && high_word_read |-> prdata == latch_model);
+
+  a_count_low_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_read && addr == REG_TB_COUNT_LO |-> prdata == tb_regs_count[APB_DATA_W-1:0]);
+
+  a_capture_low_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_read && addr == REG_SYSREF_CAPT_LO |-> prdata == tb_regs_capture[APB_DATA_W-1:0]);
+
+  a_stats_read_in_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_stats_rd_en |-> access && !pwrite && !pready && stats_mapped);
+
+  // REFERENCE STATE
+  // Every flop below holds the value its register must take at the next
+  // edge, and tracking says that one edge has passed since the reset.
+  logic tracking;
+  logic [LANES-1:0] dirty_ofs_next;
+  logic [LANES-1:0] dirty_gain_next;
+  logic [LANES-1:0] dirty_skew_next;
+  logic [LANES-1:0] dirty_dtc_next;
+  logic [CFG_REGS-1:0] dirty_cfg_next;
+  logic [LANES-1:0] shadow_hold;
+  logic shadow_cfg_hold;
+  logic [LANES-1:0][OFS_W-1:0] shadow_ofs_prev;
+  logic [LANES-1:0][GAIN_W-1:0] shadow_gain_prev;
+  logic [LANES-1:0][TOTAL_W-1:0] shadow_skew_prev;
+  logic [LANES-1:0][DTC_W-1:0] shadow_dtc_prev;
+  bdl_cal_cfg_t shadow_cfg_prev;
+  bdl_cal_cfg_t cal_cfg_next;
+  logic l_apply_hold;
+  logic [L_APPLY_W-1:0] l_apply_prev;
+  logic commit_now_check;
+  logic [INDEX_W-1:0] commit_n_next;
+  logic arm_clear_check;
+  logic [STATUS_W-1:0] status_next;
+  logic [COUNTERS-1:0][15:0] count_next;
+  logic [31:0] window_count_next;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) tracking <= 1'b0;
+    else tracking <= 1'b1;
+  end
+
+  // COMMIT HANDSHAKE
+  logic commit_write;
+  logic commit_op_multiple;
+
+  assign commit_write = access && pwrite && addr == REG_COMMIT_CTRL;
+  assign commit_op_multiple = $countones(pwdata[2:0]) > 1;
+
+  a_commit_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_tb_commit_start == (commit_write && access_cycles == '0));
+
+  a_commit_go :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_tb_commit_go |-> commit_write && pready && !pslverr && $onehot(
+      regs_tb_commit_op
+  ));
+
+  a_commit_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_write && pready && pstrb[0] && pwdata[2:0] != '0 &&
+      (tb_regs_commit_refuse || commit_op_multiple) |-> pslverr && !regs_tb_commit_go);
+
+  a_commit_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_write && pready && pstrb[0] && pwdata[2:0] != '0 && !commit_op_multiple &&
+      !tb_regs_commit_refuse |-> regs_tb_commit_go && !pslverr);
+
+  a_commit_now_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tracking && commit_now_check |-> regs_tb_commit_n == commit_n_next);
+
+  // RESTART AND REFUSED WRITES
+  logic restart_write;
+  logic commit_busy;
+
+  assign restart_write = done_write && addr == REG_CTRL && pstrb[0] && pwdata[CTRL_CAL_RESTART];
+  assign commit_busy   = tb_regs_commit_armed || tb_regs_commit_fired;
+
+  a_restart_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_loop_restart_next |-> restart_write && !pslverr);
+
+  a_restart_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      restart_write && !commit_busy |-> regs_loop_restart_next);
+
+  a_restart_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      restart_write && commit_busy |-> pslverr && !regs_loop_restart_next);
+
+  a_l_apply_locked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tracking && l_apply_hold |-> regs_l_apply == l_apply_prev);
+
+  a_win_log2_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_shadow_cfg.win_log2 >= WIN_LOG2_W'(WIN_LOG2_MIN) &&
+      regs_shadow_cfg.win_log2 <= WIN_LOG2_W'(WIN_LOG2_MAX) &&
+      regs_cal_cfg.win_log2 >= WIN_LOG2_W'(WIN_LOG2_MIN) &&
+      regs_cal_cfg.win_log2 <= WIN_LOG2_W'(WIN_LOG2_MAX));
+
+  a_marker_range :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_tb_marker_shift >= 6'(LANE_W));
+
+  a_arm_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tracking && arm_clear_check |-> !regs_tb_sysref_arm);
+
+  // SHADOWS AND DIRTY BITS
+  logic lane_write;
+  logic [LANES-1:0] lane_select;
+  logic [LANES-1:0] ofs_written;
+  logic [LANES-1:0] gain_written;
+  logic [LANES-1:0] skew_written;
+  logic [LANES-1:0] dtc_written;
+  logic [CFG_REGS-1:0] cfg_written;
+  int cfg_offset;
+
+  assign lane_write = write_taken && |pstrb && addr >= REG_SHADOW_BASE &&
+      addr < REG_SHADOW_BASE + 16'(16 * LANES);
+  assign lane_select = LANES'(1) << addr[7:4];
+  assign ofs_written = (lane_write && addr[3:0] == LANE_OFS[3:0]) ? lane_select : '0;
+  assign gain_written = (lane_write && addr[3:0] == LANE_GAIN[3:0]) ? lane_select : '0;
+  assign skew_written = (lane_write && addr[3:0] == LANE_SKEW[3:0]) ? lane_select : '0;
+  assign dtc_written = (lane_write && addr[3:0] == LANE_DTC[3:0]) ? lane_select : '0;
+
+  assign cfg_offset = int'(addr[APB_ADDR_W-1:2]) - CFG_BASE;
+  assign cfg_written = (write_taken && |pstrb && cfg_offset >= 0 && cfg_offset < CFG_REGS) ?
+      CFG_REGS'(1) << cfg_offset : '0;
+
+  a_dirty_ofs :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tracking |-> regs_dirty_ofs == dirty_ofs_next);
+
+  a_dirty_gain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tracking |-> regs_dirty_gain == dirty_gain_next);
+
+  a_dirty_skew :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tracking |-> regs_dirty_skew == dirty_skew_next);
+
+  a_dirty_dtc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tracking |-> regs_dirty_dtc == dirty_dtc_next);
+
+  a_dirty_cfg :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tracking |-> regs_dirty_cfg == dirty_cfg_next);
+
+  for (genvar k = 0; k < LANES; k++) begin : g_lane
+    a_shadow_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        tracking && shadow_hold[k] |->
+        regs_shadow_ofs[k] == shadow_ofs_prev[k] && regs_shadow_gain[k] == shadow_gain_prev[k] &&
+        regs_shadow_skew[k] == shadow_skew_prev[k] && regs_shadow_dtc[k] == shadow_dtc_prev[k]);
+  end
+
+  a_shadow_cfg_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tracking && shadow_cfg_hold |-> regs_shadow_cfg == shadow_cfg_prev);
+
+  // COMMITTED CONFIGURATION
+  function automatic bdl_cal_cfg_t landed_cfg(bdl_cal_cfg_t active, bdl_cal_cfg_t payload,
+                                              logic [CFG_REGS-1:0] dirty);
+    bdl_cal_cfg_t result;
+    result = active;
+    if (dirty[0]) begin
+      result.ofs_en = payload.ofs_en;
+      result.gain_en = payload.gain_en;
+      result.skew_en = payload.skew_en;
+      result.trim_en = payload.trim_en;
+      result.dc_remove = payload.dc_remove;
+      result.oob_mode = payload.oob_mode;
+      result.win_log2 = payload.win_log2;
+    end
+    if (dirty[1]) begin
+      result.ofs_step.start_exp  = payload.ofs_step.start_exp;
+      result.ofs_step.final_exp  = payload.ofs_step.final_exp;
+      result.ofs_step.leak_shift = payload.ofs_step.leak_shift;
+    end
+    if (dirty[2]) result.ofs_step.gear_windows = payload.ofs_step.gear_windows;
+    if (dirty[3]) begin
+      result.gain_step.start_exp  = payload.gain_step.start_exp;
+      result.gain_step.final_exp  = payload.gain_step.final_exp;
+      result.gain_step.leak_shift = payload.gain_step.leak_shift;
+    end
+    if (dirty[4]) result.gain_step.gear_windows = payload.gain_step.gear_windows;
+    if (dirty[5]) begin
+      result.skew_step.start_exp  = payload.skew_step.start_exp;
+      result.skew_step.final_exp  = payload.skew_step.final_exp;
+      result.skew_step.leak_shift = payload.skew_step.leak_shift;
+    end
+    if (dirty[6]) result.skew_step.gear_windows = payload.skew_step.gear_windows;
+    if (dirty[7]) result.pwr_floor = payload.pwr_floor;
+    if (dirty[8]) begin
+      result.sens_shift = payload.sens_shift;
+      result.pwr_spread_shift = payload.pwr_spread_shift;
+    end
+    if (dirty[9]) result.mean_spread = payload.mean_spread;
+    if (dirty[10]) result.ofs_delta = payload.ofs_delta;
+    if (dirty[11]) result.trim_win = payload.trim_win;
+    if (dirty[12]) result.trim_q = payload.trim_q;
+    if (dirty[13]) result.trim_hold = payload.trim_hold;
+    return result;
+  endfunction
+
+  bdl_cal_cfg_t fired_cfg;
+  logic [CFG_REGS-1:0] fired_dirty;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fired_cfg   <= '0;
+      fired_dirty <= '0;
+    end else if (tb_fire) begin
+      fired_cfg   <= regs_shadow_cfg;
+      fired_dirty <= regs_dirty_cfg;
+    end
+  end
+
+  a_active_cfg :
+  assert property (@(posedge clk) disable iff (!rst_n) tracking |-> regs_cal_cfg == cal_cfg_next);
+
+  // STATUS
+  logic [STATUS_W-1:0] status_set;
+  logic [STATUS_W-1:0] status_clear;
+
+  always_comb begin
+    status_set = '0;
+    status_set[ST_ACC_SAT] = stats_regs_acc_sat;
+    status_set[ST_INT_LIMIT] = loop_regs_int_limit || trim_regs_int_limit;
+    status_set[ST_TRIM_LIMIT] = trim_regs_trim_limit;
+    status_set[ST_FRZ_OVR+:FRZ_REASONS] = loop_regs_frz;
+    status_set[ST_REALIGN] = tb_regs_evt_realign;
+    status_set[ST_COMMIT_CANCELLED] = tb_regs_evt_cancelled;
+    status_set[ST_COMMIT_REFUSED] = pslverr && pwrite && addr == REG_COMMIT_CTRL;
+    status_set[ST_COMMIT_LANDED] = tb_regs_evt_landed;
+    status_set[ST_WINDOW_DONE] = stats_regs_window_done;
+    status_set[ST_UPDATE_DROPPED] = loop_regs_update_dropped;
+    status_set[ST_APB_ERR] = pslverr && !(pwrite && (addr == REG_COMMIT_CTRL || addr == REG_CTRL));
+    status_set[ST_RESTART_REFUSED] = pslverr && pwrite && addr == REG_CTRL;
+  end
+
+  assign status_clear = (write_taken && addr == REG_STATUS) ? STATUS_W'(pwdata & byte_mask) : '0;
+
+  a_status_sticky :
+  assert property (@(posedge clk) disable iff (!rst_n) tracking |-> status_value == status_next);
+
+  a_no_snapshot_error :
+  assert property (@(posedge clk) disable iff (!rst_n) !status_value[ST_SNAP_READ_ERR]);
+
+  a_irq :
+  assert property (@(posedge clk) disable iff (!rst_n) irq == |(status_value & irq_enable));
+
+  // COUNTERS
+  logic [COUNTERS-1:0] count_event;
+
+  always_comb begin
+    count_event = '0;
+    count_event[CNT_FRZ_OVR+:FRZ_REASONS] = loop_regs_frz;
+    count_event[CNT_UPDATE_DROPPED] = loop_regs_update_dropped;
+    count_event[CNT_REALIGN] = tb_regs_evt_realign;
+    count_event[CNT_COMMIT_CANCELLED] = tb_regs_evt_cancelled;
+  end
+
+  a_counters :
+  assert property (@(posedge clk) disable iff (!rst_n) tracking |-> event_count == count_next);
+
+  a_window_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tracking |-> window_count == window_count_next);
+
+  // REFERENCE UPDATE
+  always_ff @(posedge clk) begin
+    dirty_ofs_next <= (tb_fire ? '0 : regs_dirty_ofs) | ofs_written;
+    dirty_gain_next <= (tb_fire ? '0 : regs_dirty_gain) | gain_written;
+    dirty_skew_next <= (tb_fire ? '0 : regs_dirty_skew) | skew_written;
+    dirty_dtc_next <= (tb_fire ? '0 : regs_dirty_dtc) | dtc_written;
+    dirty_cfg_next <= (tb_fire ? '0 : regs_dirty_cfg) | cfg_written;
+
+    shadow_hold <= ~(ofs_written | gain_written | skew_written | dtc_written);
+    shadow_ofs_prev <= regs_shadow_ofs;
+    shadow_gain_prev <= regs_shadow_gain;
+    shadow_skew_prev <= regs_shadow_skew;
+    shadow_dtc_prev <= regs_shadow_dtc;
+    shadow_cfg_hold <= cfg_written == '0;
+    shadow_cfg_prev <= regs_shadow_cfg;
+    cal_cfg_next <= tb_regs_evt_landed ? landed_cfg(
+        regs_cal_cfg, fired_cfg, fired_dirty
+    ) : regs_cal_cfg;
+
+    l_apply_hold <= commit_busy;
+    l_apply_prev <= regs_l_apply;
+    commit_now_check <= regs_tb_commit_go && regs_tb_commit_op.now;
+    commit_n_next <= tb_regs_commit_n_now;
+    arm_clear_check <= tb_regs_sysref_arm_clear &&
+        !(write_taken && addr == REG_SYSREF_CTRL && pstrb[0]);
+
+    status_next <= (status_value & ~status_clear) | status_set;
+    for (int i = 0; i < COUNTERS; i++) begin
+      count_next[i] <= event_count[i] + 16'(count_event[i] && event_count[i] != '1);
+    end
+    window_count_next <= window_count + 32'(stats_regs_window_done);
+  end
+
+endmodule
+
+bind bdl_regs bdl_regs_chk u_bdl_regs_chk (.*);

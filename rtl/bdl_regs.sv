@@ -1,0 +1,628 @@
+// APB4 register file of the calibration engine.
+module bdl_regs
+  import bdl_pkg::*;
+#(
+    parameter bit TRIM_ONLY = 1'b0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic                  psel,
+    input  logic                  penable,
+    input  logic                  pwrite,
+    input  logic [APB_ADDR_W-1:0] paddr,
+    input  logic [APB_DATA_W-1:0] pwdata,
+    input  logic [           3:0] pstrb,
+    input  logic [           2:0] pprot,
+    output logic                  pready,
+    output logic [APB_DATA_W-1:0] prdata,
+    output logic                  pslverr,
+    output logic                  irq,
+
+    output bdl_cal_cfg_t                              regs_cal_cfg,
+    output bdl_cal_cfg_t                              regs_shadow_cfg,
+    output logic         [ CFG_REGS-1:0]              regs_dirty_cfg,
+    output logic         [    LANES-1:0][  OFS_W-1:0] regs_shadow_ofs,
+    output logic         [    LANES-1:0][ GAIN_W-1:0] regs_shadow_gain,
+    output logic         [    LANES-1:0][TOTAL_W-1:0] regs_shadow_skew,
+    output logic         [    LANES-1:0][  DTC_W-1:0] regs_shadow_dtc,
+    output logic         [    LANES-1:0]              regs_dirty_ofs,
+    output logic         [    LANES-1:0]              regs_dirty_gain,
+    output logic         [    LANES-1:0]              regs_dirty_skew,
+    output logic         [    LANES-1:0]              regs_dirty_dtc,
+    output logic                                      regs_loop_restart_next,
+    output logic         [L_APPLY_W-1:0]              regs_l_apply,
+
+    output logic           [        1:0] regs_tb_sysref_mode,
+    output logic                         regs_tb_sysref_arm,
+    input  logic                         tb_regs_sysref_arm_clear,
+    output logic           [       23:0] regs_tb_sysref_period,
+    output logic           [INDEX_W-1:0] regs_tb_reload,
+    output logic           [        5:0] regs_tb_marker_shift,
+    input  logic           [INDEX_W-1:0] tb_regs_count,
+    input  logic           [INDEX_W-1:0] tb_regs_capture,
+    output logic                         regs_tb_commit_start,
+    output bdl_commit_op_t               regs_tb_commit_op,
+    output logic           [INDEX_W-1:0] regs_tb_commit_n,
+    output logic                         regs_tb_commit_go,
+    input  logic                         tb_regs_commit_refuse,
+    input  logic           [INDEX_W-1:0] tb_regs_commit_n_now,
+    input  logic                         tb_regs_commit_armed,
+    input  logic                         tb_regs_commit_fired,
+    input  logic                         tb_regs_sched_stopped,
+    input  logic                         tb_fire,
+    input  logic                         tb_regs_evt_landed,
+    input  logic                         tb_regs_evt_cancelled,
+    input  logic                         tb_regs_evt_realign,
+
+    input logic [LANES-1:0][ OFS_W-1:0] front_regs_ofs_active,
+    input logic [LANES-1:0][GAIN_W-1:0] front_regs_gain_active,
+    input logic [LANES-1:0][ DTC_W-1:0] trim_regs_q,
+    input logic [LANES-1:0][SKEW_W-1:0] trim_regs_c,
+    input logic [  Q_W-1:0]             trim_regs_q_step,
+
+    output logic                         regs_stats_rd_en,
+    output logic            [LANE_W-1:0] regs_stats_rd_lane,
+    output bdl_stat_field_e              regs_stats_rd_field,
+    input  logic            [ ACC_W-1:0] stats_regs_rd_data,
+    input  logic                         stats_regs_window_done,
+    input  logic                         stats_regs_acc_sat,
+
+    input bdl_frz_t loop_regs_frz,
+    input logic     loop_regs_int_limit,
+    input logic     loop_regs_update_dropped,
+    input logic     trim_regs_int_limit,
+    input logic     trim_regs_trim_limit
+);
+
+  localparam int WAIT_W = 2;
+  localparam int COUNT_W = 16;
+  localparam int WINDOW_COUNT_W = 32;
+  localparam int WORD_W = APB_DATA_W;
+  localparam int PERIOD_W = 24;
+  localparam int MARKER_W = 6;
+  localparam int MARKER_SHIFT_MIN = LANE_W;
+  localparam int SYSREF_ARM_BIT = 4;
+  localparam int TRIM_Q_FIELD_W = 16;  // ACT_TRIM holds q in [15:0] and c in [31:16]
+
+  localparam logic [WAIT_W-1:0] WAIT_SLOW = WAIT_W'(1);
+  localparam logic [WAIT_W-1:0] WAIT_COMMIT = WAIT_W'(COMMIT_WAIT);
+  localparam logic [PERIOD_W-1:0] PERIOD_RESET = PERIOD_W'(64);
+  localparam logic [MARKER_W-1:0] MARKER_SHIFT_RESET = MARKER_W'(16);
+
+  // Regions by the upper address bits
+  localparam logic [7:0] REGION_CONTROL = REG_ID[15:8];
+  localparam logic [7:0] REGION_SHADOW = REG_SHADOW_BASE[15:8];
+  localparam logic [7:0] REGION_ACTIVE = REG_ACTIVE_BASE[15:8];
+  localparam logic [5:0] REGION_STATS = REG_STATS_BASE[15:10];
+
+  // Words of a lane in the shadow and active blocks
+  localparam logic [1:0] KIND_OFS = LANE_OFS[3:2];
+  localparam logic [1:0] KIND_GAIN = LANE_GAIN[3:2];
+  localparam logic [1:0] KIND_SKEW = LANE_SKEW[3:2];
+  localparam logic [1:0] KIND_DTC = LANE_DTC[3:2];
+
+  // Words of a lane in the statistics block, two per wide field
+  localparam logic [3:0] STAT_WORD_OVR = 4'(2 * int'(STAT_OVR));
+  localparam logic [3:0] STAT_WORD_SAT = 4'(2 * int'(STAT_OVR) + 1);
+
+  typedef logic [WORD_W-1:0] word_t;
+
+  function automatic word_t merge(word_t old_value, word_t data, word_t mask);
+    return (old_value & ~mask) | (data & mask);
+  endfunction
+
+  // UNUSED INPUTS
+  // PPROT is ignored, and the byte offset is not decoded.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [2:0] unused_prot;
+  logic [1:0] unused_byte;
+  assign unused_prot = pprot;
+  assign unused_byte = paddr[1:0];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ACCESS PHASE
+  // PREADY and every access strobe are gated by the reset itself rather
+  // than by a flop, so that an access can complete at the first edge after
+  // the release.
+  logic access_phase;
+  logic access_first;
+  logic access_done;
+  logic read_done;
+  logic write_ok;
+  logic access_error;
+  logic [WAIT_W-1:0] wait_count;
+  logic [WAIT_W-1:0] access_waits;
+
+  assign access_phase = rst_n && psel && penable;
+  assign access_first = access_phase && wait_count == '0;
+  assign access_done = access_phase && wait_count == access_waits;
+  assign read_done = access_done && !pwrite;
+  assign write_ok = access_done && pwrite && !access_error;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_count <= '0;
+    end else if (access_phase) begin
+      wait_count <= access_done ? '0 : wait_count + WAIT_W'(1);
+    end
+  end
+
+  assign pready  = access_done;
+  assign pslverr = access_done && access_error;
+
+  // ADDRESS DECODE
+  logic [APB_ADDR_W-1:0] word_addr;
+  logic in_control;
+  logic in_shadow;
+  logic in_active;
+  logic in_stats;
+  logic [LANE_W-1:0] lane;  // shadow and active blocks
+  logic [1:0] lane_kind;
+  logic [LANE_W-1:0] stats_lane;
+  logic [3:0] stats_word;
+  logic stats_mapped;
+  logic stats_low;
+  logic [3:0] block_index;  // configuration and counter blocks
+  logic cfg_hit;
+  logic counter_hit;
+  logic control_mapped;
+  logic control_read_only;
+  logic addr_mapped;
+  logic addr_read_only;
+
+  assign word_addr = {paddr[APB_ADDR_W-1:2], 2'b00};
+  assign in_control = paddr[15:8] == REGION_CONTROL;
+  assign in_shadow = paddr[15:8] == REGION_SHADOW;
+  assign in_active = paddr[15:8] == REGION_ACTIVE;
+  assign in_stats = paddr[15:10] == REGION_STATS;
+
+  assign lane = paddr[7:4];
+  assign lane_kind = paddr[3:2];
+  assign stats_lane = paddr[9:6];
+  assign stats_word = paddr[5:2];
+  assign stats_mapped = in_stats && stats_word <= STAT_WORD_SAT;
+  assign stats_low = stats_mapped && !stats_word[0] && stats_word < STAT_WORD_OVR;
+
+  assign block_index = paddr[5:2];
+  assign cfg_hit = in_control && paddr[7:6] == REG_CAL_CTRL[7:6] && 32'(block_index) < CFG_REGS;
+  assign counter_hit = in_control && paddr[7:6] == REG_CNT_BASE[7:6] && 32'(block_index) < COUNTERS;
+
+  assign addr_mapped = (in_control && control_mapped) || in_shadow || in_active || stats_mapped;
+  assign addr_read_only = in_control ? control_read_only : (in_active || in_stats);
+
+  // ERRORS AND REFUSALS
+  logic commit_busy;
+  logic win_log2_bad;
+  logic marker_bad;
+  logic l_apply_locked;
+  logic apb_error;
+  logic restart_request;
+  logic restart_refused;
+  logic commit_write;
+  bdl_commit_op_t commit_op;
+  logic commit_op_multiple;
+  logic commit_refused;
+
+  assign commit_busy = tb_regs_commit_armed || tb_regs_commit_fired;
+
+  assign win_log2_bad = word_addr == REG_CAL_CTRL && pstrb[1] &&
+      (pwdata[12:8] < WIN_LOG2_W'(WIN_LOG2_MIN) || pwdata[12:8] > WIN_LOG2_W'(WIN_LOG2_MAX));
+  assign marker_bad = word_addr == REG_MARKER_SHIFT && pstrb[0] &&
+      pwdata[MARKER_W-1:0] < MARKER_W'(MARKER_SHIFT_MIN);
+  assign l_apply_locked = word_addr == REG_L_APPLY && commit_busy;
+  assign apb_error = !addr_mapped ||
+      (pwrite && (addr_read_only || win_log2_bad || marker_bad || l_apply_locked));
+
+  assign restart_request = pwrite && word_addr == REG_CTRL && pstrb[0] && pwdata[CTRL_CAL_RESTART];
+  assign restart_refused = restart_request && commit_busy;
+
+  // A write of COMMIT_CTRL with no op bit does nothing, so a refusal from
+  // the timebase is ignored for it.
+  assign commit_write = access_phase && pwrite && word_addr == REG_COMMIT_CTRL;
+  assign commit_op = (commit_write && pstrb[0]) ? bdl_commit_op_t'(pwdata[2:0]) : '0;
+  assign commit_op_multiple = (commit_op.arm && commit_op.now) ||
+      (commit_op.arm && commit_op.cancel) || (commit_op.now && commit_op.cancel);
+  assign commit_refused = commit_op != '0 && (tb_regs_commit_refuse || commit_op_multiple);
+
+  assign access_error = apb_error || restart_refused || commit_refused;
+
+  // WAIT STATES
+  assign access_waits = commit_write ? WAIT_COMMIT :
+      (!pwrite && (in_active || in_stats)) ? WAIT_SLOW : '0;
+
+  // COMMIT HANDSHAKE
+  assign regs_tb_commit_start = access_first && commit_write;
+  assign regs_tb_commit_op = commit_op;
+  assign regs_tb_commit_go = access_done && commit_op != '0 && !commit_refused;
+
+  assign regs_loop_restart_next = write_ok && restart_request;
+
+  // WRITE DATA
+  word_t write_mask;
+  logic shadow_write;
+  logic [LANES-1:0] lane_select;
+
+  assign write_mask   = {{8{pstrb[3]}}, {8{pstrb[2]}}, {8{pstrb[1]}}, {8{pstrb[0]}}};
+  assign shadow_write = write_ok && in_shadow && |pstrb;
+  assign lane_select  = LANES'(1) << lane;
+
+  // TIMEBASE REGISTERS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_l_apply <= '0;
+    end else if (write_ok && word_addr == REG_L_APPLY) begin
+      regs_l_apply <= L_APPLY_W'(merge(word_t'(regs_l_apply), pwdata, write_mask));
+    end
+  end
+
+  // A write that sets ARM on the edge where a realignment clears it wins,
+  // because it acts on a later cycle than the edge that used the old ARM.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_tb_sysref_mode <= '0;
+      regs_tb_sysref_arm  <= 1'b0;
+    end else if (write_ok && word_addr == REG_SYSREF_CTRL && pstrb[0]) begin
+      regs_tb_sysref_mode <= pwdata[1:0];
+      regs_tb_sysref_arm  <= pwdata[SYSREF_ARM_BIT];
+    end else if (tb_regs_sysref_arm_clear) begin
+      regs_tb_sysref_arm <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_tb_sysref_period <= PERIOD_RESET;
+    end else if (write_ok && word_addr == REG_SYSREF_PERIOD) begin
+      regs_tb_sysref_period <= PERIOD_W'(merge(word_t'(regs_tb_sysref_period), pwdata, write_mask));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_tb_reload <= '0;
+    end else if (write_ok && word_addr == REG_RELOAD_LO) begin
+      regs_tb_reload[WORD_W-1:0] <= merge(regs_tb_reload[WORD_W-1:0], pwdata, write_mask);
+    end else if (write_ok && word_addr == REG_RELOAD_HI) begin
+      regs_tb_reload[INDEX_W-1:WORD_W] <=
+          merge(regs_tb_reload[INDEX_W-1:WORD_W], pwdata, write_mask);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_tb_marker_shift <= MARKER_SHIFT_RESET;
+    end else if (write_ok && word_addr == REG_MARKER_SHIFT) begin
+      regs_tb_marker_shift <= MARKER_W'(merge(word_t'(regs_tb_marker_shift), pwdata, write_mask));
+    end
+  end
+
+  // COMMIT INDEX
+  logic commit_now_load;
+
+  assign commit_now_load = regs_tb_commit_go && commit_op.now;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_tb_commit_n <= '0;
+    end else if (commit_now_load) begin
+      regs_tb_commit_n <= tb_regs_commit_n_now;
+    end else if (write_ok && word_addr == REG_COMMIT_N_LO) begin
+      regs_tb_commit_n[WORD_W-1:0] <= merge(regs_tb_commit_n[WORD_W-1:0], pwdata, write_mask);
+    end else if (write_ok && word_addr == REG_COMMIT_N_HI) begin
+      regs_tb_commit_n[INDEX_W-1:WORD_W] <=
+          merge(regs_tb_commit_n[INDEX_W-1:WORD_W], pwdata, write_mask);
+    end
+  end
+
+  // LANE SHADOWS AND DIRTY BITS
+  // A write that completes at the firing edge sets its dirty bit again,
+  // because it belongs to the next commit.
+  logic [LANES-1:0] ofs_write;
+  logic [LANES-1:0] gain_write;
+  logic [LANES-1:0] skew_write;
+  logic [LANES-1:0] dtc_write;
+
+  assign ofs_write  = (shadow_write && lane_kind == KIND_OFS) ? lane_select : '0;
+  assign gain_write = (shadow_write && lane_kind == KIND_GAIN) ? lane_select : '0;
+  assign skew_write = (shadow_write && lane_kind == KIND_SKEW) ? lane_select : '0;
+  assign dtc_write  = (shadow_write && lane_kind == KIND_DTC) ? lane_select : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_shadow_ofs  <= '0;
+      regs_shadow_gain <= '0;
+      regs_shadow_skew <= '0;
+      regs_shadow_dtc  <= '0;
+    end else begin
+      for (int k = 0; k < LANES; k++) begin
+        if (ofs_write[k]) begin
+          regs_shadow_ofs[k] <= OFS_W'(merge(word_t'(regs_shadow_ofs[k]), pwdata, write_mask));
+        end
+        if (gain_write[k]) begin
+          regs_shadow_gain[k] <= GAIN_W'(merge(word_t'(regs_shadow_gain[k]), pwdata, write_mask));
+        end
+        if (skew_write[k]) begin
+          regs_shadow_skew[k] <= TOTAL_W'(merge(word_t'(regs_shadow_skew[k]), pwdata, write_mask));
+        end
+        if (dtc_write[k]) begin
+          regs_shadow_dtc[k] <= DTC_W'(merge(word_t'(regs_shadow_dtc[k]), pwdata, write_mask));
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_dirty_ofs  <= '0;
+      regs_dirty_gain <= '0;
+      regs_dirty_skew <= '0;
+      regs_dirty_dtc  <= '0;
+    end else if (shadow_write || tb_fire) begin
+      regs_dirty_ofs  <= ofs_write | (tb_fire ? '0 : regs_dirty_ofs);
+      regs_dirty_gain <= gain_write | (tb_fire ? '0 : regs_dirty_gain);
+      regs_dirty_skew <= skew_write | (tb_fire ? '0 : regs_dirty_skew);
+      regs_dirty_dtc  <= dtc_write | (tb_fire ? '0 : regs_dirty_dtc);
+    end
+  end
+
+  // CONFIGURATION
+  logic [CFG_REGS-1:0] cfg_write;
+  logic [CFG_REGS-1:0][WORD_W-1:0] cfg_shadow_word;
+
+  assign cfg_write = (write_ok && cfg_hit && |pstrb) ? CFG_REGS'(1) << block_index : '0;
+
+  bdl_regs_cfg u_cfg (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cfg_write         (cfg_write),
+      .write_data        (pwdata),
+      .write_mask        (write_mask),
+      .tb_fire           (tb_fire),
+      .tb_regs_evt_landed(tb_regs_evt_landed),
+      .cfg_shadow_word   (cfg_shadow_word),
+      .regs_shadow_cfg   (regs_shadow_cfg),
+      .regs_cal_cfg      (regs_cal_cfg),
+      .regs_dirty_cfg    (regs_dirty_cfg)
+  );
+
+  // STATUS AND COUNTERS
+  logic [STATUS_W-1:0] status_value;
+  logic [STATUS_W-1:0] irq_enable;
+  logic [COUNTERS-1:0][COUNT_W-1:0] event_count;
+  logic [WINDOW_COUNT_W-1:0] window_count;
+  logic apb_error_event;
+  logic commit_refused_event;
+  logic restart_refused_event;
+  logic status_write;
+  logic irq_enable_write;
+
+  assign apb_error_event = access_done && apb_error;
+  assign commit_refused_event = access_done && commit_refused;
+  assign restart_refused_event = access_done && restart_refused;
+  assign status_write = write_ok && word_addr == REG_STATUS;
+  assign irq_enable_write = write_ok && word_addr == REG_IRQ_EN;
+
+  bdl_regs_status #(
+      .COUNT_W       (COUNT_W),
+      .WINDOW_COUNT_W(WINDOW_COUNT_W)
+  ) u_status (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .stats_regs_window_done  (stats_regs_window_done),
+      .stats_regs_acc_sat      (stats_regs_acc_sat),
+      .loop_regs_frz           (loop_regs_frz),
+      .loop_regs_int_limit     (loop_regs_int_limit),
+      .loop_regs_update_dropped(loop_regs_update_dropped),
+      .trim_regs_int_limit     (trim_regs_int_limit),
+      .trim_regs_trim_limit    (trim_regs_trim_limit),
+      .tb_regs_evt_landed      (tb_regs_evt_landed),
+      .tb_regs_evt_cancelled   (tb_regs_evt_cancelled),
+      .tb_regs_evt_realign     (tb_regs_evt_realign),
+      .apb_error_event         (apb_error_event),
+      .commit_refused_event    (commit_refused_event),
+      .restart_refused_event   (restart_refused_event),
+      .status_write            (status_write),
+      .irq_enable_write        (irq_enable_write),
+      .write_data              (pwdata),
+      .write_mask              (write_mask),
+      .status_value            (status_value),
+      .irq_enable              (irq_enable),
+      .event_count             (event_count),
+      .window_count            (window_count),
+      .irq                     (irq)
+  );
+
+  // CONTROL BLOCK READ
+  word_t high_word;
+  word_t control_rdata;
+
+  always_comb begin
+    control_mapped = 1'b1;
+    control_read_only = 1'b1;
+    control_rdata = '0;
+    if (cfg_hit) begin
+      control_read_only = 1'b0;
+      control_rdata = cfg_shadow_word[block_index];
+    end else if (counter_hit) begin
+      control_rdata = word_t'(event_count[block_index]);
+    end else begin
+      case (word_addr)
+        REG_ID: control_rdata = BDL_ID;
+        REG_VARIANT: control_rdata = word_t'(TRIM_ONLY);
+        REG_CTRL: control_read_only = 1'b0;
+        REG_STATUS: begin
+          control_read_only = 1'b0;
+          control_rdata = word_t'(status_value);
+        end
+        REG_IRQ_EN: begin
+          control_read_only = 1'b0;
+          control_rdata = word_t'(irq_enable);
+        end
+        REG_WINDOW_COUNT: control_rdata = word_t'(window_count);
+        REG_L_APPLY: begin
+          control_read_only = 1'b0;
+          control_rdata = word_t'(regs_l_apply);
+        end
+        REG_TB_COUNT_LO: control_rdata = tb_regs_count[WORD_W-1:0];
+        REG_TB_COUNT_HI: control_rdata = high_word;
+        REG_SYSREF_CTRL: begin
+          control_read_only = 1'b0;
+          control_rdata[1:0] = regs_tb_sysref_mode;
+          control_rdata[SYSREF_ARM_BIT] = regs_tb_sysref_arm;
+        end
+        REG_SYSREF_PERIOD: begin
+          control_read_only = 1'b0;
+          control_rdata = word_t'(regs_tb_sysref_period);
+        end
+        REG_RELOAD_LO: begin
+          control_read_only = 1'b0;
+          control_rdata = regs_tb_reload[WORD_W-1:0];
+        end
+        REG_RELOAD_HI: begin
+          control_read_only = 1'b0;
+          control_rdata = regs_tb_reload[INDEX_W-1:WORD_W];
+        end
+        REG_SYSREF_CAPT_LO: control_rdata = tb_regs_capture[WORD_W-1:0];
+        REG_SYSREF_CAPT_HI: control_rdata = high_word;
+        REG_MARKER_SHIFT: begin
+          control_read_only = 1'b0;
+          control_rdata = word_t'(regs_tb_marker_shift);
+        end
+        REG_COMMIT_N_LO: begin
+          control_read_only = 1'b0;
+          control_rdata = regs_tb_commit_n[WORD_W-1:0];
+        end
+        REG_COMMIT_N_HI: begin
+          control_read_only = 1'b0;
+          control_rdata = regs_tb_commit_n[INDEX_W-1:WORD_W];
+        end
+        REG_COMMIT_CTRL: begin
+          control_read_only  = 1'b0;
+          control_rdata[2:0] = {tb_regs_sched_stopped, tb_regs_commit_fired, tb_regs_commit_armed};
+        end
+        REG_DIRTY_OFS: control_rdata = word_t'(regs_dirty_ofs);
+        REG_DIRTY_GAIN: control_rdata = word_t'(regs_dirty_gain);
+        REG_DIRTY_SKEW: control_rdata = word_t'(regs_dirty_skew);
+        REG_DIRTY_DTC: control_rdata = word_t'(regs_dirty_dtc);
+        REG_DIRTY_CFG: control_rdata = word_t'(regs_dirty_cfg);
+        default: control_mapped = 1'b0;
+      endcase
+    end
+  end
+
+  // SHADOW BLOCK READ
+  word_t shadow_rdata;
+
+  always_comb begin
+    case (lane_kind)
+      KIND_OFS:  shadow_rdata = word_t'($signed(regs_shadow_ofs[lane]));
+      KIND_GAIN: shadow_rdata = word_t'($signed(regs_shadow_gain[lane]));
+      KIND_SKEW: shadow_rdata = word_t'($signed(regs_shadow_skew[lane]));
+      default:   shadow_rdata = word_t'($signed(regs_shadow_dtc[lane]));
+    endcase
+  end
+
+  // ACTIVE BLOCK READ
+  // The value is formed in the wait state and held for the completing cycle.
+  logic signed [DTC_W-1:0] active_q;
+  logic signed [SKEW_W-1:0] active_c;
+  logic signed [TOTAL_W-1:0] active_total;
+  word_t active_value;
+  word_t active_rdata;
+
+  assign active_q = trim_regs_q[lane];
+  assign active_c = trim_regs_c[lane];
+  assign active_total = TOTAL_W'(active_q) * TOTAL_W'($signed(
+      {1'b0, trim_regs_q_step}
+  )) + TOTAL_W'(active_c);
+
+  always_comb begin
+    case (lane_kind)
+      KIND_OFS:  active_value = word_t'($signed(front_regs_ofs_active[lane]));
+      KIND_GAIN: active_value = word_t'($signed(front_regs_gain_active[lane]));
+      KIND_SKEW: active_value = word_t'(active_total);
+      default:   active_value = {active_c, TRIM_Q_FIELD_W'(active_q)};
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (access_first && !pwrite && in_active) active_rdata <= active_value;
+  end
+
+  // STATISTICS READ
+  // The read port is started in the wait state, and its data arrive for the
+  // completing cycle.
+  logic [INDEX_W-1:0] stats_wide;
+  word_t stats_rdata;
+
+  assign regs_stats_rd_en   = access_first && !pwrite && stats_mapped;
+  assign regs_stats_rd_lane = stats_lane;
+
+  always_comb begin
+    if (stats_word == STAT_WORD_OVR) begin
+      regs_stats_rd_field = STAT_OVR;
+    end else if (stats_word == STAT_WORD_SAT) begin
+      regs_stats_rd_field = STAT_SAT;
+    end else begin
+      regs_stats_rd_field = bdl_stat_field_e'(stats_word[3:1]);
+    end
+  end
+
+  assign stats_wide = INDEX_W'($signed(stats_regs_rd_data));
+
+  always_comb begin
+    if (stats_word == STAT_WORD_OVR) begin
+      stats_rdata = word_t'(stats_regs_rd_data[OVR_CNT_W-1:0]);
+    end else if (stats_word == STAT_WORD_SAT) begin
+      stats_rdata = word_t'(stats_regs_rd_data[SAT_FLAGS-1:0]);
+    end else if (stats_word[0]) begin
+      stats_rdata = high_word;
+    end else begin
+      stats_rdata = stats_wide[WORD_W-1:0];
+    end
+  end
+
+  // HIGH WORD LATCH
+  logic  high_load;
+  word_t high_value;
+
+  assign high_load = read_done &&
+      (word_addr == REG_TB_COUNT_LO || word_addr == REG_SYSREF_CAPT_LO || stats_low);
+
+  always_comb begin
+    if (word_addr == REG_TB_COUNT_LO) begin
+      high_value = tb_regs_count[INDEX_W-1:WORD_W];
+    end else if (word_addr == REG_SYSREF_CAPT_LO) begin
+      high_value = tb_regs_capture[INDEX_W-1:WORD_W];
+    end else begin
+      high_value = stats_wide[INDEX_W-1:WORD_W];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      high_word <= '0;
+    end else if (high_load) begin
+      high_word <= high_value;
+    end
+  end
+
+  // READ DATA
+  word_t read_value;
+
+  always_comb begin
+    if (in_active) begin
+      read_value = active_rdata;
+    end else if (in_stats) begin
+      read_value = stats_rdata;
+    end else if (in_shadow) begin
+      read_value = shadow_rdata;
+    end else begin
+      read_value = control_rdata;
+    end
+  end
+
+  assign prdata = (read_done && addr_mapped) ? read_value : '0;
+
+endmodule

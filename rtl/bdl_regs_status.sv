@@ -1,0 +1,116 @@
+// Sticky status, interrupt enables, event counters and the window count.
+module bdl_regs_status
+  import bdl_pkg::*;
+#(
+    parameter int COUNT_W = 16,
+    parameter int WINDOW_COUNT_W = 32
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // unit events
+    input logic     stats_regs_window_done,
+    input logic     stats_regs_acc_sat,
+    input bdl_frz_t loop_regs_frz,
+    input logic     loop_regs_int_limit,
+    input logic     loop_regs_update_dropped,
+    input logic     trim_regs_int_limit,
+    input logic     trim_regs_trim_limit,
+    input logic     tb_regs_evt_landed,
+    input logic     tb_regs_evt_cancelled,
+    input logic     tb_regs_evt_realign,
+
+    // access events
+    input logic apb_error_event,
+    input logic commit_refused_event,
+    input logic restart_refused_event,
+
+    // register writes
+    input logic                  status_write,
+    input logic                  irq_enable_write,
+    input logic [APB_DATA_W-1:0] write_data,
+    input logic [APB_DATA_W-1:0] write_mask,
+
+    output logic [      STATUS_W-1:0]              status_value,
+    output logic [      STATUS_W-1:0]              irq_enable,
+    output logic [      COUNTERS-1:0][COUNT_W-1:0] event_count,
+    output logic [WINDOW_COUNT_W-1:0]              window_count,
+    output logic                                   irq
+);
+
+  localparam int FRZ_REASONS = $bits(bdl_frz_t);
+
+  logic [STATUS_W-1:0] status_set;
+  logic [STATUS_W-1:0] status_clear;
+  logic [COUNTERS-1:0] count_event;
+
+  // EVENTS
+  always_comb begin
+    status_set = '0;
+    status_set[ST_ACC_SAT] = stats_regs_acc_sat;
+    status_set[ST_INT_LIMIT] = loop_regs_int_limit || trim_regs_int_limit;
+    status_set[ST_TRIM_LIMIT] = trim_regs_trim_limit;
+    status_set[ST_FRZ_OVR+:FRZ_REASONS] = loop_regs_frz;
+    status_set[ST_REALIGN] = tb_regs_evt_realign;
+    status_set[ST_COMMIT_CANCELLED] = tb_regs_evt_cancelled;
+    status_set[ST_COMMIT_REFUSED] = commit_refused_event;
+    status_set[ST_COMMIT_LANDED] = tb_regs_evt_landed;
+    status_set[ST_WINDOW_DONE] = stats_regs_window_done;
+    status_set[ST_UPDATE_DROPPED] = loop_regs_update_dropped;
+    status_set[ST_APB_ERR] = apb_error_event;
+    status_set[ST_RESTART_REFUSED] = restart_refused_event;
+  end
+
+  always_comb begin
+    count_event = '0;
+    count_event[CNT_FRZ_OVR+:FRZ_REASONS] = loop_regs_frz;
+    count_event[CNT_UPDATE_DROPPED] = loop_regs_update_dropped;
+    count_event[CNT_REALIGN] = tb_regs_evt_realign;
+    count_event[CNT_COMMIT_CANCELLED] = tb_regs_evt_cancelled;
+  end
+
+  assign status_clear = status_write ? STATUS_W'(write_data & write_mask) : '0;
+
+  // STATUS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      status_value <= '0;
+    end else if (|status_set || status_write) begin
+      status_value <= (status_value & ~status_clear) | status_set;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_enable <= '0;
+    end else if (irq_enable_write) begin
+      irq_enable <= STATUS_W'((APB_DATA_W'(irq_enable) & ~write_mask) | (write_data & write_mask));
+    end
+  end
+
+  // The reset also gates irq directly, so that irq is low in reset even
+  // before the flops have been cleared.
+  assign irq = rst_n && |(status_value & irq_enable);
+
+  // COUNTERS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_count <= '0;
+    end else begin
+      for (int i = 0; i < COUNTERS; i++) begin
+        if (count_event[i] && event_count[i] != '1) begin
+          event_count[i] <= event_count[i] + COUNT_W'(1);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_count <= '0;
+    end else if (stats_regs_window_done) begin
+      window_count <= window_count + WINDOW_COUNT_W'(1);
+    end
+  end
+
+endmodule

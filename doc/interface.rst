@@ -214,6 +214,7 @@ lane:
 
 The sample's own flag becomes its flag from the offset and gain stage, OR-ed
 with a clamp in sat16 of the output and with a clamp of d when c is nonzero.
+Samples before input cycle 0 count as zero with their flags clear.
 The flag sent in TUSER is the OR of the offset-and-gain flags of samples n-7
 to n+7, OR-ed with the sample's own output and d clamps, because a clipped
 neighbour spoils d. In trim-only, the TUSER flag is the sample's own flag and
@@ -585,12 +586,12 @@ Writing COMMIT_CTRL with ARM arms a commit at N = {COMMIT_N_HI, COMMIT_N_LO}.
 Writing it with NOW arms a commit at
 N = 16 (now + 1024 + L_apply + 8), and N is written into COMMIT_N_LO and HI.
 The firing cycle is F = n - L_apply - 8.
-The access is refused, with PSLVERR, the status bit COMMIT_REFUSED and no other
-effect, when:
+An ARM or NOW access is refused, with PSLVERR, the status bit COMMIT_REFUSED
+and no other effect, when:
 
 * a commit is already armed or fired and not yet landed
 * F - now < 1024, taken as a signed 60-bit difference (the minimum lead)
-* more than one of ARM, NOW and CANCEL is set
+* more than one of ARM, NOW and CANCEL is set (this refuses a CANCEL too)
 * a realignment happened on cycle t-3, t-2 or t-1, where t is the cycle the
   access acts on
 
@@ -628,8 +629,8 @@ The commit lands on sample N:
   a loop whose STEP or GEAR register landed restarts its gear
 * the window schedule restarts on the cycle after the last landing cycle
 
-A realignment on any cycle up to and including F cancels the commit, as does
-CANCEL before F. A cancelled commit that had stopped the schedule restarts it
+A realignment or a CANCEL acting on any cycle up to and including F cancels
+the commit, which then does not fire. A cancelled commit that had stopped the schedule restarts it
 1024 cycles after the cancelling cycle. A commit that has fired always
 completes, whatever the counter does afterwards.
 
@@ -755,7 +756,8 @@ HI word of those returns the latch.
      - RW
      - 0
      - write: [0] ARM, [1] NOW, [2] CANCEL; read: [0] armed, [1] fired, [2]
-       schedule stopped
+       stopped (set by reset and on a commit's stop cycle, cleared when the
+       next window starts)
    * - 0x060
      - DIRTY_OFS
      - RO

@@ -464,7 +464,7 @@ void ModelState::write_commit_ctrl(uint32_t op, bool* refused) {
   }
 
   if (op == kOpCancel) {
-    if (commit_.armed && t < commit_.fire_cycle) cancel_commit();
+    if (commit_.armed && t <= commit_.fire_cycle) cancel_commit();
     return;
   }
 

@@ -111,7 +111,8 @@ void ModelState::stop_schedule(uint64_t restart) {
   }
   update_count_ = kept;
 
-  schedule_stopped_ = true;
+  // COMMIT_CTRL reports only stops by a commit, not by CAL_RESTART
+  if (restart == kNever) schedule_stopped_ = true;
   next_start_ = restart;
 }
 

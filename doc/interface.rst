@@ -506,6 +506,10 @@ cycle, and UPDATE_DROPPED on the stop cycle that drops the update.
      - the offset gear is final, a previous value is held, and for some lane
        k = 1 to 15, abs(dm_k - dm'_k) > OFS_DELTA << w
 
+The maxima and minima of the spread rules are taken over the lanes with
+OVR_k = 0 (with no such lane both spreads are zero), so a lane stuck at a rail
+freezes only the loops that read it.
+
 Here dm_k = M_k - M_0 and dm'_k is its value on the last window in which the
 offset loop advanced. The previous values are stored on every window in which
 the offset loop advances, and are forgotten on reset, calibration restart and
@@ -526,12 +530,15 @@ conditions hold:
    * - offset, lane 0 (DC_REMOVE only)
      - FRZ_MEAN_SPREAD, FRZ_OFS_DELTA, OVR_0 > 0, SUM flag of lane 0
    * - gain, lane k >= 1
-     - FRZ_POWER, FRZ_PWR_SPREAD, OVR_k or OVR_0 > 0, SUM or POWER flag of lane
-       k or 0
+     - FRZ_POWER, FRZ_PWR_SPREAD, FRZ_MEAN_SPREAD, OVR_k or OVR_0 > 0, SUM or
+       POWER flag of lane k or 0
 
 A tone at a multiple of fs/32 folds onto DC or onto Nyquist in every lane, so
 each lane sees a different constant or alternating value, and the spread rules
-freeze the loops that would otherwise fit it.
+freeze the loops that would otherwise fit it. A tone close to a multiple of
+fs/16 aliases to a slow sinusoid in every lane, and a window holds only a few
+of its periods. The lane means then spread, and the power of each lane is off
+by a few percent, so the mean spread freezes the gain loop as well.
 
 Update values
 ~~~~~~~~~~~~~
@@ -664,9 +671,11 @@ ignore writes. An access to an address not in the map, or a write to a
 read-only register, completes with PSLVERR, writes nothing, and sets APB_ERR.
 Reads of unmapped addresses return zero.
 
-Most accesses complete without wait states. Reads of the active coefficient
-block and the statistics block take exactly one wait state. Writes to
-COMMIT_CTRL take exactly three.
+Most accesses complete without wait states. Every read in the active
+coefficient block (0x200 to 0x2FF) and the statistics block (0x400 to 0x7FF)
+takes exactly one wait state, including reads of unmapped words there, which
+end with PSLVERR. Writes to those blocks end with PSLVERR without a wait state.
+Writes to COMMIT_CTRL take exactly three.
 
 A 64-bit value is read low word first. Reading any LO word of TB_COUNT,
 SYSREF_CAPT or a statistic loads one shared high-word latch, and reading any
@@ -792,7 +801,7 @@ HI word of those returns the latch.
    * - 0x084
      - OFS_STEP
      - shadow
-     - 0x00000810
+     - 0x00000812
      - [4:0] START_EXP, [12:8] FINAL_EXP, [20:16] LEAK_SHIFT
    * - 0x088
      - OFS_GEAR
@@ -802,7 +811,7 @@ HI word of those returns the latch.
    * - 0x08C
      - GAIN_STEP
      - shadow
-     - 0x00000C16
+     - 0x00000C18
      - as OFS_STEP
    * - 0x090
      - GAIN_GEAR

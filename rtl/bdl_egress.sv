@@ -5,19 +5,19 @@ module bdl_egress
     input logic clk,
     input logic rst_n,
 
-    input logic                        skewfir_egress_valid,
-    input bdl_beat_t                   skewfir_egress_beat,
-    input logic       [   LANES-1:0] skewfir_egress_own_ovr,
-    input bdl_side_t                   skewfir_egress_side,
-    input deriv_t     [   LANES-1:0] skewfir_egress_deriv,
+    input logic                  skewfir_egress_valid,
+    input bdl_beat_t             skewfir_egress_beat,
+    input logic      [LANES-1:0] skewfir_egress_own_ovr,
+    input bdl_side_t             skewfir_egress_side,
+    input deriv_t    [LANES-1:0] skewfir_egress_deriv,
 
-    output logic                        m_axis_tvalid,
+    output logic                      m_axis_tvalid,
     output logic [LANES*SAMPLE_W-1:0] m_axis_tdata,
     output logic [       TUSER_W-1:0] m_axis_tuser,
 
-    output logic                    egress_stats_valid,
-    output bdl_beat_t               egress_stats_beat,
-    output bdl_side_t               egress_stats_side,
+    output logic                  egress_stats_valid,
+    output bdl_beat_t             egress_stats_beat,
+    output bdl_side_t             egress_stats_side,
     output deriv_t    [LANES-1:0] egress_stats_deriv
 );
 
@@ -53,7 +53,7 @@ module bdl_egress
 
   // AXI4-STREAM
   assign m_axis_tvalid = valid_q;
-  assign m_axis_tdata = valid_q ? sample_q : '0;
+  assign m_axis_tdata  = valid_q ? sample_q : '0;
 
   always_comb begin
     m_axis_tuser = '0;

@@ -345,6 +345,22 @@ module bdl_loop_eval
     end
   end
 
+  // SPREAD LANES
+  // Lanes with an overrange sample are left out of the spreads, so one lane
+  // stuck at a rail freezes only its own loops.
+  logic mean_seen;
+  logic power_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mean_seen  <= 1'b0;
+      power_seen <= 1'b0;
+    end else begin
+      if (step_valid[2]) mean_seen <= (!lane_first && mean_seen) || !lane_record.ovr;
+      if (step_valid[5]) power_seen <= (!lane_first && power_seen) || !lane_record.ovr;
+    end
+  end
+
   // Step 2: power high half, mean extremes, offset sign and drift
   power_t power;
   delta_t [LANES-1:1] delta_now;
@@ -368,8 +384,12 @@ module bdl_loop_eval
           (lane_first ? '0 : sens_total[TOTAL_POWER_W-1:TOTAL_HALF_W]) +
           (TOTAL_POWER_W - TOTAL_HALF_W)'(lane_record.sens[POWER_W-1:TOTAL_HALF_W]) +
           (TOTAL_POWER_W - TOTAL_HALF_W)'(sens_carry);
-      if (lane_first || mean_above) mean_max <= lane_record.mean;
-      if (lane_first || mean_below) mean_min <= lane_record.mean;
+      if (!lane_record.ovr && (lane_first || !mean_seen || mean_above)) begin
+        mean_max <= lane_record.mean;
+      end
+      if (!lane_record.ovr && (lane_first || !mean_seen || mean_below)) begin
+        mean_min <= lane_record.mean;
+      end
       if (lane_first) mean_zero <= lane_record.mean;
       drift <= {delta[DELTA_W-1], delta} - {delta_prev_lane[DELTA_W-1], delta_prev_lane};
       if (lane_first) begin
@@ -443,8 +463,12 @@ module bdl_loop_eval
 
   always_ff @(posedge clk) begin
     if (step_valid[5]) begin
-      if (lane_first || below_max_high[HALF_W]) power_max <= power;
-      if (lane_first || above_min_high[HALF_W]) power_min <= power;
+      if (!lane_record.ovr && (lane_first || !power_seen || below_max_high[HALF_W])) begin
+        power_max <= power;
+      end
+      if (!lane_record.ovr && (lane_first || !power_seen || above_min_high[HALF_W])) begin
+        power_min <= power;
+      end
       if (lane_first) power_zero <= power;
       gain_up[lane_record.lane] <= !lane_first && versus_zero_high[HALF_W];
       gain_down[lane_record.lane] <= !lane_first && !versus_zero_high[HALF_W] &&
@@ -520,7 +544,7 @@ module bdl_loop_eval
       power_spread_low <= {1'b0, power_max[HALF_W-1:0]} - {1'b0, power_min[HALF_W-1:0]};
     end
     if (final_valid[1]) begin
-      frz_mean_spread <= mean_spread > mean_limit;
+      frz_mean_spread <= mean_seen && mean_spread > mean_limit;
       power_spread <= {
         power_max[POWER_W-1:HALF_W] - power_min[POWER_W-1:HALF_W] -
                        (POWER_W - HALF_W)'(power_spread_low[HALF_W]),
@@ -540,7 +564,7 @@ module bdl_loop_eval
     if (final_valid[3]) begin
       frz_power <= floor_high[TOTAL_HALF_W];
       frz_sens <= sens_high[TOTAL_HALF_W];
-      frz_pwr_spread <= spread_high[HALF_W];
+      frz_pwr_spread <= power_seen && spread_high[HALF_W];
     end
   end
 

@@ -91,7 +91,7 @@ package bdl_pkg;
   typedef logic signed [DERIV_W-1:0] deriv_t;
 
   typedef struct packed {
-    logic [LANES-1:0] ovr;
+    logic [LANES-1:0]  ovr;
     code_t [LANES-1:0] code;
   } bdl_raw_beat_t;
 
@@ -124,10 +124,10 @@ package bdl_pkg;
   localparam int GEAR_W = 16;
 
   typedef struct packed {
-    logic [EXP_W-1:0] start_exp;
-    logic [EXP_W-1:0] final_exp;
+    logic [EXP_W-1:0]  start_exp;
+    logic [EXP_W-1:0]  final_exp;
     logic [GEAR_W-1:0] gear_windows;
-    logic [EXP_W-1:0] leak_shift;
+    logic [EXP_W-1:0]  leak_shift;
   } bdl_step_cfg_t;
 
   typedef struct packed {

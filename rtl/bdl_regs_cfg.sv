@@ -59,9 +59,9 @@ module bdl_regs_cfg
   function automatic cfg_words_t reset_words();
     cfg_words_t value;
     value[CAL_CTRL] = 32'h0000_0C03;
-    value[OFS_STEP] = 32'h0000_0810;
+    value[OFS_STEP] = 32'h0000_0812;
     value[OFS_GEAR] = 32'd8;
-    value[GAIN_STEP] = 32'h0000_0C16;
+    value[GAIN_STEP] = 32'h0000_0C18;
     value[GAIN_GEAR] = 32'd8;
     value[SKEW_STEP] = 32'h0000_0C16;
     value[SKEW_GEAR] = 32'd16;

@@ -38,7 +38,7 @@ module bdl_stats
   } window_side_t;
 
   typedef struct packed {
-    logic [ACC_W-1:0]     sum;
+    logic [ACC_W-1:0]     total;
     logic [ACC_W-1:0]     power;
     logic [ACC_W-1:0]     msd;
     logic [ACC_W-1:0]     sens;
@@ -78,7 +78,7 @@ module bdl_stats
       beat_valid_s1 <= 1'b1;
       prev_valid_s1 <= beat_valid_s1;
       side_s1.win_start <= egress_stats_side.win_start;
-      side_s1.win_last  <= egress_stats_side.win_last;
+      side_s1.win_last <= egress_stats_side.win_last;
       side_s1.win_abort <= egress_stats_side.win_abort;
     end
   end
@@ -231,7 +231,7 @@ module bdl_stats
   always_ff @(posedge clk) begin
     if (done_s4) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        bank_s5[lane].sum          <= sum_s4[lane];
+        bank_s5[lane].total        <= sum_s4[lane];
         bank_s5[lane].power        <= power_s4[lane];
         bank_s5[lane].msd          <= msd_s4[lane];
         bank_s5[lane].sens         <= sens_s4[lane];
@@ -261,7 +261,7 @@ module bdl_stats
 
   function automatic logic [ACC_W-1:0] read_field(bank_entry_t entry, bdl_stat_field_e field);
     case (field)
-      STAT_SUM:   return clamp(entry.sum, entry.sat[SAT_SUM], entry.sum_negative);
+      STAT_SUM:   return clamp(entry.total, entry.sat[SAT_SUM], entry.sum_negative);
       STAT_POWER: return clamp(entry.power, entry.sat[SAT_POWER], 1'b0);
       STAT_MSD:   return clamp(entry.msd, entry.sat[SAT_MSD], 1'b0);
       STAT_SENS:  return clamp(entry.sens, entry.sat[SAT_SENS], 1'b0);

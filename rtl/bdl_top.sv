@@ -11,7 +11,7 @@ module bdl_top
     input logic [       LANES-1:0] adc_ovr,
     input logic                    sysref,
 
-    output logic                        m_axis_tvalid,
+    output logic                      m_axis_tvalid,
     output logic [LANES*SAMPLE_W-1:0] m_axis_tdata,
     output logic [       TUSER_W-1:0] m_axis_tuser,
 
@@ -241,20 +241,20 @@ module bdl_top
   end
 
   bdl_egress u_egress (
-      .clk                (clk),
-      .rst_n              (rst_sync_n),
-      .skewfir_egress_valid(skewfir_egress_valid),
-      .skewfir_egress_beat(skewfir_egress_beat),
+      .clk                   (clk),
+      .rst_n                 (rst_sync_n),
+      .skewfir_egress_valid  (skewfir_egress_valid),
+      .skewfir_egress_beat   (skewfir_egress_beat),
       .skewfir_egress_own_ovr(skewfir_egress_own_ovr),
-      .skewfir_egress_side(skewfir_egress_side),
-      .skewfir_egress_deriv(skewfir_egress_deriv),
-      .m_axis_tvalid      (m_axis_tvalid),
-      .m_axis_tdata       (m_axis_tdata),
-      .m_axis_tuser       (m_axis_tuser),
-      .egress_stats_valid (egress_stats_valid),
-      .egress_stats_beat  (egress_stats_beat),
-      .egress_stats_side  (egress_stats_side),
-      .egress_stats_deriv (egress_stats_deriv)
+      .skewfir_egress_side   (skewfir_egress_side),
+      .skewfir_egress_deriv  (skewfir_egress_deriv),
+      .m_axis_tvalid         (m_axis_tvalid),
+      .m_axis_tdata          (m_axis_tdata),
+      .m_axis_tuser          (m_axis_tuser),
+      .egress_stats_valid    (egress_stats_valid),
+      .egress_stats_beat     (egress_stats_beat),
+      .egress_stats_side     (egress_stats_side),
+      .egress_stats_deriv    (egress_stats_deriv)
   );
 
   bdl_stats #(

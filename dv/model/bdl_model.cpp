@@ -7,7 +7,7 @@ namespace bdl {
 namespace {
 
 constexpr std::array<uint32_t, kConfigRegs> kConfigReset = {
-    0x0C03, 0x0810, 8, 0x0C16, 8, 0x0C16, 16, 65536, 0x0306, 1024, 3, 1000, 1510, 4};
+    0x0C03, 0x0812, 8, 0x0C18, 8, 0x0C16, 16, 65536, 0x0306, 1024, 3, 1000, 1510, 4};
 
 }  // namespace
 

@@ -216,8 +216,17 @@ void ModelState::run_loops(const CompletingWindow& window, uint64_t first, uint6
     overrange |= lane.ovr != 0;
     saturated |= lane.sat != 0;
   }
-  const auto [mean_min, mean_max] = std::minmax_element(mean.begin(), mean.end());
-  const auto [power_min, power_max] = std::minmax_element(power.begin(), power.end());
+  // Spreads over the lanes without overrange (all zero when every lane has one)
+  int64_t mean_min = 0, mean_max = 0, power_min = 0, power_max = 0;
+  bool spread_seen = false;
+  for (int k = 0; k < kLanes; ++k) {
+    if (bank_[k].ovr != 0) continue;
+    mean_min = spread_seen ? std::min(mean_min, mean[k]) : mean[k];
+    mean_max = spread_seen ? std::max(mean_max, mean[k]) : mean[k];
+    power_min = spread_seen ? std::min(power_min, power[k]) : power[k];
+    power_max = spread_seen ? std::max(power_max, power[k]) : power[k];
+    spread_seen = true;
+  }
 
   // Freeze reasons
   const int sens_shift = static_cast<int>(config_field(kQualShift, 0, 6));
@@ -240,8 +249,8 @@ void ModelState::run_loops(const CompletingWindow& window, uint64_t first, uint6
   const bool frz_sat = saturated;
   const bool frz_power = power_sum < power_floor;
   const bool frz_sens = sens_sum < (power_sum >> sens_shift);
-  const bool frz_mean_spread = *mean_max - *mean_min > mean_spread;
-  const bool frz_pwr_spread = *power_max - *power_min > (*power_max >> spread_shift);
+  const bool frz_mean_spread = mean_max - mean_min > mean_spread;
+  const bool frz_pwr_spread = power_max - power_min > (power_max >> spread_shift);
   const std::array<bool, 7> reasons = {frz_ovr,         frz_sat,        frz_power, frz_sens,
                                        frz_mean_spread, frz_pwr_spread, delta_jump};
 
@@ -299,7 +308,7 @@ void ModelState::run_loops(const CompletingWindow& window, uint64_t first, uint6
   const int gain_leak = static_cast<int>(config_field(kGainStep, 16, 5));
   const uint8_t gain_sat = kSatSum | kSatPower;
   bool gain_advanced = false;
-  if (gain_enable && !frz_power && !frz_pwr_spread && lane0_clean &&
+  if (gain_enable && !frz_power && !frz_pwr_spread && !frz_mean_spread && lane0_clean &&
       (bank_[0].sat & gain_sat) == 0) {
     for (int k = 1; k < kLanes; ++k) {
       if (bank_[k].ovr != 0 || (bank_[k].sat & gain_sat) != 0) continue;

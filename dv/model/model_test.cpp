@@ -403,8 +403,8 @@ void test_offset_window(bool trim_only) {
     const bdl::ApbResult result = bench.access(false, act_reg(3, 0));
     const bool settling = t >= 6084 && t <= 6087;
     const std::string when = " on " + std::to_string(t);
-    expect_eq(result.rdata_mask, settling ? ~0x10u : ~0u, name + " ACT_OFS mask" + when);
-    if (!settling) expect_eq(result.rdata, t == 6083 ? 0 : 16, name + " ACT_OFS" + when);
+    expect_eq(result.rdata_mask, settling ? ~0x40u : ~0u, name + " ACT_OFS mask" + when);
+    if (!settling) expect_eq(result.rdata, t == 6083 ? 0 : 64, name + " ACT_OFS" + when);
   }
   bench.run_to(6100);
 
@@ -427,14 +427,14 @@ void test_offset_window(bool trim_only) {
   expect_eq(bench.read(0x430 + 64 * 7), 1, name + " OVR_7");
   expect_eq(bench.read(0x430 + 64 * 6), 0, name + " OVR_6");
 
-  // Lane 3 steps by 2^16 integrator LSBs, lane 7 is frozen by its own overrange
+  // Lane 3 steps by 2^18 integrator LSBs, lane 7 is frozen by its own overrange
   bench.run_past(6090);
   expect_eq(bench.beat(6082).sample[3], 1760, name + " lane 3 before the update");
-  expect_eq(bench.beat(6083).sample[3], 1744, name + " lane 3 on the update");
+  expect_eq(bench.beat(6083).sample[3], 1696, name + " lane 3 on the update");
   expect_eq(bench.beat(6083).sample[7], 1760, name + " lane 7 frozen");
   expect_eq(bench.beat(6083).tuser & (kTuUpdate | kTuWinStart), kTuUpdate | kTuWinStart,
             name + " update beat");
-  expect_eq(bench.read(act_reg(3, 0)), 16, name + " ACT_OFS lane 3");
+  expect_eq(bench.read(act_reg(3, 0)), 64, name + " ACT_OFS lane 3");
 }
 
 // GAIN LOOP ON P_k
@@ -453,14 +453,14 @@ void test_gain_window(bool trim_only) {
   expect_eq(static_cast<long long>(bench.read64(stat_reg(5, 1))), 11341398016, name + " POWER_5");
   expect_eq(static_cast<long long>(bench.read64(stat_reg(0, 0))), 0, name + " SUM_0");
 
-  // G_5 = -2^22, then the midrange -2^21 is taken from all sixteen lanes
-  expect_eq(bench.read(act_reg(5, 1)), static_cast<uint32_t>(-512), name + " ACT_GAIN lane 5");
-  expect_eq(bench.read(act_reg(0, 1)), 512, name + " ACT_GAIN lane 0");
+  // G_5 = -2^24, then the midrange -2^23 is taken from all sixteen lanes
+  expect_eq(bench.read(act_reg(5, 1)), static_cast<uint32_t>(-2048), name + " ACT_GAIN lane 5");
+  expect_eq(bench.read(act_reg(0, 1)), 2048, name + " ACT_GAIN lane 0");
   bench.run_past(6090);
   const bool even = 6084 % 2 == 0;
-  expect_eq(bench.beat(6084).sample[0], even ? 1601 : -1601, name + " lane 0 output");
-  expect_eq(bench.beat(6084).sample[5], even ? 1663 : -1663, name + " lane 5 output");
-  expect_eq(bench.beat(6085).sample[5], even ? -1663 : 1663, name + " lane 5 next output");
+  expect_eq(bench.beat(6084).sample[0], even ? 1603 : -1603, name + " lane 0 output");
+  expect_eq(bench.beat(6084).sample[5], even ? 1661 : -1661, name + " lane 5 output");
+  expect_eq(bench.beat(6085).sample[5], even ? -1661 : 1661, name + " lane 5 next output");
 }
 
 // TIMEBASE
@@ -625,7 +625,7 @@ void test_commit_stop(bool trim_only) {
   expect_eq(bench.beat(land + 1).tuser & kTuWinStart, kTuWinStart, name + " restart after landing");
   const uint64_t next = land + 1 + 4096 + 903;
   expect_eq(bench.beat(next - 1).sample[3], 1760, name + " lane 3 before the next update");
-  expect_eq(bench.beat(next).sample[3], 1728, name + " lane 3 carries both steps");
+  expect_eq(bench.beat(next).sample[3], 1632, name + " lane 3 carries both steps");
 }
 
 // A committed total skew far from its code clamps c and sets INT_LIMIT

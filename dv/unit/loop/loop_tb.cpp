@@ -154,12 +154,16 @@ struct Loops {
       any_ovr |= b.ovr[k] != 0;
       any_sat |= b.sat[k] != 0;
     }
-    i128 max_p = p[0], min_p = p[0], max_m = b.sum[0], min_m = b.sum[0];
-    for (int k = 1; k < kLanes; k++) {
-      max_p = std::max(max_p, p[k]);
-      min_p = std::min(min_p, p[k]);
-      max_m = std::max<i128>(max_m, b.sum[k]);
-      min_m = std::min<i128>(min_m, b.sum[k]);
+    // Spreads over the lanes without overrange
+    i128 max_p = 0, min_p = 0, max_m = 0, min_m = 0;
+    bool seen = false;
+    for (int k = 0; k < kLanes; k++) {
+      if (b.ovr[k] != 0) continue;
+      max_p = seen ? std::max(max_p, p[k]) : p[k];
+      min_p = seen ? std::min(min_p, p[k]) : p[k];
+      max_m = seen ? std::max<i128>(max_m, b.sum[k]) : i128(b.sum[k]);
+      min_m = seen ? std::min<i128>(min_m, b.sum[k]) : i128(b.sum[k]);
+      seen = true;
     }
     i128 delta[kLanes];
     bool drift = false;
@@ -190,7 +194,7 @@ struct Loops {
       }
     }
     for (int k = 1; k < kLanes; k++) {
-      const bool qual = c.gain_en && !frz_power && !frz_spread && !bad0 && !(b.sat[0] & 2) &&
+      const bool qual = c.gain_en && !frz_power && !frz_spread && !frz_mean && !bad0 && !(b.sat[0] & 2) &&
                         !b.ovr[k] && !(b.sat[k] & 3);
       if (qual) {
         const int s = -sgn(p[k] - p[0]);

@@ -8,6 +8,7 @@ UNIT_LOOP_SRC := dv/unit/loop/loop_tb.cpp
 UNIT_LOOP_BIN := $(UNIT_LOOP_DIR)/Vbdl_loop
 
 $(UNIT_LOOP_BIN): $(UNIT_LOOP_RTL) $(UNIT_LOOP_SRC) dv/unit/loop/unit.mk
+	@mkdir -p $(UNIT_LOOP_DIR)
 	$(VERILATOR) --cc --exe --build -O2 --assert --top-module bdl_loop \
 		--x-assign unique --x-initial unique \
 		--Mdir $(UNIT_LOOP_DIR) -CFLAGS "-O2 -std=c++17" \

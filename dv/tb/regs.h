@@ -1,0 +1,137 @@
+#pragma once
+
+#include <cstdint>
+
+namespace tb::reg {
+
+constexpr uint16_t kId = 0x000;
+constexpr uint16_t kVariant = 0x004;
+constexpr uint16_t kCtrl = 0x008;
+constexpr uint16_t kStatus = 0x00C;
+constexpr uint16_t kIrqEn = 0x010;
+constexpr uint16_t kWindowCount = 0x014;
+constexpr uint16_t kLApply = 0x018;
+constexpr uint16_t kTbCountLo = 0x020;
+constexpr uint16_t kTbCountHi = 0x024;
+constexpr uint16_t kSysrefCtrl = 0x028;
+constexpr uint16_t kSysrefPeriod = 0x02C;
+constexpr uint16_t kReloadLo = 0x030;
+constexpr uint16_t kReloadHi = 0x034;
+constexpr uint16_t kSysrefCaptLo = 0x038;
+constexpr uint16_t kSysrefCaptHi = 0x03C;
+constexpr uint16_t kMarkerShift = 0x040;
+constexpr uint16_t kCommitNLo = 0x050;
+constexpr uint16_t kCommitNHi = 0x054;
+constexpr uint16_t kCommitCtrl = 0x058;
+constexpr uint16_t kDirtyOfs = 0x060;
+constexpr uint16_t kDirtyGain = 0x064;
+constexpr uint16_t kDirtySkew = 0x068;
+constexpr uint16_t kDirtyDtc = 0x06C;
+constexpr uint16_t kDirtyCfg = 0x070;
+
+// Shadowed configuration
+constexpr uint16_t kCalCtrl = 0x080;
+constexpr uint16_t kOfsStep = 0x084;
+constexpr uint16_t kOfsGear = 0x088;
+constexpr uint16_t kGainStep = 0x08C;
+constexpr uint16_t kGainGear = 0x090;
+constexpr uint16_t kSkewStep = 0x094;
+constexpr uint16_t kSkewGear = 0x098;
+constexpr uint16_t kPwrFloor = 0x09C;
+constexpr uint16_t kQualShift = 0x0A0;
+constexpr uint16_t kMeanSpread = 0x0A4;
+constexpr uint16_t kOfsDelta = 0x0A8;
+constexpr uint16_t kTrimWin = 0x0AC;
+constexpr uint16_t kTrimQ = 0x0B0;
+constexpr uint16_t kTrimHold = 0x0B4;
+constexpr int kConfigRegs = 14;
+
+constexpr uint16_t kCounterBase = 0x0C0;
+constexpr int kCounters = 10;
+constexpr int kCntFrzOvr = 0;
+constexpr int kCntFrzSat = 1;
+constexpr int kCntFrzPower = 2;
+constexpr int kCntFrzSens = 3;
+constexpr int kCntFrzMeanSpread = 4;
+constexpr int kCntFrzPwrSpread = 5;
+constexpr int kCntFrzOfsDelta = 6;
+constexpr int kCntUpdateDropped = 7;
+constexpr int kCntRealign = 8;
+constexpr int kCntCommitCancelled = 9;
+
+// Per-lane blocks
+constexpr uint16_t shadow_ofs(int lane) { return static_cast<uint16_t>(0x100 + 16 * lane); }
+constexpr uint16_t shadow_gain(int lane) { return static_cast<uint16_t>(0x104 + 16 * lane); }
+constexpr uint16_t shadow_skew(int lane) { return static_cast<uint16_t>(0x108 + 16 * lane); }
+constexpr uint16_t shadow_dtc(int lane) { return static_cast<uint16_t>(0x10C + 16 * lane); }
+constexpr uint16_t active_ofs(int lane) { return static_cast<uint16_t>(0x200 + 16 * lane); }
+constexpr uint16_t active_gain(int lane) { return static_cast<uint16_t>(0x204 + 16 * lane); }
+constexpr uint16_t active_skew(int lane) { return static_cast<uint16_t>(0x208 + 16 * lane); }
+constexpr uint16_t active_trim(int lane) { return static_cast<uint16_t>(0x20C + 16 * lane); }
+constexpr uint16_t stat(int lane, int field) {
+  return static_cast<uint16_t>(0x400 + 64 * lane + 8 * field);
+}
+constexpr uint16_t stat_ovr(int lane) { return static_cast<uint16_t>(0x430 + 64 * lane); }
+constexpr uint16_t stat_sat(int lane) { return static_cast<uint16_t>(0x434 + 64 * lane); }
+
+constexpr int kStatSum = 0;
+constexpr int kStatPower = 1;
+constexpr int kStatMsd = 2;
+constexpr int kStatSens = 3;
+
+// CAL_CTRL fields
+constexpr uint32_t kOfsEn = 1u << 0;
+constexpr uint32_t kGainEn = 1u << 1;
+constexpr uint32_t kSkewEn = 1u << 2;
+constexpr uint32_t kTrimEn = 1u << 3;
+constexpr uint32_t kDcRemove = 1u << 4;
+constexpr uint32_t kOobMode = 1u << 5;
+constexpr uint32_t win_log2(int w) { return static_cast<uint32_t>(w) << 8; }
+constexpr uint32_t kCalCtrlReset = 0x0C03;
+
+// COMMIT_CTRL
+constexpr uint32_t kArm = 1u << 0;
+constexpr uint32_t kNow = 1u << 1;
+constexpr uint32_t kCancel = 1u << 2;
+constexpr uint32_t kArmed = 1u << 0;
+constexpr uint32_t kFired = 1u << 1;
+constexpr uint32_t kStopped = 1u << 2;
+
+// SYSREF_CTRL
+constexpr uint32_t kSysrefOff = 0;
+constexpr uint32_t kSysrefOneShot = 1;
+constexpr uint32_t kSysrefContinuous = 2;
+constexpr uint32_t kSysrefArm = 1u << 4;
+
+// STATUS bits
+constexpr int kStAccSat = 0;
+constexpr int kStIntLimit = 1;
+constexpr int kStTrimLimit = 2;
+constexpr int kStFrzOvr = 3;
+constexpr int kStFrzSat = 4;
+constexpr int kStFrzPower = 5;
+constexpr int kStFrzSens = 6;
+constexpr int kStFrzMeanSpread = 7;
+constexpr int kStFrzPwrSpread = 8;
+constexpr int kStFrzOfsDelta = 9;
+constexpr int kStRealign = 10;
+constexpr int kStCommitCancelled = 11;
+constexpr int kStCommitRefused = 12;
+constexpr int kStCommitLanded = 13;
+constexpr int kStWindowDone = 14;
+constexpr int kStUpdateDropped = 15;
+constexpr int kStApbErr = 17;
+constexpr int kStRestartRefused = 18;
+
+// TUSER
+constexpr int kTuserMarker = 16;
+constexpr int kTuserRealign = 17;
+constexpr int kTuserUpdate = 18;
+constexpr int kTuserCommit = 19;
+constexpr int kTuserWinStart = 20;
+
+constexpr int kFirstWindow = 1024;
+constexpr int kMinimumLead = 1024;
+constexpr int kCommitPrep = 8;
+
+}  // namespace tb::reg

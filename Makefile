@@ -10,7 +10,7 @@ export TMPDIR := /tmp
 
 all: ci
 
-ci: lint elab test
+ci: lint elab test formal
 
 # LINT
 lint: lint-verilator lint-slang
@@ -44,3 +44,4 @@ elab:
 -include dv/model/model.mk
 -include $(wildcard dv/unit/*/unit.mk)
 -include syn/syn.mk
+-include dv/formal/formal.mk

@@ -2,7 +2,8 @@
 module bdl_timebase
   import bdl_pkg::*;
 #(
-    parameter int LOW_W = CYCLE_W / 2  // low part of the split counters, narrowed in unit tests
+    parameter int LOW_W = CYCLE_W / 2,  // low part of the split counters, narrowed in unit tests
+    parameter int MIN_LEAD = COMMIT_MIN_LEAD  // power of two, shortened in formal proofs
 ) (
     input logic clk,
     input logic rst_n,
@@ -56,11 +57,11 @@ module bdl_timebase
   localparam int PERIOD_W = 24;
   localparam int LANE_BITS = INDEX_W - CYCLE_W;
   localparam int LAND_W = 8;
-  localparam int LEAD_SMALL_W = $clog2(COMMIT_MIN_LEAD);
+  localparam int LEAD_SMALL_W = $clog2(MIN_LEAD);
 
   // Offsets from the cycle of the start pulse (t - 4) to the values needed
   localparam int NOW_LEAD = COMMIT_WAIT + 1;
-  localparam int NOW_OFFSET = NOW_LEAD + COMMIT_MIN_LEAD + COMMIT_PREP;
+  localparam int NOW_OFFSET = NOW_LEAD + MIN_LEAD + COMMIT_PREP;
   localparam int FIRE_OFFSET = NOW_LEAD + COMMIT_PREP;
 
   // Cycles after firing, counted from 1 on the cycle after F
@@ -271,7 +272,9 @@ module bdl_timebase
   // ARMING CHECK
   // The start pulse comes three cycles before the access completes. Now is
   // taken as the count of that cycle plus four, which is exact whenever no
-  // realignment falls in between, and the access is refused otherwise.
+  // realignment falls in between, and the access is refused otherwise. A
+  // pulse in the first cycle out of reset comes before cycle 0, whose number
+  // is then taken as -1.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       check_s2 <= 1'b0;
@@ -287,7 +290,7 @@ module bdl_timebase
         op <= regs_tb_commit_op;
         target <= regs_tb_commit_n[INDEX_W-1:LANE_BITS];
         target_lane <= regs_tb_commit_n[LANE_BITS-1:0];
-        base <= cycle_now;
+        base <= tb_front_valid_s1 ? cycle_now : '1;
       end
     end
   end
@@ -311,7 +314,7 @@ module bdl_timebase
       if (check_s3) begin
         lead <= {lead_high, lead_low_s2[LOW_W-1:0]};
         lead_low_small <= lead_low_s2[LOW_W-1:LEAD_SMALL_W] == '0;
-        lead_low_exact <= lead_low_s2[LOW_W-1:0] == LOW_W'(COMMIT_MIN_LEAD);
+        lead_low_exact <= lead_low_s2[LOW_W-1:0] == LOW_W'(MIN_LEAD);
         now_target <= {base[CYCLE_W-1:LOW_W] + HIGH_W'(now_low_s2[LOW_W]), now_low_s2[LOW_W-1:0]};
       end
     end
@@ -335,7 +338,7 @@ module bdl_timebase
   end
 
   // COUNTDOWN TO F
-  assign remaining_stop_next = remaining_high_zero && remaining_low == LOW_W'(COMMIT_MIN_LEAD + 1);
+  assign remaining_stop_next = remaining_high_zero && remaining_low == LOW_W'(MIN_LEAD + 1);
   assign remaining_fire_next = remaining_high_zero && remaining_low == LOW_W'(1);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -345,7 +348,7 @@ module bdl_timebase
       remaining_low_zero <= 1'b1;
       remaining_high_zero <= 1'b1;
     end else if (arm_go) begin
-      remaining_low <= op.now ? LOW_W'(COMMIT_MIN_LEAD) : lead[LOW_W-1:0];
+      remaining_low <= op.now ? LOW_W'(MIN_LEAD) : lead[LOW_W-1:0];
       remaining_high <= op.now ? '0 : lead[CYCLE_W-1:LOW_W];
       remaining_low_zero <= !op.now && lead[LOW_W-1:0] == '0;
       remaining_high_zero <= op.now || lead[CYCLE_W-1:LOW_W] == '0;

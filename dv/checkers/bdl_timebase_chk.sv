@@ -347,6 +347,113 @@ module bdl_timebase_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     tb_regs_evt_landed == landed_expected && tb_loop_resume_next == landed_expected);
 
+  // LANDING REFERENCE
+  // Expected landing from N and L_apply alone. Landing is timed in cycles
+  // from F, because a commit that has fired completes whatever the counter
+  // does afterwards.
+  logic reference_armed;
+  logic reference_fired;
+  cycle_t reference_fire;  // F = n - L_apply - 8
+  logic [3:0] reference_lane;  // f
+  logic [L_APPLY_W-1:0] reference_l_apply;
+  logic [7:0] reference_since;  // cycles since F
+  logic [LANES-1:0] reference_seen;
+
+  cycle_t arm_n;
+  cycle_t arm_fire;
+  cycle_t arm_lead;
+  logic reference_cancel;
+  logic reference_fire_now;
+  logic [7:0] reference_landing;  // n - F
+  logic reference_last;
+  logic [LANES-1:0] reference_low;
+  logic [LANES-1:0] reference_mask;
+  logic [LANES-1:0] reference_strobe;
+
+  always_comb begin
+    arm_n = request_op.now ?
+        next_cycle + CYCLE_W'(COMMIT_MIN_LEAD) + CYCLE_W'(regs_l_apply) + CYCLE_W'(COMMIT_PREP) :
+        request_n[INDEX_W-1:4];
+    arm_fire = arm_n - CYCLE_W'(regs_l_apply) - CYCLE_W'(COMMIT_PREP);
+    arm_lead = arm_fire - next_cycle;
+    reference_fire_now = reference_armed && cycle_now == reference_fire &&
+        !tb_front_side_s1.realign;
+    reference_cancel = regs_tb_commit_go && request_op.cancel && reference_armed &&
+        !tb_front_side_s1.realign && !reference_fire_now;
+
+    reference_landing = 8'(reference_l_apply) + 8'(COMMIT_PREP);
+    reference_last = reference_fired &&
+        reference_since == reference_landing + 8'(reference_lane != 0);
+    reference_low = LANES'((32'd1 << reference_lane) - 1);
+    reference_mask = '0;
+    reference_strobe = '0;
+    if (reference_fired && reference_since == reference_landing) reference_mask = ~reference_low;
+    if (reference_fired && reference_since == reference_landing + 1) reference_mask = reference_low;
+    if (reference_fired && reference_since == 8'(COMMIT_PREP - 1))
+      reference_strobe = ~reference_low;
+    if (reference_fired && reference_since == 8'(COMMIT_PREP)) reference_strobe = reference_low;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reference_armed <= 1'b0;
+      reference_fired <= 1'b0;
+      reference_fire <= '0;
+      reference_lane <= '0;
+      reference_l_apply <= '0;
+      reference_since <= '0;
+      reference_seen <= '0;
+    end else begin
+      if (arming) begin
+        reference_armed <= 1'b1;
+        reference_fire <= arm_fire;
+        reference_lane <= request_op.now ? 4'd0 : request_n[3:0];
+        reference_l_apply <= regs_l_apply;
+      end else if (reference_fire_now || tb_front_side_s1.realign || reference_cancel) begin
+        reference_armed <= 1'b0;
+      end
+
+      if (reference_fire_now) begin
+        reference_fired <= 1'b1;
+        reference_since <= 8'd1;
+        reference_seen  <= '0;
+      end else if (reference_last) begin
+        reference_fired <= 1'b0;
+      end else if (reference_fired) begin
+        reference_since <= reference_since + 1'b1;
+        reference_seen  <= reference_seen | tb_front_side_s1.commit_mask;
+      end
+    end
+  end
+
+  // ARMED COMMIT LANDING
+  a_land_arm_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    arming |-> !reference_armed && (!reference_fired || reference_last));
+
+  a_land_arm_lead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    arming |-> !arm_lead[CYCLE_W-1] && arm_lead >= CYCLE_W'(COMMIT_MIN_LEAD));
+
+  a_land_fire :
+  assert property (@(posedge clk) disable iff (!rst_n) tb_fire == reference_fire_now);
+
+  a_land_mask :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tb_front_side_s1.commit_mask == reference_mask);
+
+  a_land_lane_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (tb_front_side_s1.commit_mask & reference_seen) == '0);
+
+  a_land_lane_all :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    reference_last |-> (tb_front_side_s1.commit_mask | reference_seen) == '1);
+
+  a_land_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n) tb_trim_strobe_next == reference_strobe);
+
 endmodule
+
 
 bind bdl_timebase bdl_timebase_chk timebase_chk (.*);

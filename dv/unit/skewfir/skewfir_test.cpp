@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <array>
 #include <cstdint>
 #include <cstdio>
@@ -47,6 +48,27 @@ int64_t floor_shift(int64_t value, int shift) {
 int64_t clamp(int64_t value, int64_t lo, int64_t hi, bool* clamped) {
   *clamped = value < lo || value > hi;
   return value < lo ? lo : (value > hi ? hi : value);
+}
+
+// A beat whose lane 8 sum lands inside the rounding interval of the given
+// derivative, so that d equals a clamp bound without being clamped. The
+// differences are chosen from the largest tap down, and the last tap leaves
+// a remainder well inside the interval.
+constexpr int kEdgeLane = 8;
+
+std::array<int32_t, kLanes> edge_samples(int64_t target) {
+  std::array<int32_t, kLanes> sample{};
+  int64_t remaining = target << 15;
+  for (int i = 1; i <= 7; i++) {
+    int64_t difference = (remaining + (remaining >= 0 ? 1 : -1) * (std::llabs(kTaps[i]) / 2)) /
+                         kTaps[i];
+    difference = std::max<int64_t>(-65535, std::min<int64_t>(65535, difference));
+    remaining -= kTaps[i] * difference;
+    const int64_t after = difference >= 0 ? difference - 32768 : difference + 32767;
+    sample[kEdgeLane + i] = static_cast<int32_t>(after);
+    sample[kEdgeLane - i] = static_cast<int32_t>(after - difference);
+  }
+  return sample;
 }
 
 struct Beat {
@@ -116,6 +138,9 @@ int main(int argc, char** argv) {
   int start_cycle = 5;
   int32_t rail_level = 32767;
   int phase = 0;
+  std::vector<bool> edge_of_beat;
+  const std::array<int32_t, kLanes> edge_low = edge_samples(-131072);
+  const std::array<int32_t, kLanes> edge_high = edge_samples(131071);
 
   // Side stream drawn ahead, so the writer can keep clear of coming events
   for (int cycle = 0; cycle < kCycles; cycle++) {
@@ -221,6 +246,7 @@ int main(int argc, char** argv) {
   int deriv_clamps = 0;
   int out_clamps = 0;
   int takes = 0;
+  int exact_bounds = 0;
   int reset_base = 0;  // first cycle of the current run
 
   for (int cycle = 0; cycle < kCycles; cycle++) {
@@ -230,6 +256,7 @@ int main(int argc, char** argv) {
       dut->rst_n = 0;
       stream.clear();
       coefficient_of_beat.clear();
+      edge_of_beat.clear();
       pending.fill(false);
       pending_value.fill(0);
       active.fill(0);
@@ -243,6 +270,10 @@ int main(int argc, char** argv) {
     const bool valid = !in_reset && cycle >= start_cycle;
     if (valid) {
       draw_beat(&beat);
+      // Exact bounds replace a drawn beat, so the random stream stays as it was
+      const bool edge = cycle % 1000 == 500;
+      if (edge) beat.sample = (cycle / 1000) % 2 ? edge_high : edge_low;
+      edge_of_beat.push_back(edge);
       beat.side = side_of_cycle[cycle];
       beat_of_cycle[cycle] = static_cast<int>(stream.size());
       stream.push_back(beat);
@@ -330,6 +361,10 @@ int main(int argc, char** argv) {
         out_clamps++;
       }
     }
+    if (edge_of_beat[index] && coefficient_of_beat[index][kEdgeLane] != 0 &&
+        (want.deriv[kEdgeLane] == 131071 || want.deriv[kEdgeLane] == -131072)) {
+      exact_bounds++;
+    }
     got.tuser_ovr = static_cast<uint16_t>(get_bits(dut->skewfir_egress_beat_s15, 16 * kLanes, 16));
     got.own_ovr = dut->skewfir_egress_own_ovr_s15;
     got.side = dut->skewfir_egress_side_s15;
@@ -352,10 +387,11 @@ int main(int argc, char** argv) {
   dut->final();
 
   // A run that never saturates or never switches a coefficient proves little
-  std::printf("beats %d, coefficient takes %d, d clamps %d, output clamps %d, errors %d\n",
-              checked, takes, deriv_clamps, out_clamps, errors);
+  std::printf(
+      "beats %d, coefficient takes %d, d clamps %d, exact bounds %d, output clamps %d, errors %d\n",
+      checked, takes, deriv_clamps, exact_bounds, out_clamps, errors);
   const bool covered = checked > kCycles / 2 && takes > 1000 && deriv_clamps > 100 &&
-                       out_clamps > 100;
+                       exact_bounds > 20 && out_clamps > 100;
   if (!covered) std::printf("FAIL: coverage too low\n");
   if (errors == 0 && covered) {
     std::printf("PASS\n");

@@ -1,0 +1,102 @@
+#include <cstdio>
+
+#include "ops.h"
+#include "spectrum.h"
+#include "tests.h"
+
+namespace tb {
+
+namespace {
+
+bool status_bit(Bench& bench, int bit) { return (read_status(bench) >> bit) & 1u; }
+
+void quiet_lanes(Bench& bench) {
+  for (int k = 0; k < kLanes; ++k) {
+    bench.adc.lane[k].offset_lsb = 0.0;
+    bench.adc.lane[k].gain = 0.0;
+    bench.adc.lane[k].noise_rms = 1.0;
+  }
+}
+
+// Runs windows until INT_LIMIT is set, and returns the number of windows
+int windows_to_limit(Bench& bench, int max_windows) {
+  for (int windows = 2; windows <= max_windows; windows += 2) {
+    wait_windows(bench, 2);
+    if (bench.options().has("trace")) {
+      const ActiveCoefficients active = read_active(bench);
+      std::printf("window %d status %s offset %d %d gain %d %d %d\n", windows,
+                  hex(read_status(bench)).c_str(), active.offset[0], active.offset[4],
+                  active.gain[0], active.gain[1], active.gain[4]);
+    }
+    if (status_bit(bench, reg::kStIntLimit)) return windows;
+  }
+  return -1;
+}
+
+}  // namespace
+
+// One lane 150 LSB away from the others, beyond the 128 LSB offset range, so
+// its offset integrator saturates and sets INT_LIMIT while the gain loop keeps
+// running on its 2 % gain error. MEAN_SPREAD is opened up because the default
+// of 64 LSB would freeze both loops.
+TB_TEST(mutants_ofs_limit) {
+  quiet_lanes(bench);
+  bench.adc.lane[4].offset_lsb = 150.4;
+  bench.adc.lane[4].gain = 0.02;
+  bench.adc.tones = {{coherent(1.3e9), -3.0, 0.0}};
+  bench.hardware_reset();
+  bench.write(reg::kOfsStep, (8u << 8) | 20u);
+  bench.write(reg::kOfsGear, 0);
+  bench.write(reg::kMeanSpread, 0xFFFF);
+  const CommitTicket ticket = commit_now(bench);
+  bench.check(ticket.accepted, "step commit refused");
+  finish_commit(bench, ticket);
+
+  const int windows = windows_to_limit(bench, 60);
+  bench.check(windows > 0, "INT_LIMIT not set with lane 4 beyond the offset range");
+  bench.figure("limit_windows", std::to_string(windows));
+
+  // The clamped value lands with the next window
+  wait_windows(bench, 1);
+  const ActiveCoefficients active = read_active(bench);
+  bench.figure("gain_4", std::to_string(active.gain[4]));
+  bench.figure("status", hex(read_status(bench)));
+  bench.check(active.offset[4] == 2047, "lane 4 offset " + std::to_string(active.offset[4]) +
+                                            " is not at the top of its range");
+
+  // The bit is sticky and set again on the next clamped update
+  clear_status(bench);
+  bench.check(!status_bit(bench, reg::kStIntLimit), "INT_LIMIT did not clear");
+  wait_windows(bench, 2);
+  bench.step(1100);
+  bench.check(status_bit(bench, reg::kStIntLimit), "INT_LIMIT not set again");
+}
+
+// A DC level near full scale on every lane over windows of 2^20 beats gives
+// window sums above 2^34, so the top limb of the mean square is used. Lane 4
+// has a 2 % gain error and must be stepped down in both windows.
+TB_TEST(mutants_wide_mean) {
+  quiet_lanes(bench);
+  bench.adc.dc_lsb = 1800.0;
+  bench.adc.lane[4].gain = 0.02;
+  bench.adc.tones = {{coherent(1.3e9), -24.0, 0.0}};
+  bench.hardware_reset();
+  commit_config(bench, reg::kCalCtrl, (reg::kCalCtrlReset & ~0x1F00u) | reg::win_log2(20));
+  wait_windows(bench, 2);
+  bench.step(1100);
+
+  const uint32_t status = read_status(bench);
+  bench.figure("status", hex(status));
+  bench.check(!((status >> reg::kStFrzPower) & 1u) && !((status >> reg::kStFrzPwrSpread) & 1u) &&
+                  !((status >> reg::kStFrzOvr) & 1u),
+              "the gain loop froze, status " + hex(status));
+  const ActiveCoefficients active = read_active(bench);
+  bench.figure("gain_0", std::to_string(active.gain[0]));
+  bench.figure("gain_4", std::to_string(active.gain[4]));
+  bench.check(active.gain[4] < active.gain[0], "lane 4 gain not stepped below lane 0");
+  for (int k = 1; k < kLanes; ++k) {
+    bench.check(active.gain[4] <= active.gain[k], "lane 4 gain above lane " + std::to_string(k));
+  }
+}
+
+}  // namespace tb

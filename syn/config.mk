@@ -1,0 +1,57 @@
+BDL_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
+
+# SELECTION
+BDL_UNIT ?= bdl_top
+BDL_VARIANT ?= corrector
+BDL_FILELIST ?= $(BDL_ROOT)/rtl/bdl_$(BDL_VARIANT).f
+
+ifeq ($(BDL_VARIANT),trim_only)
+  BDL_TRIM_ONLY = 1
+else
+  BDL_TRIM_ONLY = 0
+endif
+
+# DESIGN
+export PLATFORM = asap7
+export DESIGN_NAME = $(BDL_UNIT)
+export DESIGN_NICKNAME = $(BDL_UNIT)_$(BDL_VARIANT)
+
+# List entries may be relative to the repository or to the list itself.
+BDL_SOURCES = $(filter %.sv %.v,$(shell cat $(BDL_FILELIST)))
+bdl_source = $(firstword $(wildcard $(BDL_ROOT)/$(1) $(dir $(BDL_FILELIST))$(1)) $(1))
+
+export VERILOG_FILES = $(foreach file,$(BDL_SOURCES),$(call bdl_source,$(file)))
+export SDC_FILE = $(BDL_ROOT)/syn/constraint.sdc
+
+# Units without the parameter ignore it.
+export VERILOG_TOP_PARAMS = TRIM_ONLY $(BDL_TRIM_ONLY)
+
+# SYNTHESIS
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE =
+
+# Keep every module of the full design as its own level so that cells can be
+# counted per unit. Units laid out alone are flattened for better results.
+ifeq ($(BDL_UNIT),bdl_top)
+  export SYNTH_HIERARCHICAL = 1
+  export SYNTH_MINIMUM_KEEP_SIZE = 0
+endif
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN AND PLACEMENT
+# Units with many ports run out of pin slots on a 40 % core, so their core is
+# sized for the pins instead. bdl_reset_sync needs room for one power strap.
+BDL_UTILIZATION_bdl_egress = 20
+BDL_UTILIZATION_bdl_regs = 30
+BDL_UTILIZATION_bdl_reset_sync = 2
+
+export CORE_UTILIZATION ?= $(or $(BDL_UTILIZATION_$(BDL_UNIT)),40)
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.60

@@ -1,0 +1,38 @@
+set clk_period 2222
+
+# CLOCK
+create_clock -name clk -period $clk_period [get_ports clk]
+
+# PORT BUDGETS
+set input_delay_max [expr {round(0.30 * $clk_period)}]
+set input_delay_min [expr {round(0.05 * $clk_period)}]
+set output_delay_max [expr {round(0.30 * $clk_period)}]
+set output_delay_min [expr {round(0.05 * $clk_period)}]
+
+set data_inputs [all_inputs -no_clocks]
+
+set_input_delay -max $input_delay_max -clock clk $data_inputs
+set_input_delay -min $input_delay_min -clock clk $data_inputs
+set_output_delay -max $output_delay_max -clock clk [all_outputs]
+set_output_delay -min $output_delay_min -clock clk [all_outputs]
+
+# EXCEPTIONS
+
+# The board reset rst_n is asserted and released with no relation to clk and
+# only reaches the reset synchronizer, whose flops absorb a release that lands
+# inside the recovery window. Recovery and removal are therefore not timed from
+# this port. In every other unit rst_n is the synchronized reset and stays timed.
+if {[current_design] in {bdl_top bdl_reset_sync}} {
+  set_false_path -from [get_ports rst_n]
+}
+
+# APB keeps PSEL, PADDR, PWRITE, PWDATA, PSTRB and PPROT stable from the setup
+# phase to the end of the transfer, and no response is sampled before the end
+# of the first access cycle. Request to response paths therefore get two
+# cycles. PENABLE rises in the access phase itself and keeps one cycle.
+set apb_request [get_ports -quiet {psel paddr* pwrite pwdata* pstrb* pprot*}]
+set apb_response [get_ports -quiet {pready prdata* pslverr}]
+if {[llength $apb_request] > 0 && [llength $apb_response] > 0} {
+  set_multicycle_path -setup 2 -from $apb_request -to $apb_response
+  set_multicycle_path -hold 1 -from $apb_request -to $apb_response
+}

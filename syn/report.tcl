@@ -1,0 +1,175 @@
+source $::env(SCRIPTS_DIR)/load.tcl
+
+set design $::env(DESIGN_NAME)
+set title "$::env(BDL_VARIANT) ($design)"
+set lines {}
+
+proc fail {message} {
+  puts stderr "Error: $message"
+  exit 1
+}
+
+proc first_level {name} {
+  set slash [string first / $name]
+  if {$slash < 0} {
+    return ""
+  }
+  return [string range $name 0 [expr {$slash - 1}]]
+}
+
+proc worst_path {delay corner} {
+  set paths [find_timing_paths -path_delay $delay -corner $corner \
+    -group_path_count 1 -endpoint_path_count 1 -sort_by_slack]
+  if {[llength $paths] == 0} {
+    fail "no $delay path at $corner"
+  }
+  return [lindex $paths 0]
+}
+
+# SYNTHESIZED NETLIST
+if {$::env(BDL_REPORT) eq "synth"} {
+  load_design 1_synth.odb 1_synth.sdc
+
+  # Module names of the kept units, as elaborated under the top
+  set modules {}
+  set netlist [open $::env(RESULTS_DIR)/1_2_yosys.v]
+  foreach {match module path} [regexp -all -inline \
+      "\\\\(\\w+)\\\$$design\\.(\\S+)" [read $netlist]] {
+    dict set modules $path $module
+  }
+  close $netlist
+
+  # Cells per unit
+  set cells {}
+  foreach inst [[ord::get_db_block] getInsts] {
+    dict incr cells [first_level [$inst getName]]
+  }
+  if {[dict size $cells] == 0} {
+    fail "netlist has no cells"
+  }
+
+  # Time register data pins and outputs only, and nothing through the nets
+  # that reach asynchronous resets. Those nets are unbuffered until placement.
+  set endpoints [all_outputs]
+  set reset_pins {}
+  foreach pin [all_registers -data_pins] {
+    if {[lindex [split [get_full_name $pin] /] end] eq "D"} {
+      lappend endpoints $pin
+    } else {
+      lappend reset_pins $pin
+    }
+  }
+  if {[llength $reset_pins] > 0} {
+    set_false_path -through [get_nets -of_objects $reset_pins]
+  }
+  set paths [find_timing_paths -path_delay max -corner WC -to $endpoints \
+    -group_path_count [llength $endpoints] -endpoint_path_count 1 -sort_by_slack]
+  if {[llength $paths] == 0} {
+    fail "no setup path at WC"
+  }
+
+  set slack {}
+  set failing {}
+  foreach path $paths {
+    set unit [first_level [get_full_name [get_property $path endpoint]]]
+    set value [get_property $path slack]
+    if {![dict exists $slack $unit] || $value < [dict get $slack $unit]} {
+      dict set slack $unit $value
+    }
+    dict incr failing $unit [expr {$value < 0}]
+  }
+
+  set rows {}
+  set total 0
+  foreach unit [lsort -unique [concat [dict keys $cells] [dict keys $slack]]] {
+    set count [expr {[dict exists $cells $unit] ? [dict get $cells $unit] : 0}]
+    incr total $count
+    if {$unit eq ""} {
+      set module $design
+      set instance "(top level)"
+    } else {
+      set module [expr {[dict exists $modules $unit] ? [dict get $modules $unit] : $unit}]
+      set instance $unit
+    }
+    set wns [expr {[dict exists $slack $unit] ? [format %.0f [dict get $slack $unit]] : "-"}]
+    set bad [expr {[dict exists $failing $unit] ? [dict get $failing $unit] : 0}]
+    lappend rows [list $module $instance $count $wns $bad]
+  }
+
+  lappend lines "$title after synthesis, setup at WC"
+  lappend lines [format "%-16s %-24s %8s %10s %8s" unit instance cells "wns (ps)" failing]
+  foreach row [lsort -index 0 $rows] {
+    lappend lines [format "%-16s %-24s %8d %10s %8d" {*}$row]
+  }
+  set worst [lindex $paths 0]
+  lappend lines [format "%-16s %-24s %8d %10.0f %8d" total "" $total \
+    [get_property $worst slack] [tcl::mathop::+ {*}[dict values $failing]]]
+  lappend lines ""
+  lappend lines [format "%10s  %-50s %s" "slack (ps)" startpoint endpoint]
+  foreach path [lrange $paths 0 9] {
+    lappend lines [format "%10.0f  %-50s %s" [get_property $path slack] \
+      [get_full_name [get_property $path startpoint]] \
+      [get_full_name [get_property $path endpoint]]]
+  }
+}
+
+# ROUTED LAYOUT
+if {$::env(BDL_REPORT) eq "route"} {
+  load_design 6_final.odb 6_final.sdc
+  if {![file exists $::env(RESULTS_DIR)/6_final.spef]} {
+    fail "6_final.spef is missing"
+  }
+  read_spef $::env(RESULTS_DIR)/6_final.spef
+  set_propagated_clock [all_clocks]
+
+  set errors 0
+  lappend lines "$title routed layout"
+  lappend lines [format "%-24s %10s  %s" check value "worst path"]
+
+  foreach corner {WC BC} {
+    foreach {delay check} {max setup min hold} {
+      set path [worst_path $delay $corner]
+      set value [get_property $path slack]
+      if {$value < 0} {
+        incr errors
+      }
+      lappend lines [format "%-24s %10.1f  %s -> %s" "$check slack $corner (ps)" $value \
+        [get_full_name [get_property $path startpoint]] \
+        [get_full_name [get_property $path endpoint]]]
+    }
+  }
+
+  set unrouted 0
+  foreach net [[ord::get_db_block] getNets] {
+    if {[$net getSigType] in {POWER GROUND}} {
+      continue
+    }
+    set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+    if {$pins > 1 && [$net getWire] eq "NULL"} {
+      incr unrouted
+    }
+  }
+  lappend lines [format "%-24s %10d" "unrouted nets" $unrouted]
+
+  set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
+  if {![file exists $drc_file]} {
+    fail "$drc_file is missing"
+  }
+  set report [open $drc_file]
+  set violations [regexp -all {violation type} [read $report]]
+  close $report
+  lappend lines [format "%-24s %10d" "router DRC violations" $violations]
+
+  incr errors [expr {$unrouted + $violations}]
+}
+
+if {[llength $lines] == 0} {
+  fail "unknown report $::env(BDL_REPORT)"
+}
+set summary [open $::env(BDL_SUMMARY) w]
+puts $summary [join $lines \n]
+close $summary
+if {$::env(BDL_REPORT) eq "route" && $errors > 0} {
+  fail "$design fails sign-off, see $::env(BDL_SUMMARY)"
+}
+exit

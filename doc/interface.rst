@@ -17,8 +17,9 @@ Two variants are built from one source tree with the top-level parameter
 * trim-only (``TRIM_ONLY = 1``) has no skew filter, corrects skew through the
   DTCs alone, and has a latency of 6 cycles
 
-In this release the skew loop, the automatic trim handovers, the out-of-band
-statistics and the snapshot buffer are not built. Their registers and fields
+In this release the skew loop runs in statistics mode in the corrector, with
+automatic trim handovers. The out-of-band statistics and mode, the skew loop
+of trim-only and the snapshot buffer are not built. Their registers and fields
 are listed where they exist and their behaviour in this release is stated.
 
 Ports
@@ -546,10 +547,31 @@ Update values
 An update event carries, for every lane, offset I_k >>> 12 and gain
 G_k >>> 12, and the skew coefficient c_k held by the trim.
 
-The skew loop is not built in this release. SKEW_EN, the SKEW_STEP and
-SKEW_GEAR registers and the TRIM_WIN and TRIM_HOLD registers are stored and
-committed but have no effect, and the total skew T of a lane changes only by
-commits.
+Skew loop
+~~~~~~~~~
+
+The skew loop runs in the corrector, in statistics mode. Its integrators are
+the total skews T_k = q_k Q + c_k held by the trim, with the 12 fraction bits of
+c as the integrator fraction, so one integrator LSB is 2^-12 of a skew
+coefficient LSB.
+
+The error of lane k = 1 to 15 is D_k - D_{k+1}, where D_k is MSD_k and D_16 is
+MSD_0. A lane that samples late widens its gap to the lane before and narrows
+the one to the lane after, so sign = sgn(D_k - D_{k+1}) and a qualified lane is
+updated as T_k <- T_k - leak(T_k) + sign x 2^e, with the step, gear and leak of
+SKEW_STEP and SKEW_GEAR. Lane 0 is never driven by its own error.
+
+A lane k = 1 to 15 is qualified for the skew loop when SKEW_EN is set and none
+of FRZ_POWER, FRZ_SENS, FRZ_PWR_SPREAD, FRZ_MEAN_SPREAD and FRZ_SAT holds, and
+lanes k-1, k and k+1 (lane 16 is lane 0) have OVR = 0.
+
+After the lane updates of a window in which the skew loop advanced, the
+midrange m = (max T + min T) >>> 1 over all sixteen lanes, in integrator
+units, is subtracted from every T_k. Then each lane's c is clamped to
+[-32768, 32767] around its present code, which sets INT_LIMIT when it acts.
+
+OOB_MODE has no effect in this release, and the loop always runs in
+statistics mode. In trim-only, SKEW_EN and TRIM_EN have no effect.
 
 Trim
 ----
@@ -570,6 +592,28 @@ When a commit lands on a lane with its total skew or DTC code dirty:
 A committed DTC code is strobed as described under Commits, and c' lands with
 the commit. In trim-only c is kept and read back but has no effect on the
 output.
+
+Handover
+~~~~~~~~
+
+When TRIM_EN is set (corrector only), every update moves DTC codes where the
+digital part has grown too large. On the update's decision cycle
+X - L_apply - 3, for every lane with abs(c_k) > TRIM_WIN (c_k taken after the
+window's skew updates), s = sgn(c_k):
+
+* if q_k + s is within [-64, 63], then q_k <- q_k + s and c_k <- c_k - s Q, so
+  T_k does not change
+* otherwise the lane keeps its code, c_k stays clamped, and TRIM_LIMIT is set
+
+A lane takes at most one step per update. Its DTC is strobed with the new code
+at E_{X - L_apply}, and the new c lands with the update on X, so analog plus
+digital skew is constant across the handover. Software must keep TRIM_WIN
+above Q / 2. With a smaller window a step leaves abs(c) above TRIM_WIN, and the
+lane steps again on the next update.
+
+A skew update that is dropped by a schedule stop still moves T, but no
+handover is decided for it. The next update that lands decides handovers on
+the values it carries.
 
 Commits
 -------
@@ -795,7 +839,7 @@ HI word of those returns the latch.
    * - 0x080
      - CAL_CTRL
      - shadow
-     - 0x0C03
+     - 0x0C0F
      - [0] OFS_EN, [1] GAIN_EN, [2] SKEW_EN, [3] TRIM_EN, [4] DC_REMOVE, [5]
        OOB_MODE, [12:8] WIN_LOG2
    * - 0x084
@@ -821,7 +865,7 @@ HI word of those returns the latch.
    * - 0x094
      - SKEW_STEP
      - shadow
-     - 0x00000C16
+     - 0x00000C18
      - as OFS_STEP
    * - 0x098
      - SKEW_GEAR
@@ -952,7 +996,7 @@ Status and counters
      - an integrator saturated or a c clamped
    * - 2
      - TRIM_LIMIT
-     - a trim step refused at a code limit (not built in this release)
+     - a trim step refused at a code limit
    * - 3 to 9
      - FRZ_OVR, FRZ_SAT, FRZ_POWER, FRZ_SENS, FRZ_MEAN_SPREAD, FRZ_PWR_SPREAD,
        FRZ_OFS_DELTA

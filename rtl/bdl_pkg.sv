@@ -153,6 +153,7 @@ package bdl_pkg;
 
   // Skew command from the loop to the trim, one lane per command
   typedef struct packed {
+    logic recentre;  // after the lane commands of a window that advanced
     logic [LANE_W-1:0] lane;
     logic signed [TOTAL_W+SKEW_FRAC_W-1:0] delta;
     logic signed [ACC_W:0] err;

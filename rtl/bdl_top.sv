@@ -278,7 +278,9 @@ module bdl_top
       .stats_regs_acc_sat    (stats_regs_acc_sat)
   );
 
-  bdl_loop u_loop (
+  bdl_loop #(
+      .TRIM_ONLY(TRIM_ONLY)
+  ) u_loop (
       .clk                     (clk),
       .rst_n                   (rst_sync_n),
       .regs_cal_cfg            (regs_cal_cfg),
@@ -318,7 +320,9 @@ module bdl_top
       .loop_regs_update_dropped(loop_regs_update_dropped)
   );
 
-  bdl_trim u_trim (
+  bdl_trim #(
+      .TRIM_ONLY(TRIM_ONLY)
+  ) u_trim (
       .clk                   (clk),
       .rst_n                 (rst_sync_n),
       .regs_cal_cfg          (regs_cal_cfg),

@@ -7,7 +7,7 @@ namespace bdl {
 namespace {
 
 constexpr std::array<uint32_t, kConfigRegs> kConfigReset = {
-    0x0C03, 0x0812, 8, 0x0C18, 8, 0x0C16, 16, 65536, 0x0306, 1024, 3, 1000, 1510, 4};
+    0x0C0F, 0x0812, 8, 0x0C18, 8, 0x0C18, 16, 65536, 0x0306, 1024, 3, 1000, 1510, 4};
 
 }  // namespace
 
@@ -34,6 +34,7 @@ ModelState::ModelState(bool trim_only_variant) : trim_only(trim_only_variant) {
   config_ = kConfigReset;
   restart_gear(ofs_gear_, kOfsStep);
   restart_gear(gain_gear_, kGainStep);
+  restart_gear(skew_gear_, kSkewStep);
 }
 
 // ONE INPUT CYCLE
@@ -85,6 +86,14 @@ OutBeat ModelState::step(const InBeat& in, DtcDrive* dtc) {
       if ((lanes >> k) & 1u) dtc_code_[k] = static_cast<int8_t>(commit_.dtc[k]);
     }
     strobes |= lanes;
+  }
+  for (int i = 0; i < update_count_; ++i) {
+    const PendingUpdate& update = updates_[i];
+    if (update.stepped == 0 || update.strobe != c) continue;
+    for (int k = 0; k < kLanes; ++k) {
+      if ((update.stepped >> k) & 1u) dtc_code_[k] = static_cast<int8_t>(update.dtc[k]);
+    }
+    strobes |= update.stepped;
   }
   if (dtc != nullptr) {
     dtc->update = strobes;

@@ -522,6 +522,31 @@ void ModelState::change_trim(int lane, int q, int c, int q_step, uint64_t first,
   trim_c_[lane] = c;
 }
 
+// Trim moves by the loop and the handover. The word read back is either the
+// old or the new one, never a mix of old q and new c.
+void ModelState::note_trim_move(int lane, int q, int c, uint64_t first, uint64_t last) {
+  const int old_q = trim_q_[lane];
+  const int old_c = trim_c_[lane];
+  if (q == old_q && c == old_c) return;
+  trim_ambiguity_[lane].note(trim_word(old_q, old_c), trim_word(q, c), first, last);
+  skew_ambiguity_[lane].note(static_cast<uint32_t>(old_q * q_step_ + old_c),
+                             static_cast<uint32_t>(q * q_step_ + c), first, last);
+}
+
+void ModelState::move_trim(int lane, int q, int64_t c_fine, uint64_t first, uint64_t last) {
+  const int c = static_cast<int>(c_fine >> 12);
+  note_trim_move(lane, q, c, first, last);
+  trim_q_[lane] = q;
+  trim_c_[lane] = c;
+  trim_fraction_[lane] = static_cast<int32_t>(c_fine & 4095);
+}
+
+// Total skew in integrator units
+int64_t ModelState::trim_total(int lane) const {
+  const int64_t coefficient = int64_t{trim_q_[lane]} * q_step_ + trim_c_[lane];
+  return coefficient * kIntegratorOne + trim_fraction_[lane];
+}
+
 void ModelState::fire_commit() {
   const uint64_t c = cycle;
   Commit& commit = commit_;
@@ -564,6 +589,7 @@ void ModelState::fire_commit() {
     committed_total_[k] = static_cast<int32_t>(total);
     commit.skew[k] = static_cast<int32_t>(skew);
     change_trim(k, q, static_cast<int>(skew), q_step, c, commit.land_first);
+    trim_fraction_[k] = 0;
   }
   q_step_ = q_step;
   if (clamped) status_.set_within(kStIntLimit, c, commit.land_first, true, false);
@@ -602,6 +628,7 @@ bool ModelState::land_commit(uint32_t* side) {
   const uint16_t cfg = commit_.dirty_cfg;
   if (cfg & ((1u << kOfsStep) | (1u << kOfsGear))) restart_gear(ofs_gear_, kOfsStep);
   if (cfg & ((1u << kGainStep) | (1u << kGainGear))) restart_gear(gain_gear_, kGainStep);
+  if (cfg & ((1u << kSkewStep) | (1u << kSkewGear))) restart_gear(skew_gear_, kSkewStep);
   previous_dm_held_ = false;
 
   status_.set(kStCommitLanded);

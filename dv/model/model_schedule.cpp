@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <cstdlib>
 
 #include "model_state.h"
 
@@ -8,8 +9,14 @@ namespace {
 
 constexpr int kOfsIntegratorWidth = 24;
 constexpr int kGainIntegratorWidth = 28;
+constexpr int kSkewIntegratorWidth = 32;  // 20 integer bits of T
+constexpr int kSkewFineWidth = 28;        // c with its fraction
 constexpr int kIntegratorFraction = 12;
 constexpr int kGapBase = 512;
+
+// The trim cannot move before the window's statistics exist, which is never
+// before the second cycle after its last beat
+constexpr uint64_t kTrimSettle = 2;
 
 int64_t saturate(int64_t value, int width, bool* clamped) {
   const int64_t high = (int64_t{1} << (width - 1)) - 1;
@@ -80,8 +87,9 @@ void ModelState::complete_window() {
   completing_.discard = false;
 
   PendingUpdate& update = updates_[update_count_++];
+  update = PendingUpdate{};
   update.land = window_next_;
-  update.decided = false;
+  update.trim_from = cycle + kTrimSettle;
 }
 
 // Updates take their values on the decision cycle X - L_apply - 3
@@ -90,6 +98,7 @@ void ModelState::decide_updates() {
     PendingUpdate& update = updates_[i];
     if (update.decided || cycle + l_apply_ + 3 < update.land) continue;
     update.decided = true;
+    hand_over(update, true);
     for (int k = 0; k < kLanes; ++k) {
       update.ofs[k] = static_cast<int32_t>(ofs_integrator_[k] >> kIntegratorFraction);
       update.gain[k] = static_cast<int32_t>(gain_integrator_[k] >> kIntegratorFraction);
@@ -143,8 +152,9 @@ void ModelState::calibration_restart() {
   stop_schedule(t + kRestartLead);
 
   PendingUpdate& update = updates_[update_count_++];
+  update = PendingUpdate{};
   update.land = t + kRestartLead;
-  update.decided = false;
+  update.trim_from = t;
 
   for (int k = 0; k < kLanes; ++k) {
     ofs_integrator_[k] = int64_t{committed_ofs_[k]} * kIntegratorOne;
@@ -152,6 +162,7 @@ void ModelState::calibration_restart() {
   }
   restart_gear(ofs_gear_, kOfsStep);
   restart_gear(gain_gear_, kGainStep);
+  restart_gear(skew_gear_, kSkewStep);
   previous_dm_held_ = false;
 
   bool clamped = false;
@@ -160,8 +171,10 @@ void ModelState::calibration_restart() {
     const int64_t c = std::clamp<int64_t>(wanted, -32768, 32767);
     clamped |= c != wanted;
     change_trim(k, trim_q_[k], static_cast<int>(c), q_step_, t, t + kRestartLead);
+    trim_fraction_[k] = 0;
   }
   if (clamped) status_.set_within(kStIntLimit, t, t + kRestartLead, true, false);
+  hand_over(update, false);
 
   // A completed window still counts its freeze reasons, but its integrator
   // update is discarded. One whose loop already ran may or may not have
@@ -334,7 +347,87 @@ void ModelState::run_loops(const CompletingWindow& window, uint64_t first, uint6
     }
   }
 
+  // Skew loop
+  const bool skew_frozen = frz_power || frz_sens || frz_pwr_spread || frz_mean_spread || frz_sat;
+  limit |= run_skew_loop(skew_frozen, window.last_beat + kTrimSettle, window.next_start);
+  for (int i = 0; i < update_count_; ++i) {
+    if (updates_[i].land == window.next_start && !updates_[i].decided) hand_over(updates_[i], false);
+  }
+
   if (limit) status_.set_within(kStIntLimit, first, deadline, true, true);
+}
+
+bool ModelState::run_skew_loop(bool frozen, uint64_t first, uint64_t land) {
+  if (trim_only || (config_[kCalCtrl] & 4u) == 0 || frozen) return false;
+
+  bool limit = false;
+  std::array<int64_t, kLanes> total{};
+  for (int k = 0; k < kLanes; ++k) total[k] = trim_total(k);
+
+  // Lane steps on the MSD either side
+  const int leak_shift = static_cast<int>(config_field(kSkewStep, 16, 5));
+  bool advanced = false;
+  for (int k = 1; k < kLanes; ++k) {
+    const int next = (k + 1) % kLanes;
+    if (bank_[k - 1].ovr != 0 || bank_[k].ovr != 0 || bank_[next].ovr != 0) continue;
+    const int sign = sign_of(bank_[k].msd - bank_[next].msd);
+    const int64_t leak = leak_shift == 0 ? 0 : total[k] >> leak_shift;
+    total[k] = saturate(total[k] - leak + sign * (int64_t{1} << skew_gear_.exp),
+                        kSkewIntegratorWidth, &limit);
+    advanced = true;
+  }
+  if (!advanced) return false;
+
+  // Re-centre, then keep c in range around the present code
+  const auto [low, high] = std::minmax_element(total.begin(), total.end());
+  const int64_t midrange = (*low + *high) >> 1;
+  for (int k = 0; k < kLanes; ++k) {
+    const int64_t wanted = saturate(total[k] - midrange, kSkewIntegratorWidth, &limit);
+    const int64_t code_part = int64_t{trim_q_[k]} * q_step_ * kIntegratorOne;
+    const int64_t fine = saturate(wanted - code_part, kSkewFineWidth, &limit);
+    move_trim(k, trim_q_[k], fine, first, land);
+  }
+
+  const uint32_t gear_windows = config_field(kSkewGear, 0, 16);
+  const int final_exp = static_cast<int>(config_field(kSkewStep, 8, 5));
+  if (gear_windows != 0 && ++skew_gear_.count >= gear_windows) {
+    skew_gear_.count = 0;
+    if (skew_gear_.exp > final_exp) --skew_gear_.exp;
+  }
+  return limit;
+}
+
+// HANDOVER
+
+// Handovers are decided on the decision cycle, but the trim may show them
+// from the window's end, so a preview only widens the read-back masks. A
+// preview whose update is dropped later is harmless.
+void ModelState::hand_over(PendingUpdate& update, bool apply) {
+  if (trim_only || (config_[kCalCtrl] & 8u) == 0) return;
+
+  const int window = static_cast<int>(config_field(kTrimWin, 0, 16));
+  bool refused = false;
+  for (int k = 0; k < kLanes; ++k) {
+    const int c = trim_c_[k];
+    if (std::abs(c) <= window) continue;
+    const int s = sign_of(c);
+    const int q = trim_q_[k] + s;
+    if (q < kDtcMin || q > kDtcMax) {
+      refused = true;
+      continue;
+    }
+    if (!apply) {
+      note_trim_move(k, q, c - s * q_step_, update.trim_from, update.land);
+      continue;
+    }
+    const int64_t fine = int64_t{c - s * q_step_} * kIntegratorOne + trim_fraction_[k];
+    move_trim(k, q, fine, update.trim_from, update.land);
+    update.stepped |= static_cast<uint16_t>(1u << k);
+    update.dtc[k] = q;
+  }
+  if (!apply) return;
+  if (update.stepped != 0) update.strobe = update.land - l_apply_;
+  if (refused) status_.set(kStTrimLimit);
 }
 
 }  // namespace bdl

@@ -23,6 +23,8 @@ constexpr int kFirstWindow = 1024;
 constexpr int kPostingSlack = 64;
 constexpr int kActiveSettle = 4;
 constexpr int64_t kIntegratorOne = 4096;  // 12 fraction bits
+constexpr int kDtcMin = -64;
+constexpr int kDtcMax = 63;
 
 enum ConfigReg {
   kCalCtrl,
@@ -168,10 +170,14 @@ struct Gear {
 
 struct PendingUpdate {
   uint64_t land = 0;
+  uint64_t trim_from = 0;  // first cycle on which the trim may move for it
+  uint64_t strobe = kNever;
   bool decided = false;
+  uint16_t stepped = 0;  // lanes with a handover
   LaneValues ofs{};
   LaneValues gain{};
   LaneValues skew{};
+  LaneValues dtc{};
 };
 
 // A completed window whose statistics are not yet in the readout bank
@@ -232,6 +238,8 @@ class ModelState {
   void complete_window();
   bool land_updates(bool commit_lands);
   void run_loops(const CompletingWindow& window, uint64_t first, uint64_t deadline);
+  bool run_skew_loop(bool frozen, uint64_t first, uint64_t land);
+  void hand_over(PendingUpdate& update, bool apply);
   void restart_gear(Gear& gear, ConfigReg step_reg);
   void count_event(int counter, uint32_t status_bit);
 
@@ -240,6 +248,9 @@ class ModelState {
   bool land_commit(uint32_t* side);
   void cancel_commit();
   void change_trim(int lane, int q, int c, int q_step, uint64_t first, uint64_t last);
+  void note_trim_move(int lane, int q, int c, uint64_t first, uint64_t last);
+  void move_trim(int lane, int q, int64_t c_fine, uint64_t first, uint64_t last);
+  int64_t trim_total(int lane) const;
 
   // DATA PATH
   void front_stage(const InBeat& in, FrontBeat& beat) const;
@@ -302,6 +313,7 @@ class ModelState {
   // Trim
   LaneValues trim_q_{};
   LaneValues trim_c_{};
+  LaneValues trim_fraction_{};  // 12 bits below c
   int q_step_ = 1510;
   LaneValues committed_total_{};  // T' of the last commit that landed SKEW or DTC
   std::array<Ambiguity, kLanes> trim_ambiguity_{};
@@ -315,6 +327,7 @@ class ModelState {
   LaneValues committed_gain_{};
   Gear ofs_gear_;
   Gear gain_gear_;
+  Gear skew_gear_;
   std::array<int64_t, kLanes> previous_dm_{};
   bool previous_dm_held_ = false;
 

@@ -354,7 +354,7 @@ void test_refusals(bool trim_only) {
   expect(!bench.write(0x000, 1), name + " write to ID");
   expect(!bench.write(kCalCtrl, 0x0B03), name + " WIN_LOG2 of 11");
   expect(!bench.write(kMarkerShift, 3), name + " MARKER_SHIFT of 3");
-  expect_eq(bench.read(kCalCtrl), 0x0C03, name + " CAL_CTRL unchanged");
+  expect_eq(bench.read(kCalCtrl), 0x0C0F, name + " CAL_CTRL unchanged");
   expect_eq(bench.read(0x070), 0, name + " no dirty bit from a refused write");
   expect_eq(bench.read(kStatus), kApbErr, name + " APB_ERR again");
   bench.write(kStatus, ~0u);
@@ -655,6 +655,203 @@ void test_trim_clamp(bool trim_only) {
   expect_eq(bench.read(act_reg(6, 3)), 0x7FFF000Au, name + " ACT_TRIM after a Q commit");
 }
 
+
+// SKEW LOOP AND HANDOVER
+
+// Beats alternate in sign, every lane at 100 codes except the ones given. A
+// lane-0 overrange in window 0 keeps lanes 1 and 15, whose errors straddle the
+// beat boundary, out of the skew loop and freezes offset and gain.
+void alternating_source(Bench& bench, const std::array<int, 16>& amplitude, uint64_t overrange) {
+  bench.source = [amplitude, overrange](uint64_t c, bdl::InBeat& in) {
+    const int sign = (c % 2 == 0) ? 1 : -1;
+    for (int k = 0; k < 16; ++k) in.code[k] = static_cast<int16_t>(sign * amplitude[k]);
+    if (c == overrange) in.ovr = 1;
+  };
+}
+
+std::array<int, 16> flat_amplitude() {
+  std::array<int, 16> amplitude{};
+  amplitude.fill(100);
+  return amplitude;
+}
+
+uint32_t trim_word(int q, int c) {
+  return (static_cast<uint32_t>(q) & 0xFFFFu) | (static_cast<uint32_t>(c) << 16);
+}
+
+// MSD_7 = MSD_8 = 64^2 W, so lane 6 steps down and lane 8 up by 2^24, the
+// midrange is 0, and both digital parts of 4096 hand over one code
+void test_skew_two_lanes(bool trim_only) {
+  Bench bench(trim_only);
+  const std::string name = variant(bench) + " skew two lanes";
+  std::array<int, 16> amplitude = flat_amplitude();
+  amplitude[7] = 104;
+  alternating_source(bench, amplitude, 2000);
+  bench.write(kLApply, 20);
+
+  // Window 0 ends on 5119 and its update lands on 6083
+  const uint64_t land = 6083;
+  bench.run_to(land - 1);
+  const bdl::ApbResult before = bench.access(false, act_reg(6, 3));
+  expect_eq(before.rdata_mask, trim_only ? ~0u : ~(trim_word(0, 0) ^ trim_word(-1, -2586)),
+            name + " ACT_TRIM lane 6 mask before landing");
+  bench.run_to(land + 2);
+  expect_eq(bench.read(kStatus) & 0x1FFu, 1u << 3, name + " only FRZ_OVR holds");
+  expect_eq(bench.read(0x430), 1, name + " OVR_0");
+  expect_eq(static_cast<long long>(bench.read64(stat_reg(7, 2))), 16777216, name + " MSD_7");
+  expect_eq(static_cast<long long>(bench.read64(stat_reg(8, 2))), 16777216, name + " MSD_8");
+
+  const std::array<int, 16> q = {0, 0, 0, 0, 0, 0, -1, 0, 1, 0, 0, 0, 0, 0, 0, 0};
+  const std::array<int, 16> c = {0, 0, 0, 0, 0, 0, -2586, 0, 2586, 0, 0, 0, 0, 0, 0, 0};
+  for (int k = 0; k < 16; ++k) {
+    const std::string lane = name + " lane " + std::to_string(k);
+    const bdl::ApbResult trim = bench.access(false, act_reg(k, 3));
+    expect_eq(trim.rdata_mask, ~0u, lane + " ACT_TRIM fixed after landing");
+    expect_eq(trim.rdata, trim_only ? 0 : trim_word(q[k], c[k]), lane + " ACT_TRIM");
+  }
+  expect_eq(bench.read(act_reg(8, 2)), trim_only ? 0 : 4096, name + " ACT_SKEW lane 8");
+
+  // Strobes at E_{X - L_apply} with the new codes
+  for (uint64_t t = 2; t < land + 2; ++t) {
+    const bool due = !trim_only && t == land - 20;
+    const bdl::DtcDrive& drive = bench.dtc(t);
+    expect_eq(drive.update, due ? 0x0140 : 0, name + " strobe on " + std::to_string(t));
+  }
+  expect_eq(bench.dtc(land - 20).code[6], trim_only ? 0 : -1, name + " DTC code lane 6");
+  expect_eq(bench.dtc(land - 20).code[8], trim_only ? 0 : 1, name + " DTC code lane 8");
+  expect_eq(bench.dtc(land + 1).code[6], trim_only ? 0 : -1, name + " DTC code held");
+}
+
+// Only lane 13 steps (-2^24), so the midrange -2^23 lifts every lane by 2048
+// and each lane then hands over one code towards its own sign
+void test_skew_recentre() {
+  Bench bench(false);
+  const std::string name = "skew re-centring";
+  std::array<int, 16> amplitude = flat_amplitude();
+  amplitude[14] = 104;
+  alternating_source(bench, amplitude, 3000);
+  bench.run_to(6090);
+
+  for (int k = 0; k < 16; ++k) {
+    const std::string lane = name + " lane " + std::to_string(k);
+    const int total = k == 13 ? -2048 : 2048;
+    expect_eq(bench.read(act_reg(k, 2)), static_cast<uint32_t>(total), lane + " ACT_SKEW");
+    const uint32_t trim = k == 13 ? trim_word(-1, -538) : trim_word(1, 538);
+    expect_eq(bench.read(act_reg(k, 3)), trim, lane + " ACT_TRIM");
+  }
+  expect_eq(bench.dtc(6083).update, 0xFFFF, name + " every lane strobed");
+  expect_eq(bench.dtc(6083).code[13], -1, name + " lane 13 code");
+  expect_eq(bench.dtc(6083).code[0], 1, name + " lane 0 code");
+  expect_eq(bench.read(kStatus) & 0x6u, 0, name + " no INT_LIMIT or TRIM_LIMIT");
+}
+
+// Lane 8 starts at q = -20 and c = 32000 (T = 1800) with TRIM_EN clear. It
+// steps to 5896 and lane 6 to -4096, the midrange 900 comes off, and lane 8
+// wants c = 4996 + 30200, which clamps.
+void test_skew_clamp_limit() {
+  Bench bench(false);
+  const std::string name = "skew c clamp";
+  std::array<int, 16> amplitude = flat_amplitude();
+  amplitude[7] = 104;
+  uint64_t restart = ~0ull;
+  bench.source = [&](uint64_t c, bdl::InBeat& in) {
+    const int sign = (c % 2 == 0) ? 1 : -1;
+    for (int k = 0; k < 16; ++k) in.code[k] = static_cast<int16_t>(sign * amplitude[k]);
+    if (c == restart + 100) in.ovr = 1;
+  };
+  bench.write(kCalCtrl, 0x0C07);
+  bench.write(skew_reg(8), 1800);
+  bench.write(dtc_reg(8), static_cast<uint32_t>(-20));
+  restart = commit_now(bench, 0) + 1;
+  bench.run_to(restart + 10);
+  expect_eq(bench.read(act_reg(8, 3)), trim_word(-20, 32000), name + " ACT_TRIM after commit");
+  expect_eq(bench.read(kStatus) & 0x2u, 0, name + " no INT_LIMIT from the commit");
+
+  const uint64_t land = restart + 5059;
+  bench.run_to(land + 2);
+  expect_eq(bench.read(act_reg(8, 3)), trim_word(-20, 32767), name + " ACT_TRIM lane 8");
+  expect_eq(bench.read(act_reg(8, 2)), 2567, name + " ACT_SKEW lane 8");
+  expect_eq(bench.read(act_reg(6, 2)), static_cast<uint32_t>(-4996), name + " ACT_SKEW lane 6");
+  expect_eq(bench.read(act_reg(0, 2)), static_cast<uint32_t>(-900), name + " ACT_SKEW lane 0");
+  expect_eq(bench.read(kStatus) & 0x6u, 0x2u, name + " INT_LIMIT without TRIM_LIMIT");
+  for (uint64_t t = restart; t <= land; ++t) {
+    expect_eq(bench.dtc(t).update, 0, name + " no strobe on " + std::to_string(t));
+  }
+}
+
+// Lane 5 is committed to T = 2000 at code 0 on a constant input, so the loop
+// is frozen and the first update hands over: q = 1, c = 490. An impulse on
+// lane 4 gives lane 5 d = -15728 on the beats X - 1 and X.
+void test_handover(bool trim_only) {
+  Bench bench(trim_only);
+  const std::string name = variant(bench) + " handover";
+  uint64_t land = ~0ull;
+  bench.source = [&](uint64_t c, bdl::InBeat& in) {
+    if (c + 1 == land || c == land) in.code[4] = 1000;
+  };
+  bench.write(kLApply, 7);
+  bench.write(skew_reg(5), 2000);
+  const uint64_t restart = commit_now(bench, 7) + 1;
+  land = restart + 5059;
+  bench.run_to(restart + 4096);
+
+  // Reads acting after the window's last beat and up to X may see either word
+  const uint32_t old_word = trim_word(0, 2000);
+  const uint32_t new_word = trim_only ? old_word : trim_word(1, 490);
+  const uint32_t in_flight = ~(old_word ^ new_word);
+  expect_eq(bench.access(false, act_reg(5, 3)).rdata_mask, ~0u, name + " mask on the last beat + 1");
+  expect_eq(bench.access(false, act_reg(5, 3)).rdata_mask, ~0u, name + " mask on the last beat + 2");
+  expect_eq(bench.access(false, act_reg(5, 3)).rdata_mask, in_flight, name + " mask after the window");
+  bench.run_to(land);
+  const bdl::ApbResult on_landing = bench.access(false, act_reg(5, 3));
+  expect_eq(on_landing.rdata_mask, in_flight, name + " mask on X");
+  const bdl::ApbResult after = bench.access(false, act_reg(5, 3));
+  expect_eq(after.rdata_mask, ~0u, name + " mask after X");
+  expect_eq(after.rdata, new_word, name + " ACT_TRIM");
+  const bdl::ApbResult total = bench.access(false, act_reg(5, 2));
+  expect(total.rdata == 2000 && total.rdata_mask == ~0u, name + " ACT_SKEW holds 2000");
+
+  bench.run_past(land + 2);
+  for (uint64_t t = restart; t <= land; ++t) {
+    const bool due = !trim_only && t == land - 7;
+    expect_eq(bench.dtc(t).update, due ? 1u << 5 : 0, name + " strobe on " + std::to_string(t));
+  }
+  expect_eq(bench.dtc(land).code[5], trim_only ? 0 : 1, name + " DTC code");
+
+  // out = -((c d + 2^21) >>> 22), c = 2000 before and 490 from X
+  expect_eq(bench.beat(land - 1).sample[5], trim_only ? 0 : 7, name + " lane 5 before X");
+  expect_eq(bench.beat(land).sample[5], trim_only ? 0 : 2, name + " lane 5 on X");
+  expect_eq(bench.beat(land).tuser & kTuUpdate, kTuUpdate, name + " update beat");
+  expect_eq(bench.read(kStatus) & 0x6u, 0, name + " no limit");
+}
+
+// Code +63 cannot step up, so c = 1500 stays and TRIM_LIMIT is set on the
+// decision cycle X - L_apply - 3
+void test_handover_refused(bool trim_only) {
+  Bench bench(trim_only);
+  const std::string name = variant(bench) + " refused handover";
+  const int total = 63 * 1510 + 1500;
+  bench.write(skew_reg(2), static_cast<uint32_t>(total));
+  bench.write(dtc_reg(2), 63);
+  bench.write(skew_reg(3), static_cast<uint32_t>(-63 * 1510 - 1500));
+  bench.write(dtc_reg(3), static_cast<uint32_t>(-63));
+  const uint64_t restart = commit_now(bench, 0) + 1;
+  const uint64_t land = restart + 5059;
+  bench.run_to(restart + 10);
+  bench.write(kStatus, ~0u);
+
+  bench.run_to(land - 3);
+  expect_eq(bench.read(kStatus) & 0x4u, 0, name + " TRIM_LIMIT not before the decision");
+  expect_eq(bench.read(kStatus) & 0x4u, trim_only ? 0 : 0x4u, name + " TRIM_LIMIT after it");
+  bench.run_to(land + 2);
+  expect_eq(bench.read(act_reg(2, 3)), trim_word(63, 1500), name + " lane 2 keeps code +63");
+  expect_eq(bench.read(act_reg(3, 3)), trim_only ? trim_word(-63, -1500) : trim_word(-64, 10),
+            name + " lane 3 steps from -63");
+  for (uint64_t t = restart; t <= land; ++t) {
+    const uint16_t want = (!trim_only && t == land) ? 1u << 3 : 0;
+    expect_eq(bench.dtc(t).update, want, name + " strobe on " + std::to_string(t));
+  }
+}
 }  // namespace
 
 int main() {
@@ -673,7 +870,12 @@ int main() {
     test_restart_discard(trim_only, 5200);
     test_commit_stop(trim_only);
     test_trim_clamp(trim_only);
+    test_skew_two_lanes(trim_only);
+    test_handover(trim_only);
+    test_handover_refused(trim_only);
   }
+  test_skew_recentre();
+  test_skew_clamp_limit();
   test_skew_filter();
   test_skew_clamp();
 

@@ -1,7 +1,9 @@
-// Calibration loops: window schedule, window evaluation and integrators.
+// Calibration loops: window schedule, window evaluation, integrators and skew commands.
 module bdl_loop
   import bdl_pkg::*;
-(
+#(
+    parameter bit TRIM_ONLY = 1'b0
+) (
     input logic clk,
     input logic rst_n,
 
@@ -84,6 +86,8 @@ module bdl_loop
   logic [LANES-1:0] eval_int_lane_ovr;
   logic [LANES-1:0] eval_int_sat_sum;
   logic [LANES-1:0] eval_int_sat_power;
+  logic [LANES-1:0] eval_int_skew_up;
+  logic [LANES-1:0] eval_int_skew_down;
   logic eval_busy;
   logic int_eval_ofs_final;
   logic int_eval_delta_store;
@@ -115,6 +119,8 @@ module bdl_loop
       .eval_int_lane_ovr     (eval_int_lane_ovr),
       .eval_int_sat_sum      (eval_int_sat_sum),
       .eval_int_sat_power    (eval_int_sat_power),
+      .eval_int_skew_up      (eval_int_skew_up),
+      .eval_int_skew_down    (eval_int_skew_down),
       .eval_busy             (eval_busy)
   );
 
@@ -186,19 +192,196 @@ module bdl_loop
     end
   end
 
+  // SKEW QUALIFICATION
+  localparam int CFG_SKEW_STEP = (int'(REG_SKEW_STEP) - int'(REG_CAL_CTRL)) / 4;
+  localparam int CFG_SKEW_GEAR = (int'(REG_SKEW_GEAR) - int'(REG_CAL_CTRL)) / 4;
+  localparam int DELTA_W = TOTAL_W + SKEW_FRAC_W;
+
+  typedef logic signed [DELTA_W-1:0] delta_t;
+
+  typedef enum logic [1:0] {
+    SKEW_IDLE,
+    SKEW_ISSUE,
+    SKEW_RECENTRE,
+    SKEW_FINISH
+  } skew_state_e;
+
+  typedef struct packed {
+    logic [EXP_W-1:0]  exponent;
+    logic [GEAR_W-1:0] count;
+  } skew_gear_t;
+
+  logic skew_enable;
+  logic skew_frozen;
+  logic [LANES-1:0] skew_qual_now;
+  logic [LANES-1:0] skew_qual;
+
+  assign skew_enable = !TRIM_ONLY && regs_cal_cfg.skew_en;
+  assign skew_frozen = eval_int_frz.power || eval_int_frz.sens || eval_int_frz.pwr_spread ||
+      eval_int_frz.mean_spread || eval_int_frz.sat;
+
+  always_comb begin
+    skew_qual_now[0] = 1'b0;
+    for (int k = 1; k < LANES; k++) begin
+      skew_qual_now[k] = skew_enable && !skew_frozen && !eval_int_lane_ovr[k-1] &&
+          !eval_int_lane_ovr[k] && !eval_int_lane_ovr[(k+1)%LANES];
+    end
+  end
+
+  // SKEW CONTROL
+  skew_state_e skew_state;
+  logic [LANE_W-1:0] skew_lane;
+  logic skew_owed;  // a completed window has not issued its commands yet
+  logic skew_discard;  // a restart came after the window completed
+  logic skew_issue;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skew_state <= SKEW_IDLE;
+      skew_lane  <= '0;
+    end else begin
+      case (skew_state)
+        SKEW_IDLE: begin
+          skew_lane <= LANE_W'(1);
+          if (eval_int_done) skew_state <= SKEW_ISSUE;
+        end
+        SKEW_ISSUE: begin
+          skew_lane <= skew_lane + 1'b1;
+          if (skew_lane == LANE_W'(LANES - 1)) skew_state <= SKEW_RECENTRE;
+        end
+        SKEW_RECENTRE: skew_state <= SKEW_FINISH;
+        default: skew_state <= SKEW_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skew_qual <= '0;
+    end else if (eval_int_done) begin
+      skew_qual <= skew_qual_now;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skew_owed <= 1'b0;
+      skew_discard <= 1'b0;
+    end else begin
+      if (seq_window_complete) begin
+        skew_owed <= 1'b1;
+      end else if (skew_state == SKEW_FINISH) begin
+        skew_owed <= 1'b0;
+      end
+      if (seq_restart && skew_owed) begin
+        skew_discard <= 1'b1;
+      end else if (skew_state == SKEW_FINISH) begin
+        skew_discard <= 1'b0;
+      end
+    end
+  end
+
+  assign skew_issue = !skew_discard && !seq_restart;
+
+  // SKEW GEAR
+  skew_gear_t skew_gear;
+  logic skew_gear_reload;
+  logic skew_gear_landing;  // the commit carries SKEW_STEP or SKEW_GEAR
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skew_gear_reload  <= 1'b1;
+      skew_gear_landing <= 1'b0;
+    end else begin
+      skew_gear_reload <= seq_restart || (tb_loop_resume_next && skew_gear_landing);
+      if (tb_fire) begin
+        skew_gear_landing <= regs_dirty_cfg[CFG_SKEW_STEP] || regs_dirty_cfg[CFG_SKEW_GEAR];
+      end else if (tb_loop_resume_next) begin
+        skew_gear_landing <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skew_gear <= '0;
+    end else if (skew_gear_reload) begin
+      skew_gear <= '{exponent: regs_cal_cfg.skew_step.start_exp, count: '0};
+    end else if (skew_state == SKEW_FINISH && !skew_discard && |skew_qual &&
+                 regs_cal_cfg.skew_step.gear_windows != '0) begin
+      if (skew_gear.count + 1'b1 >= regs_cal_cfg.skew_step.gear_windows) begin
+        skew_gear.count <= '0;
+        if (skew_gear.exponent > regs_cal_cfg.skew_step.final_exp) begin
+          skew_gear.exponent <= skew_gear.exponent - 1'b1;
+        end
+      end else begin
+        skew_gear.count <= skew_gear.count + 1'b1;
+      end
+    end
+  end
+
+  // SKEW COMMANDS
+  // A step of 2^31 does not fit the command and is cut to 2^31 - 1. Either
+  // value drives c to its rail, because c with its fraction is 28 bits wide.
+  function automatic delta_t skew_delta(logic up, logic down, logic [EXP_W-1:0] exponent);
+    delta_t magnitude;
+    if (exponent >= EXP_W'(DELTA_W - 1)) magnitude = {1'b0, {(DELTA_W - 1) {1'b1}}};
+    else magnitude = delta_t'(1) <<< exponent;
+    if (up) return magnitude;
+    if (down) return -magnitude;
+    return '0;
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_trim_cmd_valid <= 1'b0;
+      loop_trim_cmd <= '0;
+    end else begin
+      loop_trim_cmd_valid <= 1'b0;
+      if (skew_state == SKEW_ISSUE && skew_issue && skew_qual[skew_lane]) begin
+        loop_trim_cmd_valid <= 1'b1;
+        loop_trim_cmd <= '{
+            recentre: 1'b0,
+            lane: skew_lane,
+            delta:
+            skew_delta
+            (
+                eval_int_skew_up[skew_lane], eval_int_skew_down[skew_lane], skew_gear.exponent
+            ),
+            err: '0,
+            sens: '0
+        };
+      end else if (skew_state == SKEW_RECENTRE && skew_issue && |skew_qual) begin
+        loop_trim_cmd_valid <= 1'b1;
+        loop_trim_cmd <= '{recentre: 1'b1, lane: '0, delta: '0, err: '0, sens: '0};
+      end
+    end
+  end
+
+  // HANDOVER STROBES
+  // Every decided update lands, so its strobe follows the decision by the
+  // two cycles between X - L_apply - 3 and X - L_apply - 1.
+  logic [2:1] strobe_delay;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      strobe_delay <= '0;
+    end else begin
+      strobe_delay <= {strobe_delay[1], seq_decide && !TRIM_ONLY};
+    end
+  end
+
+  assign loop_trim_strobe_next = {LANES{strobe_delay[2]}};
+
   // TRIM AND STATUS
   assign loop_trim_decide = seq_decide;
   assign loop_trim_restart = seq_restart;
-  assign loop_trim_cmd_valid = 1'b0;
-  assign loop_trim_cmd = '0;
-  assign loop_trim_strobe_next = '0;
 
   assign loop_regs_frz = eval_int_done ? eval_int_frz : '0;
 
   // UNUSED INPUTS
   // The pending flags and the busy and owed states are only watched by the
-  // bound checker. The skew and trim fields of the configuration have no
-  // effect in this release.
+  // bound checker. The trim fields of the configuration are read by the trim.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [LANES-1:0] unused_pending;
   logic [2:0] unused_state;

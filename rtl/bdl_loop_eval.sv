@@ -30,6 +30,8 @@ module bdl_loop_eval
     output logic     [LANES-1:0] eval_int_lane_ovr,   // OVR_k > 0
     output logic     [LANES-1:0] eval_int_sat_sum,
     output logic     [LANES-1:0] eval_int_sat_power,
+    output logic     [LANES-1:0] eval_int_skew_up,    // skew sign +1
+    output logic     [LANES-1:0] eval_int_skew_down,  // skew sign -1
     output logic                 eval_busy
 );
 
@@ -50,6 +52,7 @@ module bdl_loop_eval
   localparam int DRIFT_W = DELTA_W + 1;  // dm_k - dm'_k
   localparam int READ_SLOTS = 6;
   localparam int SQUARE_STEPS = 6;
+  localparam int MSD_HALF_W = ACC_W / 2;
 
   typedef logic signed [MEAN_W-1:0] mean_t;
   typedef logic signed [DELTA_W-1:0] delta_t;
@@ -67,8 +70,8 @@ module bdl_loop_eval
   } lane_record_t;
 
   // READ SEQUENCE
-  // Every lane takes six cycles: five field reads and one free slot, which
-  // matches the six products of its squaring.
+  // Every lane takes six cycles, one per field read, which matches the six
+  // products of its squaring.
   logic read_active;
   logic [LANE_W-1:0] read_lane;
   logic [2:0] read_slot;
@@ -102,11 +105,12 @@ module bdl_loop_eval
       3'd1: loop_stats_rd_field = STAT_POWER;
       3'd2: loop_stats_rd_field = STAT_SENS;
       3'd3: loop_stats_rd_field = STAT_OVR;
-      default: loop_stats_rd_field = STAT_SAT;
+      3'd4: loop_stats_rd_field = STAT_SAT;
+      default: loop_stats_rd_field = STAT_MSD;
     endcase
   end
 
-  assign loop_stats_rd_en   = read_active && read_slot != 3'(READ_SLOTS - 1);
+  assign loop_stats_rd_en   = read_active;
   assign loop_stats_rd_lane = read_lane;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -128,7 +132,7 @@ module bdl_loop_eval
   logic record_done;
 
   always_ff @(posedge clk) begin
-    if (return_valid) begin
+    if (return_valid && return_slot != 3'(READ_SLOTS - 1)) begin
       record.lane <= return_lane;
       case (return_slot)
         3'd0: record.mean <= mean_t'(stats_loop_rd_data);
@@ -145,6 +149,77 @@ module bdl_loop_eval
       record_done <= 1'b0;
     end else begin
       record_done <= return_valid && return_slot == 3'd4;
+    end
+  end
+
+  // SKEW SIGNS
+  // Lane k is compared when D_{k+1} returns, and lane 15 also against D_0
+  // when D_15 returns. The 56-bit compares take two stages.
+  logic msd_valid;
+  logic [LANE_W-1:0] msd_lane;
+  logic [ACC_W-1:0] msd_new;
+  logic [ACC_W-1:0] msd_prev;
+  logic [ACC_W-1:0] msd_zero;
+  logic compare_valid;
+  logic compare_wrap;  // the pair of lane 15 and lane 0 is present
+  logic [LANE_W-1:0] compare_lane;  // lane of the neighbour pair
+  logic [1:0][MSD_HALF_W:0] compare_low;
+  logic [1:0][ACC_W-MSD_HALF_W-1:0] left_high;
+  logic [1:0][ACC_W-MSD_HALF_W-1:0] right_high;
+  logic [1:0][ACC_W-MSD_HALF_W:0] compare_high;
+  logic [1:0] pair_up;
+  logic [1:0] pair_down;
+  logic [LANES-1:1] skew_up;
+  logic [LANES-1:1] skew_down;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      msd_valid <= 1'b0;
+      compare_valid <= 1'b0;
+      compare_wrap <= 1'b0;
+    end else begin
+      msd_valid <= return_valid && return_slot == 3'(READ_SLOTS - 1);
+      compare_valid <= msd_valid && msd_lane >= LANE_W'(2);
+      compare_wrap <= msd_valid && msd_lane == LANE_W'(LANES - 1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (return_valid && return_slot == 3'(READ_SLOTS - 1)) begin
+      msd_new  <= stats_loop_rd_data;
+      msd_lane <= return_lane;
+    end
+    if (msd_valid) begin
+      msd_prev <= msd_new;
+      if (msd_lane == '0) msd_zero <= msd_new;
+      compare_lane   <= msd_lane - 1'b1;
+      compare_low[0] <= {1'b0, msd_prev[MSD_HALF_W-1:0]} - {1'b0, msd_new[MSD_HALF_W-1:0]};
+      compare_low[1] <= {1'b0, msd_new[MSD_HALF_W-1:0]} - {1'b0, msd_zero[MSD_HALF_W-1:0]};
+      left_high[0]   <= msd_prev[ACC_W-1:MSD_HALF_W];
+      right_high[0]  <= msd_new[ACC_W-1:MSD_HALF_W];
+      left_high[1]   <= msd_new[ACC_W-1:MSD_HALF_W];
+      right_high[1]  <= msd_zero[ACC_W-1:MSD_HALF_W];
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < 2; i++) begin
+      compare_high[i] = {1'b0, left_high[i]} - {1'b0, right_high[i]} -
+          (ACC_W - MSD_HALF_W + 1)'(compare_low[i][MSD_HALF_W]);
+      pair_down[i] = compare_high[i][ACC_W-MSD_HALF_W];
+      pair_up[i] = !pair_down[i] &&
+          !(compare_high[i] == '0 && compare_low[i][MSD_HALF_W-1:0] == '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (compare_valid) begin
+      skew_up[compare_lane]   <= pair_up[0];
+      skew_down[compare_lane] <= pair_down[0];
+    end
+    if (compare_wrap) begin
+      skew_up[LANES-1]   <= pair_up[1];
+      skew_down[LANES-1] <= pair_down[1];
     end
   end
 
@@ -595,6 +670,8 @@ module bdl_loop_eval
       eval_int_lane_ovr <= lane_ovr;
       eval_int_sat_sum <= sat_sum;
       eval_int_sat_power <= sat_power;
+      eval_int_skew_up <= {skew_up, 1'b0};
+      eval_int_skew_down <= {skew_down, 1'b0};
     end
   end
 

@@ -58,12 +58,12 @@ module bdl_regs_cfg
 
   function automatic cfg_words_t reset_words();
     cfg_words_t value;
-    value[CAL_CTRL] = 32'h0000_0C03;
+    value[CAL_CTRL] = 32'h0000_0C0F;
     value[OFS_STEP] = 32'h0000_0812;
     value[OFS_GEAR] = 32'd8;
     value[GAIN_STEP] = 32'h0000_0C18;
     value[GAIN_GEAR] = 32'd8;
-    value[SKEW_STEP] = 32'h0000_0C16;
+    value[SKEW_STEP] = 32'h0000_0C18;
     value[SKEW_GEAR] = 32'd16;
     value[PWR_FLOOR] = 32'd65536;
     value[QUAL_SHIFT] = 32'h0000_0306;

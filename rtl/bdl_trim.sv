@@ -1,16 +1,18 @@
 // Split of the total skew into DTC codes and digital coefficients.
 module bdl_trim
   import bdl_pkg::*;
-(
+#(
+    parameter bit TRIM_ONLY = 1'b0
+) (
     input logic clk,
     input logic rst_n,
 
-    // Only TRIM_Q is used until the handovers are built
+    // The trim reads TRIM_EN, TRIM_WIN, TRIM_Q and the skew leak
     /* verilator lint_off UNUSEDSIGNAL */
     input bdl_cal_cfg_t                regs_cal_cfg,
     input bdl_cal_cfg_t                regs_shadow_cfg,
-    input logic         [CFG_REGS-1:0] regs_dirty_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic         [CFG_REGS-1:0] regs_dirty_cfg,
 
     input logic [LANES-1:0][TOTAL_W-1:0] regs_shadow_skew,
     input logic [LANES-1:0][  DTC_W-1:0] regs_shadow_dtc,
@@ -21,7 +23,7 @@ module bdl_trim
     input logic [LANES-1:0] tb_trim_strobe_next,
 
     input logic loop_trim_cmd_valid,
-    // The error and sensitivity of a command are for the handover decision
+    // The error and sensitivity of a command are not used in statistics mode
     /* verilator lint_off UNUSEDSIGNAL */
     input bdl_skew_cmd_t loop_trim_cmd,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -51,19 +53,30 @@ module bdl_trim
   localparam int DIFF_W = TOTAL_W + 1;
   localparam int FINE_W = SKEW_W + SKEW_FRAC_W;  // c with its fraction
   localparam int DELTA_W = TOTAL_W + SKEW_FRAC_W;
-  localparam int STEP_W = DELTA_W + 1;
+  localparam int WIDE_W = DELTA_W + 4;  // a moved T and the sum of two of them
 
   localparam logic signed [DIFF_W-1:0] C_MAX = DIFF_W'((1 << (SKEW_W - 1)) - 1);
   localparam logic signed [DIFF_W-1:0] C_MIN = -DIFF_W'(1 << (SKEW_W - 1));
-  localparam logic signed [STEP_W-1:0] FINE_MAX = STEP_W'((1 << (FINE_W - 1)) - 1);
-  localparam logic signed [STEP_W-1:0] FINE_MIN = -STEP_W'(1 << (FINE_W - 1));
+  localparam logic signed [WIDE_W-1:0] FINE_MAX = WIDE_W'((1 << (FINE_W - 1)) - 1);
+  localparam logic signed [WIDE_W-1:0] FINE_MIN = -WIDE_W'(1 << (FINE_W - 1));
 
   typedef logic signed [DTC_W-1:0] code_t;
   typedef logic signed [SKEW_W-1:0] coef_t;
   typedef logic signed [TOTAL_W-1:0] total_t;
   typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [DIFF_W-1:0] diff_t;
-  typedef logic signed [STEP_W-1:0] step_t;
+  typedef logic signed [FINE_W-1:0] fine_t;
+  typedef logic signed [DELTA_W-1:0] delta_t;
+  typedef logic signed [WIDE_W-1:0] wide_t;
+
+  typedef enum logic [2:0] {
+    RC_IDLE,
+    RC_DRAIN,
+    RC_SCAN,
+    RC_FLUSH,
+    RC_MIDPOINT,
+    RC_APPLY
+  } recentre_state_e;
 
   // TRIM STATE
   code_t [LANES-1:0] code;
@@ -96,12 +109,53 @@ module bdl_trim
   logic [LANES-1:0] write_lanes_s3;
 
   // SKEW COMMAND
-  logic command_valid;
-  logic [LANE_W-1:0] command_lane;
-  logic signed [DELTA_W-1:0] command_delta;
-  step_t command_sum;
-  logic signed [FINE_W-1:0] command_result;
-  logic command_clamp;
+  logic skew_active;
+  logic command_kill;
+  logic [4:1] command_valid;
+  logic [4:1][LANE_W-1:0] command_lane;
+  delta_t [4:1] command_delta;
+  fine_t [LANES-1:0] fine;
+  fine_t command_fine_s2;
+  fine_t command_fine_s3;
+  product_t command_product_s2;
+  wide_t command_total_s3;
+  wide_t command_reduced_s4;
+  wide_t command_sum;
+  logic command_write;
+  wide_t [LANES-1:0] moved;  // c with its fraction after a command, not clamped
+  logic [LANES-1:0] moved_valid;
+  wide_t [LANES-1:0] base;  // the value the re-centering starts from
+
+  // RECENTRE
+  recentre_state_e recentre_state;
+  logic [LANE_W-1:0] recentre_lane;
+  logic scan_issue;
+  logic scan_issue_first;
+  product_t scan_product;
+  wide_t scan_base;
+  logic scan_valid;
+  logic scan_first;
+  wide_t scan_total;
+  wide_t total_max;
+  wide_t total_min;
+  wide_t midpoint;
+  logic apply_valid;
+  logic [LANE_W-1:0] apply_lane;
+  wide_t apply_diff;
+  fine_t apply_result;
+  logic apply_clamp;
+  // Read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic trim_busy;  // a command or a re-centering is in progress
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // HANDOVER
+  logic handover_enable;
+  logic [LANES-1:0] handover_over;  // abs(c) above TRIM_WIN
+  logic [LANES-1:0] handover_step;
+  logic [LANES-1:0] handover_refuse;
+  coef_t [LANES-1:0] handover_coef;
+  code_t [LANES-1:0] handover_code;
 
   // DTC PORT
   logic init_seen;
@@ -189,32 +243,183 @@ module bdl_trim
     write_lanes_s3 = !calc_s3 ? '0 : calc_commit ? commit_lanes : '1;
   end
 
-  // SKEW COMMAND
-  // A command adds its delta to c and its fraction together, clamped to the
-  // range of c. The lane is read one cycle after the command arrives.
+  // SKEW COMMAND PIPELINE
+  // A lane command forms T = q Q + c in integrator units, takes its leak and
+  // adds the step. Stage 2 reads the lane, stage 3 forms T, stage 4
+  // subtracts the leak, and the sum is held for the re-centering. A commit or
+  // a restart drops every command in flight, because it rewrites c.
+  assign skew_active  = !TRIM_ONLY;
+  assign command_kill = tb_fire || loop_trim_restart;
+
+  always_comb begin
+    for (int k = 0; k < LANES; k++) fine[k] = {coef[k], fraction[k]};
+  end
+
+  function automatic wide_t leak_of(wide_t value, logic [EXP_W-1:0] shift);
+    if (shift == '0) return '0;
+    return value >>> shift;
+  endfunction
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      command_valid <= 1'b0;
-      command_lane  <= '0;
-      command_delta <= '0;
+      command_valid <= '0;
+    end else if (command_kill) begin
+      command_valid <= '0;
     end else begin
-      command_valid <= loop_trim_cmd_valid;
-      if (loop_trim_cmd_valid) begin
-        command_lane  <= loop_trim_cmd.lane;
-        command_delta <= loop_trim_cmd.delta;
+      command_valid <= {
+        command_valid[3:1], skew_active && loop_trim_cmd_valid && !loop_trim_cmd.recentre
+      };
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    command_lane[1]  <= loop_trim_cmd.lane;
+    command_delta[1] <= loop_trim_cmd.delta;
+    for (int i = 2; i <= 4; i++) begin
+      command_lane[i]  <= command_lane[i-1];
+      command_delta[i] <= command_delta[i-1];
+    end
+    if (command_valid[1]) begin
+      command_fine_s2 <= fine[command_lane[1]];
+      command_product_s2 <= product[command_lane[1]];
+    end
+    if (command_valid[2]) begin
+      command_fine_s3  <= command_fine_s2;
+      command_total_s3 <= (wide_t'(command_product_s2) <<< SKEW_FRAC_W) + wide_t'(command_fine_s2);
+    end
+    if (command_valid[3]) begin
+      command_reduced_s4 <= wide_t'(command_fine_s3) -
+          leak_of(command_total_s3, regs_cal_cfg.skew_step.leak_shift);
+    end
+  end
+
+  assign command_sum   = command_reduced_s4 + wide_t'(command_delta[4]);
+  assign command_write = command_valid[4] && !command_kill;
+
+  // The clamp of c waits for the re-centering, so a moved lane is held wide
+  // until then and its c stays as it was.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      moved_valid <= '0;
+    end else if (command_kill) begin
+      moved_valid <= '0;
+    end else begin
+      for (int k = 0; k < LANES; k++) begin
+        if (command_write && command_lane[4] == LANE_W'(k)) moved_valid[k] <= 1'b1;
+        else if (apply_valid && apply_lane == LANE_W'(k)) moved_valid[k] <= 1'b0;
       end
     end
   end
 
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < LANES; k++) begin
+      if (command_write && command_lane[4] == LANE_W'(k)) moved[k] <= command_sum;
+    end
+  end
+
   always_comb begin
-    command_sum = STEP_W'($signed({coef[command_lane], fraction[command_lane]})) +
-        STEP_W'(command_delta);
-    command_clamp = 1'b1;
-    if (command_sum > FINE_MAX) command_result = FINE_W'(FINE_MAX);
-    else if (command_sum < FINE_MIN) command_result = FINE_W'(FINE_MIN);
+    for (int k = 0; k < LANES; k++) base[k] = moved_valid[k] ? moved[k] : wide_t'(fine[k]);
+  end
+
+  // RECENTRE
+  // The scan waits for the lane commands to drain, keeps the extremes of T
+  // over the sixteen lanes, and then subtracts the midrange from c and
+  // clamps it, one lane per cycle. Subtracting from c moves T by the same
+  // amount, because q stays.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      recentre_state <= RC_IDLE;
+      recentre_lane  <= '0;
+    end else if (command_kill) begin
+      recentre_state <= RC_IDLE;
+    end else begin
+      case (recentre_state)
+        RC_IDLE: begin
+          recentre_lane <= '0;
+          if (skew_active && loop_trim_cmd_valid && loop_trim_cmd.recentre) begin
+            recentre_state <= RC_DRAIN;
+          end
+        end
+        RC_DRAIN: begin
+          if (command_valid == '0) recentre_state <= RC_SCAN;
+        end
+        RC_SCAN: begin
+          recentre_lane <= recentre_lane + 1'b1;
+          if (recentre_lane == LANE_W'(LANES - 1)) recentre_state <= RC_FLUSH;
+        end
+        RC_FLUSH: begin
+          if (!scan_issue && !scan_valid) recentre_state <= RC_MIDPOINT;
+        end
+        RC_MIDPOINT: recentre_state <= RC_APPLY;
+        default: begin
+          recentre_lane <= recentre_lane + 1'b1;
+          if (recentre_lane == LANE_W'(LANES - 1)) recentre_state <= RC_IDLE;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_issue  <= 1'b0;
+      scan_valid  <= 1'b0;
+      apply_valid <= 1'b0;
+    end else begin
+      scan_issue  <= recentre_state == RC_SCAN && !command_kill;
+      scan_valid  <= scan_issue && !command_kill;
+      apply_valid <= recentre_state == RC_APPLY && !command_kill;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    scan_issue_first <= recentre_lane == '0;
+    scan_first <= scan_issue_first;
+    apply_lane <= recentre_lane;
+    if (recentre_state == RC_SCAN) begin
+      scan_product <= product[recentre_lane];
+      scan_base <= base[recentre_lane];
+    end
+    if (scan_issue) scan_total <= (wide_t'(scan_product) <<< SKEW_FRAC_W) + scan_base;
+    if (scan_valid) begin
+      if (scan_first || scan_total > total_max) total_max <= scan_total;
+      if (scan_first || scan_total < total_min) total_min <= scan_total;
+    end
+    if (recentre_state == RC_MIDPOINT) midpoint <= (total_max + total_min) >>> 1;
+    if (recentre_state == RC_APPLY) apply_diff <= base[recentre_lane] - midpoint;
+  end
+
+  always_comb begin
+    apply_clamp = 1'b1;
+    if (apply_diff > FINE_MAX) apply_result = FINE_W'(FINE_MAX);
+    else if (apply_diff < FINE_MIN) apply_result = FINE_W'(FINE_MIN);
     else begin
-      command_result = FINE_W'(command_sum);
-      command_clamp  = 1'b0;
+      apply_result = FINE_W'(apply_diff);
+      apply_clamp  = 1'b0;
+    end
+  end
+
+  assign trim_busy = command_valid != '0 || recentre_state != RC_IDLE || apply_valid;
+
+  // HANDOVER
+  // On the decision cycle every lane with abs(c) above TRIM_WIN steps its
+  // code toward the sign of c and gives up Q of c, so T stays.
+  assign handover_enable = !TRIM_ONLY && regs_cal_cfg.trim_en && loop_trim_decide;
+
+  always_comb begin
+    for (int k = 0; k < LANES; k++) begin
+      handover_over[k] = coef[k][SKEW_W-1] ?
+          ({1'b0, ~coef[k]} + 1'b1) > {1'b0, regs_cal_cfg.trim_win} :
+          {1'b0, coef[k]} > {1'b0, regs_cal_cfg.trim_win};
+      if (coef[k][SKEW_W-1]) begin
+        handover_code[k]   = code[k] - 1'b1;
+        handover_coef[k]   = coef[k] + coef_t'({1'b0, q_step});
+        handover_refuse[k] = handover_enable && handover_over[k] && code[k] == code_t'(DTC_MIN);
+      end else begin
+        handover_code[k]   = code[k] + 1'b1;
+        handover_coef[k]   = coef[k] - coef_t'({1'b0, q_step});
+        handover_refuse[k] = handover_enable && handover_over[k] && code[k] == code_t'(DTC_MAX);
+      end
+      handover_step[k] = handover_enable && handover_over[k] && !handover_refuse[k];
     end
   end
 
@@ -236,8 +441,11 @@ module bdl_trim
             code[k] <= commit_code[k];
             committed_total[k] <= target_s3[k];
           end
-        end else if (command_valid && command_lane == LANE_W'(k)) begin
-          {coef[k], fraction[k]} <= command_result;
+        end else if (handover_step[k]) begin
+          code[k] <= handover_code[k];
+          coef[k] <= handover_coef[k];
+        end else if (apply_valid && apply_lane == LANE_W'(k)) begin
+          {coef[k], fraction[k]} <= apply_result;
         end
       end
     end
@@ -246,11 +454,13 @@ module bdl_trim
   // SKEW FILTER WRITES AND LIMITS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      trim_skewfir_c_wr   <= '0;
+      trim_skewfir_c_wr <= '0;
       trim_regs_int_limit <= 1'b0;
+      trim_regs_trim_limit <= 1'b0;
     end else if (1'b1) begin
-      trim_skewfir_c_wr   <= loop_trim_decide ? '1 : (calc_s3 && calc_commit) ? commit_lanes : '0;
-      trim_regs_int_limit <= |(clamp_s3 & write_lanes_s3) || (command_valid && command_clamp);
+      trim_skewfir_c_wr <= loop_trim_decide ? '1 : (calc_s3 && calc_commit) ? commit_lanes : '0;
+      trim_regs_int_limit <= |(clamp_s3 & write_lanes_s3) || (apply_valid && apply_clamp);
+      trim_regs_trim_limit <= |handover_refuse;
     end
   end
 
@@ -258,7 +468,6 @@ module bdl_trim
   assign trim_regs_q = code;
   assign trim_regs_c = coef;
   assign trim_regs_q_step = q_step;
-  assign trim_regs_trim_limit = 1'b0;
 
   // DTC PORT
   // dtc_update and dtc_code are decoded from flops without a register stage,
@@ -273,7 +482,7 @@ module bdl_trim
       init_seen   <= 1'b1;
       init_strobe <= !init_seen;
       if (tb_fire) strobe_due <= strobe_due | regs_dirty_dtc;
-      else strobe_due <= strobe_due & ~dtc_update;
+      else strobe_due <= (strobe_due & ~dtc_update) | handover_step;
       for (int k = 0; k < LANES; k++) begin
         if (dtc_update[k]) strobed_code[k] <= code[k];
       end

@@ -1,6 +1,8 @@
 module bdl_loop_chk
   import bdl_pkg::*;
-(
+#(
+    parameter bit TRIM_ONLY = 1'b0
+) (
     input logic clk,
     input logic rst_n,
 
@@ -33,7 +35,17 @@ module bdl_loop_chk
     input logic signed [          33:0] ofs_sum,
     input logic signed [ OFS_INT_W-1:0] ofs_new,
     input logic signed [          33:0] gain_sum,
-    input logic signed [GAIN_INT_W-1:0] gain_new
+    input logic signed [GAIN_INT_W-1:0] gain_new,
+
+    input logic                      eval_done,
+    input logic                      skew_idle,
+    input logic                      skew_owed,
+    input logic                      cmd_valid,
+    // The error and sensitivity of a command are not checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input bdl_skew_cmd_t             cmd,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic          [LANES-1:0] strobe_next
 );
 
   localparam int SINCE_W = WIN_LOG2_MAX + 2;
@@ -143,9 +155,9 @@ module bdl_loop_chk
       engine_cycles <= '0;
     end else if (window_done) begin
       engine_cycles <= 9'd1;
-    end else if (engine_cycles != '0 && window_owed && engine_cycles != '1) begin
+    end else if (engine_cycles != '0 && (window_owed || skew_owed) && engine_cycles != '1) begin
       engine_cycles <= engine_cycles + 1'b1;
-    end else if (!window_owed) begin
+    end else if (!window_owed && !skew_owed) begin
       engine_cycles <= '0;
     end
   end
@@ -238,6 +250,55 @@ module bdl_loop_chk
       gain_sum, 34'(gain_new), GAIN_INT_W
   ));
 
+  // SKEW COMMANDS
+  logic [LANES-1:0] commanded;  // lanes with a command from this window
+  logic recentred;
+  logic [2:1] decide_delay;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commanded <= '0;
+      recentred <= 1'b0;
+      decide_delay <= '0;
+    end else begin
+      decide_delay <= {decide_delay[1], decide};
+      if (eval_done) begin
+        commanded <= '0;
+        recentred <= 1'b0;
+      end else if (cmd_valid) begin
+        if (cmd.recentre) recentred <= 1'b1;
+        else commanded[cmd.lane] <= 1'b1;
+      end
+    end
+  end
+
+  a_commands_before_decision :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decide |-> skew_idle && !skew_owed && !cmd_valid);
+
+  a_command_lane :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_valid && !cmd.recentre |-> cmd.lane != '0 && !commanded[cmd.lane] && !recentred);
+
+  a_recentre_after_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_valid && cmd.recentre |-> commanded != '0 && !recentred);
+
+  a_command_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_valid && !cmd.recentre && cmd.delta != '0 |->
+      $countones(
+      cmd.delta[TOTAL_W+SKEW_FRAC_W-1] ? -cmd.delta : cmd.delta
+  ) == 1 || cmd.delta == {1'b0, {(TOTAL_W + SKEW_FRAC_W - 1) {1'b1}}} ||
+      cmd.delta == -{1'b0, {(TOTAL_W + SKEW_FRAC_W - 1) {1'b1}}});
+
+  a_strobe_after_decision :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      strobe_next == (decide_delay[2] && !TRIM_ONLY ? '1 : '0));
+
+  a_no_skew_in_trim_only :
+  assert property (@(posedge clk) disable iff (!rst_n) TRIM_ONLY |-> !cmd_valid);
+
   // COVERAGE
   c_abort :
   cover property (@(posedge clk) disable iff (!rst_n) win_abort_next);
@@ -251,9 +312,14 @@ module bdl_loop_chk
   c_long_lead :
   cover property (@(posedge clk) disable iff (!rst_n) decide && l_apply == 7'd127);
 
+  c_recentre :
+  cover property (@(posedge clk) disable iff (!rst_n) cmd_valid && cmd.recentre);
+
 endmodule
 
-bind bdl_loop bdl_loop_chk u_loop_chk (
+bind bdl_loop bdl_loop_chk #(
+    .TRIM_ONLY(TRIM_ONLY)
+) u_loop_chk (
     .clk            (clk),
     .rst_n          (rst_n),
     .win_log2       (regs_cal_cfg.win_log2),
@@ -281,5 +347,11 @@ bind bdl_loop bdl_loop_chk u_loop_chk (
     .ofs_sum        (u_integrator.ofs_sum_s3),
     .ofs_new        (u_integrator.ofs_new),
     .gain_sum       (u_integrator.gain_sum_s3),
-    .gain_new       (u_integrator.gain_new)
+    .gain_new       (u_integrator.gain_new),
+    .eval_done      (eval_int_done),
+    .skew_idle      (skew_state == SKEW_IDLE),
+    .skew_owed      (skew_owed),
+    .cmd_valid      (loop_trim_cmd_valid),
+    .cmd            (loop_trim_cmd),
+    .strobe_next    (loop_trim_strobe_next)
 );

@@ -1,11 +1,14 @@
 module bdl_trim_chk
   import bdl_pkg::*;
-(
+#(
+    parameter bit TRIM_ONLY = 1'b0
+) (
     input logic clk,
     input logic rst_n,
 
-    // Only TRIM_Q of the shadow configuration concerns the trim
+    // Only the trim fields of the configuration concern the trim
     /* verilator lint_off UNUSEDSIGNAL */
+    input bdl_cal_cfg_t                regs_cal_cfg,
     input bdl_cal_cfg_t                regs_shadow_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic         [CFG_REGS-1:0] regs_dirty_cfg,
@@ -19,7 +22,7 @@ module bdl_trim_chk
     input logic [LANES-1:0] tb_trim_strobe_next,
 
     input logic                      loop_trim_cmd_valid,
-    // Only the lane and delta of a command are checked
+    // The error and sensitivity of a command are not checked
     /* verilator lint_off UNUSEDSIGNAL */
     input bdl_skew_cmd_t             loop_trim_cmd,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -42,7 +45,19 @@ module bdl_trim_chk
 
     input logic        [LANES-1:0]                  write_lanes_s3,
     input logic signed [LANES-1:0][      TOTAL_W:0] clamped_s3,
-    input logic        [LANES-1:0][SKEW_FRAC_W-1:0] fraction
+    input logic        [LANES-1:0][SKEW_FRAC_W-1:0] fraction,
+
+    input logic                                              command_write,
+    // Only the write stage of the command pipeline is watched
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic        [       4:1][             LANE_W-1:0] command_lane,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                                              command_kill,
+    input logic signed [ LANES-1:0][TOTAL_W+SKEW_FRAC_W+3:0] moved,
+    input logic        [ LANES-1:0]                          moved_valid,
+    input logic                                              trim_busy,
+    input logic        [       2:0]                          recentre_state,  // 2 is the scan
+    input logic        [LANE_W-1:0]                          recentre_lane
 );
 
   localparam int TRIM_Q_DIRTY = (int'(REG_TRIM_Q) - int'(REG_CAL_CTRL)) / 4;
@@ -57,6 +72,10 @@ module bdl_trim_chk
     if (value > FINE_MAX) return FINE_MAX;
     if (value < FINE_MIN) return FINE_MIN;
     return value;
+  endfunction
+
+  function automatic longint total_of(input int code, input int step, input longint fine);
+    return longint'(code) * longint'(step) * (longint'(1) << SKEW_FRAC_W) + fine;
   endfunction
 
   function automatic int clamp_c(input int value);
@@ -175,7 +194,10 @@ module bdl_trim_chk
         limit_seen <= limit_seen | trim_regs_int_limit;
       end
 
-      strobe_due <= (strobe_due & ~dtc_update) | (tb_fire ? regs_dirty_dtc : '0);
+      strobe_due <= (strobe_due & ~dtc_update) | (tb_fire ? regs_dirty_dtc : '0) | step_expected;
+      for (int k = 0; k < LANES; k++) begin
+        if (step_expected[k]) strobe_code[k] <= code_after[k];
+      end
 
       for (int k = 0; k < LANES; k++) begin
         if (dtc_update[k]) strobed_code[k] <= int'($signed(dtc_code[k*DTC_W+:DTC_W]));
@@ -195,41 +217,185 @@ module bdl_trim_chk
     end
   end
 
-  // SKEW COMMANDS
-  // A command is applied by the second edge after it, to the value the lane
-  // holds after the first.
-  logic command_seen;
-  logic [LANE_W-1:0] command_lane;
-  longint command_delta;
-  longint fine_before;
-  longint fine_now;
+  // HANDOVER REFERENCE
+  logic handover_on;
+  logic [LANES-1:0] step_expected;
+  logic [LANES-1:0] refuse_expected;
+  int code_after[LANES];
+  int coef_after[LANES];
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      command_seen  <= 1'b0;
-      command_lane  <= '0;
-      command_delta <= 0;
-      fine_before   <= 0;
-    end else begin
-      command_seen <= loop_trim_cmd_valid;
-      if (loop_trim_cmd_valid) begin
-        command_lane  <= loop_trim_cmd.lane;
-        command_delta <= longint'(loop_trim_cmd.delta);
+  assign handover_on = !TRIM_ONLY && regs_cal_cfg.trim_en && loop_trim_decide &&
+      write_lanes_s3 == '0;
+
+  always_comb begin
+    for (int k = 0; k < LANES; k++) begin
+      automatic int code_now = int'($signed(trim_regs_q[k]));
+      automatic int coef_now = int'($signed(trim_regs_c[k]));
+      automatic int size = coef_now < 0 ? -coef_now : coef_now;
+      automatic int sign = coef_now < 0 ? -1 : 1;
+      step_expected[k] = 1'b0;
+      refuse_expected[k] = 1'b0;
+      code_after[k] = code_now;
+      coef_after[k] = coef_now;
+      if (handover_on && size > int'(regs_cal_cfg.trim_win)) begin
+        if (code_now + sign >= DTC_MIN && code_now + sign <= DTC_MAX) begin
+          step_expected[k] = 1'b1;
+          code_after[k] = code_now + sign;
+          coef_after[k] = coef_now - sign * int'(trim_regs_q_step);
+        end else begin
+          refuse_expected[k] = 1'b1;
+        end
       end
-      fine_before <= fine_now;
     end
   end
 
-  always_comb begin
-    fine_now = longint'($signed({trim_regs_c[command_lane], fraction[command_lane]}));
+  logic handover_check;
+  logic [LANES-1:0] step_held;
+  logic refuse_held;
+  int code_held[LANES];
+  int coef_held[LANES];
+  logic [LANES-1:0] strobe_owed;  // a stepped lane not yet strobed
+  logic [2:1] decide_delay;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      handover_check <= 1'b0;
+      step_held <= '0;
+      refuse_held <= 1'b0;
+      strobe_owed <= '0;
+      decide_delay <= '0;
+      for (int k = 0; k < LANES; k++) begin
+        code_held[k] <= 0;
+        coef_held[k] <= 0;
+      end
+    end else begin
+      handover_check <= handover_on;
+      step_held <= step_expected;
+      refuse_held <= |refuse_expected;
+      decide_delay <= {decide_delay[1], loop_trim_decide};
+      strobe_owed <= (strobe_owed & ~dtc_update) | step_expected;
+      for (int k = 0; k < LANES; k++) begin
+        code_held[k] <= code_after[k];
+        coef_held[k] <= coef_after[k];
+      end
+    end
   end
 
-  a_command_result :
+  a_trim_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) trim_regs_trim_limit == refuse_held);
+
+  a_strobe_before_next_decision :
+  assert property (@(posedge clk) disable iff (!rst_n) loop_trim_decide |-> strobe_owed == '0);
+
+  // SKEW COMMANDS
+  // The expected result of a command is taken from the lane when it
+  // arrives, because no other write reaches that lane before its own. The
+  // result is held unclamped until the re-centering.
+  logic [LANES-1:0] command_owed;  // arrived and not yet written
+  logic [LANES-1:0] command_moved;  // moved in this window
+  longint command_expected[LANES];
+  longint fine_now[LANES];
+  longint base[LANES];
+
+  always_comb begin
+    for (int k = 0; k < LANES; k++) begin
+      fine_now[k] = longint'($signed({trim_regs_c[k], fraction[k]}));
+      base[k] = command_moved[k] ? command_expected[k] : fine_now[k];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      command_owed  <= '0;
+      command_moved <= '0;
+      for (int k = 0; k < LANES; k++) command_expected[k] <= 0;
+    end else if (command_kill) begin
+      command_owed  <= '0;
+      command_moved <= '0;
+    end else begin
+      if (command_write) command_owed[command_lane[4]] <= 1'b0;
+      if (recentre_state == 3'd2 && recentre_lane == '0) command_moved <= '0;
+      if (loop_trim_cmd_valid && !loop_trim_cmd.recentre && !TRIM_ONLY) begin
+        automatic int lane = int'(loop_trim_cmd.lane);
+        automatic
+        longint
+        total = total_of(
+            int'($signed(trim_regs_q[lane])), int'(trim_regs_q_step), fine_now[lane]
+        );
+        automatic int shift = int'(regs_cal_cfg.skew_step.leak_shift);
+        automatic longint leak = shift == 0 ? 0 : total >>> shift;
+        command_owed[lane] <= 1'b1;
+        command_moved[lane] <= 1'b1;
+        command_expected[lane] <= fine_now[lane] - leak + longint'(loop_trim_cmd.delta);
+      end
+    end
+  end
+
+  // RE-CENTERING
+  logic recentre_owed;
+  longint recentre_expected[LANES];
+  logic recentre_clamp_expected;
+  logic recentre_clamp_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      recentre_owed <= 1'b0;
+      recentre_clamp_expected <= 1'b0;
+      recentre_clamp_seen <= 1'b0;
+      for (int k = 0; k < LANES; k++) recentre_expected[k] <= 0;
+    end else if (command_kill || (recentre_owed && !trim_busy)) begin
+      recentre_owed <= 1'b0;
+    end else if (recentre_state == 3'd2 && recentre_lane == '0) begin
+      automatic longint high = 0;
+      automatic longint low = 0;
+      automatic longint middle;
+      automatic logic   clamp = 1'b0;
+      for (int k = 0; k < LANES; k++) begin
+        automatic
+        longint
+        total = total_of(
+            int'($signed(trim_regs_q[k])), int'(trim_regs_q_step), base[k]
+        );
+        if (k == 0 || total > high) high = total;
+        if (k == 0 || total < low) low = total;
+      end
+      middle = (high + low) >>> 1;
+      for (int k = 0; k < LANES; k++) begin
+        recentre_expected[k] <= clamp_fine(base[k] - middle);
+        if (clamp_fine(base[k] - middle) != base[k] - middle) clamp = 1'b1;
+      end
+      recentre_owed <= 1'b1;
+      recentre_clamp_expected <= clamp;
+      recentre_clamp_seen <= 1'b0;
+    end else if (recentre_owed) begin
+      recentre_clamp_seen <= recentre_clamp_seen || trim_regs_int_limit;
+    end
+  end
+
+  logic [LANES-1:0] recentre_match;
+
+  always_comb begin
+    for (int k = 0; k < LANES; k++) recentre_match[k] = fine_now[k] == recentre_expected[k];
+  end
+
+  a_recentre_result :
   assert property (@(posedge clk) disable iff (!rst_n)
-    command_seen && !loop_trim_cmd_valid && !commit_open && !restart_open |=>
-        fine_now == clamp_fine(
-      fine_before + command_delta
-  ));
+    recentre_owed && !trim_busy && !command_kill |-> recentre_match == '1);
+
+  a_recentre_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    recentre_owed && !trim_busy && !command_kill |->
+        (recentre_clamp_seen || trim_regs_int_limit) == recentre_clamp_expected);
+
+  a_commands_before_decision :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    loop_trim_decide |-> !trim_busy && command_owed == '0 && !recentre_owed);
+
+  a_no_skew_in_trim_only :
+  assert property (@(posedge clk) disable iff (!rst_n) TRIM_ONLY |-> !trim_busy);
+
+  a_killed :
+  assert property (@(posedge clk) disable iff (!rst_n) command_kill |=> !trim_busy);
 
   // RANGES
   for (genvar k = 0; k < LANES; k++) begin : g_lane
@@ -240,10 +406,48 @@ module bdl_trim_chk
         clamped_s3[k]
     )) <= C_MAX);
 
-    a_q_changes_on_commit :
+    a_q_changes_on_commit_or_handover :
     assert property (@(posedge clk) disable iff (!rst_n) clock > 0 && trim_regs_q[k] != $past(
         trim_regs_q[k]
-    ) |-> commit_open && !settle_check);
+    ) |-> (commit_open && !settle_check) || handover_check);
+
+    // SKEW COMMANDS AND HANDOVERS
+    a_command_result :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      command_write && command_lane[4] == LANE_W'(k) |=>
+          moved_valid[k] && longint'($signed(
+        moved[k]
+    )) == command_expected[k]);
+
+    a_command_keeps_c :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      command_write && command_lane[4] == LANE_W'(k) |=> $stable(
+        trim_regs_c
+    ) && $stable(
+        fraction
+    ));
+
+    a_handover_result :
+    assert property (@(posedge clk) disable iff (!rst_n) handover_check |-> int'($signed(
+        trim_regs_q[k]
+    )) == code_held[k] && int'($signed(
+        trim_regs_c[k]
+    )) == coef_held[k]);
+
+    a_one_step_per_update :
+    assert property (@(posedge clk) disable iff (!rst_n) handover_check |-> int'($signed(
+        trim_regs_q[k]
+    )) - int'($signed(
+        $past(trim_regs_q[k])
+    )) inside {-1, 0, 1});
+
+    a_handover_strobe :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      decide_delay[2] && strobe_owed[k] |-> dtc_update[k]);
+
+    a_step_has_strobe :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      step_held[k] && handover_check |-> strobe_due[k]);
 
     a_fraction_cleared :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -295,14 +499,11 @@ module bdl_trim_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     loop_trim_decide || loop_trim_cmd_valid |-> !commit_open && !restart_open);
 
-  // A command still in flight would change c under the recompute
+  // A commit fires long after the schedule stopped, so no skew work is left
   a_command_settled :
-  assert property (@(posedge clk) disable iff (!rst_n) tb_fire || loop_trim_restart |-> !$past(
+  assert property (@(posedge clk) disable iff (!rst_n) tb_fire |-> !$past(
       loop_trim_cmd_valid
-  ) && !command_seen);
-
-  a_trim_limit_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) !trim_regs_trim_limit);
+  ) && !trim_busy);
 
   // RESET STROBE
   a_no_strobe_at_e0 :
@@ -314,4 +515,4 @@ module bdl_trim_chk
 
 endmodule
 
-bind bdl_trim bdl_trim_chk trim_chk (.*);
+bind bdl_trim bdl_trim_chk #(.TRIM_ONLY(TRIM_ONLY)) trim_chk (.*);

@@ -27,9 +27,9 @@ struct Step {
 };
 
 struct Config {
-  bool ofs_en, gain_en, dc_remove;
+  bool ofs_en, gain_en, skew_en, dc_remove;
   unsigned win_log2;
-  Step ofs, gain;
+  Step ofs, gain, skew;
   u64 pwr_floor;
   unsigned sens_shift, pwr_spread_shift;
   u64 mean_spread, ofs_delta;
@@ -70,10 +70,12 @@ void drive_config(Vbdl_loop& dut, const Config& c) {
   put(w, 58, 16, c.mean_spread);
   put(w, 74, 6, c.sens_shift);
   put(w, 80, 32, c.pwr_floor);
+  put(w, 112, 31, pack_step(c.skew));
   put(w, 143, 31, pack_step(c.gain));
   put(w, 174, 31, pack_step(c.ofs));
   put(w, 205, 5, c.win_log2);
   put(w, 211, 1, c.dc_remove);
+  put(w, 213, 1, c.skew_en);
   put(w, 214, 1, c.gain_en);
   put(w, 215, 1, c.ofs_en);
 }
@@ -87,7 +89,7 @@ int sgn(i128 v) { return v > 0 ? 1 : (v < 0 ? -1 : 0); }
 // READOUT BANK
 struct Bank {
   i64 sum[kLanes];
-  u64 power[kLanes], sens[kLanes], ovr[kLanes], sat[kLanes];
+  u64 power[kLanes], msd[kLanes], sens[kLanes], ovr[kLanes], sat[kLanes];
 };
 
 // LOOP REFERENCE
@@ -100,22 +102,40 @@ struct Outcome {
   bool limit;
 };
 
+// One skew command as the trim receives it
+struct Command {
+  bool recentre;
+  int lane;
+  i64 delta;
+  bool operator==(const Command& o) const {
+    return recentre == o.recentre && lane == o.lane && delta == o.delta;
+  }
+};
+
+// Skew step of sign x 2^e in a 32-bit command, 2^31 cut to 2^31 - 1
+i64 skew_delta(int sign, unsigned exp) {
+  const i64 magnitude = exp >= 31 ? (1LL << 31) - 1 : 1LL << exp;
+  return sign * magnitude;
+}
+
 struct Loops {
   i64 ofs[kLanes], gain[kLanes];
   i64 ofs_committed[kLanes], gain_committed[kLanes];
-  Gear ofs_gear, gain_gear;
+  Gear ofs_gear, gain_gear, skew_gear;
   bool delta_held;
+  std::vector<Command> commands;
   i128 delta_prev[kLanes];
 
   void reset(const Config& c) {
     for (int k = 0; k < kLanes; k++) ofs[k] = gain[k] = ofs_committed[k] = gain_committed[k] = 0;
-    reload_gears(c, true, true);
+    reload_gears(c, true, true, true);
     delta_held = false;
   }
 
-  void reload_gears(const Config& c, bool of, bool ga) {
+  void reload_gears(const Config& c, bool of, bool ga, bool sk) {
     if (of) ofs_gear = {c.ofs.start_exp, 0};
     if (ga) gain_gear = {c.gain.start_exp, 0};
+    if (sk) skew_gear = {c.skew.start_exp, 0};
   }
 
   void restart(const Config& c) {
@@ -123,7 +143,7 @@ struct Loops {
       ofs[k] = ofs_committed[k] << 12;
       gain[k] = gain_committed[k] << 12;
     }
-    reload_gears(c, true, true);
+    reload_gears(c, true, true, true);
     delta_held = false;
   }
 
@@ -179,6 +199,7 @@ struct Loops {
     const bool frz_delta = ofs_gear.exp <= c.ofs.final_exp && delta_held && drift;
     const unsigned frz = any_ovr | any_sat << 1 | frz_power << 2 | frz_sens << 3 | frz_mean << 4 |
                          frz_spread << 5 | frz_delta << 6;
+    commands.clear();
     if (!apply) return {frz, false};
 
     bool limit = false, ofs_adv = false, gain_adv = false;
@@ -210,6 +231,20 @@ struct Loops {
       const i64 mid = (hi + lo) >> 1;
       for (int k = 0; k < kLanes; k++) gain[k] = clamp(i128(gain[k]) - mid, kGainMax, limit);
       advance(gain_gear, c.gain);
+    }
+    // Skew commands, one per qualified lane, then the re-centering
+    const bool skew_frozen = frz_power || frz_sens || frz_spread || frz_mean || any_sat;
+    for (int k = 1; k < kLanes; k++) {
+      const int next = (k + 1) % kLanes;
+      const bool qual = c.skew_en && !skew_frozen && !b.ovr[k - 1] && !b.ovr[k] && !b.ovr[next];
+      if (qual) {
+        const int s = sgn(i128(b.msd[k]) - i128(b.msd[next]));
+        commands.push_back({false, k, skew_delta(s, skew_gear.exp)});
+      }
+    }
+    if (!commands.empty()) {
+      commands.push_back({true, 0, 0});
+      advance(skew_gear, c.skew);
     }
     if (ofs_adv) {
       advance(ofs_gear, c.ofs);
@@ -254,6 +289,7 @@ struct Generator {
       const u64 ac = u64(level * (1.0 + uniform(-spread, spread)) * n);
       b.power[k] = u64(((m * m) >> w) + ac);
       b.sens[k] = u64(ac * uniform(0.0, sens));
+      b.msd[k] = chance(0.1) && k > 0 ? b.msd[k - 1] : u64(ac * uniform(0.9, 1.1));
       b.ovr[k] = chance(0.01) ? rng() % 100 + 1 : 0;
       b.sat[k] = chance(0.01) ? 1u << (rng() % 4) : 0;
     }
@@ -266,6 +302,7 @@ u64 read_field(const Bank& b, int lane, int field) {
   switch (field) {
     case 0: return u64(b.sum[lane]) & mask;
     case 1: return b.power[lane];
+    case 2: return b.msd[lane];
     case 3: return b.sens[lane];
     case 6: return b.ovr[lane];
     case 7: return b.sat[lane];
@@ -286,6 +323,7 @@ struct Events {
 struct Coverage {
   unsigned frz = 0, windows = 0, limits = 0, drops = 0, restarts = 0, commits = 0, aborts = 0;
   unsigned gear_moves = 0, leaks = 0, kept = 0, start_aborts = 0;
+  unsigned skew_commands = 0, skew_zero = 0, recentres = 0, skew_gear_moves = 0, handovers = 0;
 };
 
 int errors = 0;
@@ -325,10 +363,12 @@ void run_phase(Vbdl_loop& dut, u64 seed, Coverage& cov) {
   Config cfg{};
   cfg.ofs_en = rng() % 8 != 0;
   cfg.gain_en = rng() % 8 != 0;
+  cfg.skew_en = rng() % 8 != 0;
   cfg.dc_remove = rng() % 2;
   cfg.win_log2 = seed % 7 == 3 ? 16 : 12 + rng() % 2;
   cfg.ofs = step(rng() % 4 == 0);
   cfg.gain = step(rng() % 4 == 0);
+  cfg.skew = step(rng() % 4 == 0);
   cfg.pwr_floor = 65536;
   cfg.sens_shift = pick(3, 8);
   cfg.pwr_spread_shift = pick(2, 4);
@@ -338,6 +378,9 @@ void run_phase(Vbdl_loop& dut, u64 seed, Coverage& cov) {
   landed.ofs.start_exp = pick(8, 14);
   landed.ofs.final_exp = landed.ofs.start_exp - 2;
   landed.gain.gear_windows = pick(1, 3);
+  landed.skew.start_exp = pick(10, 31);
+  landed.skew.final_exp = landed.skew.start_exp - 3;
+  landed.skew.gear_windows = pick(1, 2);
   landed.win_log2 = 12;
   const unsigned l_apply = std::vector<unsigned>{0, 1, 127, pick(2, 126)}[rng() % 4];
   const int windows = cfg.win_log2 == 16 ? 6 : 40;
@@ -370,8 +413,9 @@ void run_phase(Vbdl_loop& dut, u64 seed, Coverage& cov) {
   plan[cancel_at].lead = true;
   bool commit_planned = !aimed;
 
-  const unsigned dirty_cfg = unsigned(rng() & 0x1E);
+  const unsigned dirty_cfg = unsigned(rng() & 0x7E);
   const bool ofs_gear_landed = dirty_cfg & 0x6, gain_gear_landed = dirty_cfg & 0x18;
+  const bool skew_gear_landed = dirty_cfg & 0x60;
   const u64 dirty_ofs = rng() & 0xFFFF, dirty_gain = rng() & 0xFFFF;
   i64 shadow_ofs[kLanes], shadow_gain[kLanes];
   for (int k = 0; k < kLanes; k++) {
@@ -422,6 +466,8 @@ void run_phase(Vbdl_loop& dut, u64 seed, Coverage& cov) {
   i64 commit_write_at = -100;
   u64 rd_data = 0;
   int evaluated = 0;
+  std::vector<Command> seen_commands;
+  std::vector<i64> decisions;
 
   for (i64 c = -1; evaluated < windows && c < 3 * span; c++) {
     // A restart inside an evaluation moves past it, because the reference
@@ -507,7 +553,16 @@ void run_phase(Vbdl_loop& dut, u64 seed, Coverage& cov) {
     expect(dut.loop_trim_decide == want_decide, c, "decide");
     expect(dut.loop_regs_update_dropped == drop_due, c, "update_dropped");
     expect(dut.loop_trim_restart == (plan.count(c - 1) && plan[c - 1].restart), c, "trim restart");
-    expect(dut.loop_trim_cmd_valid == 0 && dut.loop_trim_strobe_next == 0, c, "skew outputs");
+    const bool want_strobe = std::count(decisions.begin(), decisions.end(), c - 2) > 0;
+    expect(dut.loop_trim_strobe_next == (want_strobe ? 0xFFFF : 0), c, "handover strobe");
+    cov.handovers += want_strobe;
+    if (want_decide) decisions.push_back(c);
+    if (dut.loop_trim_cmd_valid) {
+      const u64 lane = get(dut.loop_trim_cmd, 145, 4);
+      seen_commands.push_back(
+          {get(dut.loop_trim_cmd, 149, 1) != 0, int(lane), sign_extend(get(dut.loop_trim_cmd, 113, 32), 32)});
+      expect(check_at >= 0 && c < check_at, c, "command outside an evaluation");
+    }
     cov.aborts += want_abort;
     cov.kept += want_land && next_start < 0;
     cov.start_aborts += want_start && want_abort;
@@ -551,6 +606,22 @@ void run_phase(Vbdl_loop& dut, u64 seed, Coverage& cov) {
     if (c == check_at) {
       expect(seen_frz == want.frz, c, "freeze reasons");
       expect(seen_limit == want.limit, c, "INT_LIMIT");
+      expect(seen_commands == ref.commands, c, "skew commands");
+      if (!(seen_commands == ref.commands) && errors < 20) {
+        std::printf("  %zu commands, want %zu\n", seen_commands.size(), ref.commands.size());
+        for (size_t i = 0; i < std::max(seen_commands.size(), ref.commands.size()); i++) {
+          const Command none{false, -1, 0};
+          const Command& a = i < seen_commands.size() ? seen_commands[i] : none;
+          const Command& b = i < ref.commands.size() ? ref.commands[i] : none;
+          std::printf("  %d lane %d delta %lld, want %d lane %d delta %lld\n", a.recentre, a.lane,
+                      (long long)a.delta, b.recentre, b.lane, (long long)b.delta);
+        }
+      }
+      for (const Command& m : ref.commands) {
+        cov.recentres += m.recentre;
+        cov.skew_commands += !m.recentre;
+        cov.skew_zero += !m.recentre && m.delta == 0;
+      }
       if (seen_frz != want.frz && errors < 20)
         std::printf("  frz %02x want %02x\n", seen_frz, want.frz);
       cov.frz |= want.frz;
@@ -584,7 +655,7 @@ void run_phase(Vbdl_loop& dut, u64 seed, Coverage& cov) {
     }
     if (ev.resume) {
       ref.delta_held = false;
-      ref.reload_gears(landed, ofs_gear_landed, gain_gear_landed);
+      ref.reload_gears(landed, ofs_gear_landed, gain_gear_landed, skew_gear_landed);
     }
     if (want_last) {
       owed = true;
@@ -595,10 +666,12 @@ void run_phase(Vbdl_loop& dut, u64 seed, Coverage& cov) {
     if (c == done_at) {
       bank = gen.draw(owed_log2);
       const unsigned exp_before = ref.ofs_gear.exp + 64 * ref.gain_gear.exp;
+      const unsigned skew_before = ref.skew_gear.exp;
       i64 before[kLanes];
       for (int k = 0; k < kLanes; k++) before[k] = ref.ofs[k];
       want = ref.window(bank, owed_log2, now_cfg, !owed_discard);
       cov.gear_moves += exp_before != ref.ofs_gear.exp + 64 * ref.gain_gear.exp;
+      cov.skew_gear_moves += skew_before != ref.skew_gear.exp;
       if (now_cfg.ofs.leak_shift)
         for (int k = 0; k < kLanes; k++)
           cov.leaks += (before[k] >> now_cfg.ofs.leak_shift) != 0 && before[k] != ref.ofs[k];
@@ -606,6 +679,7 @@ void run_phase(Vbdl_loop& dut, u64 seed, Coverage& cov) {
       check_at = c + 260;
       seen_frz = 0;
       seen_limit = false;
+      seen_commands.clear();
       owed = false;
     }
 
@@ -630,9 +704,15 @@ int main(int argc, char** argv) {
       "stopped %u, limits %u, gear moves %u, leaks %u, reasons %02x\n",
       cov.windows, cov.restarts, cov.commits, cov.aborts, cov.start_aborts, cov.drops, cov.kept,
       cov.limits, cov.gear_moves, cov.leaks, cov.frz);
+  std::printf(
+      "skew commands %u (%u with sign 0), re-centerings %u, skew gear moves %u, handover strobes "
+      "%u\n",
+      cov.skew_commands, cov.skew_zero, cov.recentres, cov.skew_gear_moves, cov.handovers);
   const bool covered = cov.frz == 0x7F && cov.limits > 0 && cov.gear_moves > 0 && cov.leaks > 0 &&
                        cov.restarts > 0 && cov.commits > 0 && cov.drops > 0 && cov.aborts > 0 &&
-                       cov.kept > 0 && cov.start_aborts > 0;
+                       cov.kept > 0 && cov.start_aborts > 0 && cov.skew_commands > 0 &&
+                       cov.skew_zero > 0 && cov.recentres > 0 && cov.skew_gear_moves > 0 &&
+                       cov.handovers > 0;
   if (!covered) std::printf("coverage goal missed\n");
   std::printf("%s\n", errors == 0 && covered ? "PASS" : "FAIL");
   return errors == 0 && covered ? 0 : 1;

@@ -561,9 +561,12 @@ the one to the lane after, so sign = sgn(D_k - D_{k+1}) and a qualified lane is
 updated as T_k <- T_k - leak(T_k) + sign x 2^e, with the step, gear and leak of
 SKEW_STEP and SKEW_GEAR. Lane 0 is never driven by its own error.
 
-A lane k = 1 to 15 is qualified for the skew loop when SKEW_EN is set and none
-of FRZ_POWER, FRZ_SENS, FRZ_PWR_SPREAD, FRZ_MEAN_SPREAD and FRZ_SAT holds, and
-lanes k-1, k and k+1 (lane 16 is lane 0) have OVR = 0.
+A lane k = 1 to 15 is qualified for the skew loop when SKEW_EN is set, the gain
+gear is final (as it stood before the window's own gain update) or GAIN_EN is
+clear, none of FRZ_POWER, FRZ_SENS, FRZ_PWR_SPREAD, FRZ_MEAN_SPREAD and FRZ_SAT
+holds, and lanes k-1, k and k+1 (lane 16 is lane 0) have OVR = 0. A gain error
+reads as a false skew in the MSD detector, so the skew loop waits for the gain
+loop to settle instead of running away with its coarse steps.
 
 After the lane updates of a window in which the skew loop advanced, the
 midrange m = (max T + min T) >>> 1 over all sixteen lanes, in integrator

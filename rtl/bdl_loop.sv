@@ -90,6 +90,7 @@ module bdl_loop
   logic [LANES-1:0] eval_int_skew_down;
   logic eval_busy;
   logic int_eval_ofs_final;
+  logic int_loop_gain_final;
   logic int_eval_delta_store;
   logic int_eval_delta_forget;
 
@@ -166,6 +167,7 @@ module bdl_loop
       .int_front_ofs_mask(int_front_ofs_mask),
       .int_front_gain_mask(int_front_gain_mask),
       .int_eval_ofs_final(int_eval_ofs_final),
+      .int_loop_gain_final(int_loop_gain_final),
       .int_eval_delta_store(int_eval_delta_store),
       .int_eval_delta_forget(int_eval_delta_forget),
       .int_regs_int_limit(loop_regs_int_limit),
@@ -216,7 +218,10 @@ module bdl_loop
   logic [LANES-1:0] skew_qual_now;
   logic [LANES-1:0] skew_qual;
 
-  assign skew_enable = !TRIM_ONLY && regs_cal_cfg.skew_en;
+  // Skew waits for the gain loop, because a gain error reads as a false skew
+  // in the MSD detector and the early coarse steps would run away with it.
+  assign skew_enable = !TRIM_ONLY && regs_cal_cfg.skew_en &&
+      (int_loop_gain_final || !regs_cal_cfg.gain_en);
   assign skew_frozen = eval_int_frz.power || eval_int_frz.sens || eval_int_frz.pwr_spread ||
       eval_int_frz.mean_spread || eval_int_frz.sat;
 

@@ -40,6 +40,7 @@ module bdl_loop_integrator
     output logic [LANES-1:0]             int_front_gain_mask,
 
     output logic int_eval_ofs_final,
+    output logic int_loop_gain_final,
     output logic int_eval_delta_store,
     output logic int_eval_delta_forget,
     output logic int_regs_int_limit,
@@ -241,6 +242,7 @@ module bdl_loop_integrator
   end
 
   assign int_eval_ofs_final = ofs_gear.exponent <= regs_ofs_step.final_exp;
+  assign int_loop_gain_final = gain_gear.exponent <= regs_gain_step.final_exp;
   assign int_eval_delta_store = state == ST_FINISH && !discard && |ofs_qual;
   assign int_eval_delta_forget = seq_restart || tb_loop_resume_next;
 

@@ -316,8 +316,11 @@ void ModelState::run_loops(const CompletingWindow& window, uint64_t first, uint6
     }
   }
 
-  // Gain loop
+  // Gain loop. The skew loop waits until the gain gear is final, as it stood
+  // before this window's gain update.
   const bool gain_enable = (cal_ctrl & 2u) != 0;
+  const bool skew_after_gain =
+      !gain_enable || gain_gear_.exp <= static_cast<int>(config_field(kGainStep, 8, 5));
   const int gain_leak = static_cast<int>(config_field(kGainStep, 16, 5));
   const uint8_t gain_sat = kSatSum | kSatPower;
   bool gain_advanced = false;
@@ -348,7 +351,8 @@ void ModelState::run_loops(const CompletingWindow& window, uint64_t first, uint6
   }
 
   // Skew loop
-  const bool skew_frozen = frz_power || frz_sens || frz_pwr_spread || frz_mean_spread || frz_sat;
+  const bool skew_frozen = frz_power || frz_sens || frz_pwr_spread || frz_mean_spread || frz_sat ||
+                           !skew_after_gain;
   limit |= run_skew_loop(skew_frozen, window.last_beat + kTrimSettle, window.next_start);
   for (int i = 0; i < update_count_; ++i) {
     if (updates_[i].land == window.next_start && !updates_[i].decided) hand_over(updates_[i], false);

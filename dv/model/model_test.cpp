@@ -675,6 +675,15 @@ std::array<int, 16> flat_amplitude() {
   return amplitude;
 }
 
+// The skew loop waits for a final gain gear, so these cases run with GAIN_EN
+// clear. The commit restarts the schedule on the cycle after its landing,
+// which moves every window by the returned number of cycles.
+uint64_t gain_off(Bench& bench, int l_apply) {
+  bench.write(kCalCtrl, 0x0C0D);
+  const uint64_t land = commit_now(bench, l_apply);
+  return land + 1 - 1024;
+}
+
 uint32_t trim_word(int q, int c) {
   return (static_cast<uint32_t>(q) & 0xFFFFu) | (static_cast<uint32_t>(c) << 16);
 }
@@ -688,9 +697,10 @@ void test_skew_two_lanes(bool trim_only) {
   amplitude[7] = 104;
   alternating_source(bench, amplitude, 2000);
   bench.write(kLApply, 20);
+  const uint64_t shift = gain_off(bench, 20);
 
-  // Window 0 ends on 5119 and its update lands on 6083
-  const uint64_t land = 6083;
+  // Window 0 ends on 5119 + shift and its update lands on 6083 + shift
+  const uint64_t land = 6083 + shift;
   bench.run_to(land - 1);
   const bdl::ApbResult before = bench.access(false, act_reg(6, 3));
   expect_eq(before.rdata_mask, trim_only ? ~0u : ~(trim_word(0, 0) ^ trim_word(-1, -2586)),
@@ -712,7 +722,7 @@ void test_skew_two_lanes(bool trim_only) {
   expect_eq(bench.read(act_reg(8, 2)), trim_only ? 0 : 4096, name + " ACT_SKEW lane 8");
 
   // Strobes at E_{X - L_apply} with the new codes
-  for (uint64_t t = 2; t < land + 2; ++t) {
+  for (uint64_t t = land - 4000; t < land + 2; ++t) {
     const bool due = !trim_only && t == land - 20;
     const bdl::DtcDrive& drive = bench.dtc(t);
     expect_eq(drive.update, due ? 0x0140 : 0, name + " strobe on " + std::to_string(t));
@@ -730,7 +740,8 @@ void test_skew_recentre() {
   std::array<int, 16> amplitude = flat_amplitude();
   amplitude[14] = 104;
   alternating_source(bench, amplitude, 3000);
-  bench.run_to(6090);
+  const uint64_t shift = gain_off(bench, 0);
+  bench.run_to(6090 + shift);
 
   for (int k = 0; k < 16; ++k) {
     const std::string lane = name + " lane " + std::to_string(k);
@@ -739,9 +750,9 @@ void test_skew_recentre() {
     const uint32_t trim = k == 13 ? trim_word(-1, -538) : trim_word(1, 538);
     expect_eq(bench.read(act_reg(k, 3)), trim, lane + " ACT_TRIM");
   }
-  expect_eq(bench.dtc(6083).update, 0xFFFF, name + " every lane strobed");
-  expect_eq(bench.dtc(6083).code[13], -1, name + " lane 13 code");
-  expect_eq(bench.dtc(6083).code[0], 1, name + " lane 0 code");
+  expect_eq(bench.dtc(6083 + shift).update, 0xFFFF, name + " every lane strobed");
+  expect_eq(bench.dtc(6083 + shift).code[13], -1, name + " lane 13 code");
+  expect_eq(bench.dtc(6083 + shift).code[0], 1, name + " lane 0 code");
   expect_eq(bench.read(kStatus) & 0x6u, 0, name + " no INT_LIMIT or TRIM_LIMIT");
 }
 
@@ -759,7 +770,7 @@ void test_skew_clamp_limit() {
     for (int k = 0; k < 16; ++k) in.code[k] = static_cast<int16_t>(sign * amplitude[k]);
     if (c == restart + 100) in.ovr = 1;
   };
-  bench.write(kCalCtrl, 0x0C07);
+  bench.write(kCalCtrl, 0x0C05);
   bench.write(skew_reg(8), 1800);
   bench.write(dtc_reg(8), static_cast<uint32_t>(-20));
   restart = commit_now(bench, 0) + 1;

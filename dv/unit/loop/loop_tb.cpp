@@ -203,6 +203,7 @@ struct Loops {
     if (!apply) return {frz, false};
 
     bool limit = false, ofs_adv = false, gain_adv = false;
+    const bool skew_after_gain = !c.gain_en || gain_gear.exp <= c.gain.final_exp;
     const bool bad0 = b.ovr[0] != 0 || (b.sat[0] & 1);
     for (int k = 0; k < kLanes; k++) {
       bool qual = c.ofs_en && !frz_mean && !frz_delta && !bad0 && !b.ovr[k] && !(b.sat[k] & 1);
@@ -233,7 +234,8 @@ struct Loops {
       advance(gain_gear, c.gain);
     }
     // Skew commands, one per qualified lane, then the re-centering
-    const bool skew_frozen = frz_power || frz_sens || frz_spread || frz_mean || any_sat;
+    const bool skew_frozen =
+        frz_power || frz_sens || frz_spread || frz_mean || any_sat || !skew_after_gain;
     for (int k = 1; k < kLanes; k++) {
       const int next = (k + 1) % kLanes;
       const bool qual = c.skew_en && !skew_frozen && !b.ovr[k - 1] && !b.ovr[k] && !b.ovr[next];

@@ -576,6 +576,17 @@ units, is subtracted from every T_k. Then each lane's c is clamped to
 OOB_MODE has no effect in this release, and the loop always runs in
 statistics mode. In trim-only, SKEW_EN and TRIM_EN have no effect.
 
+Two rules are fixed for the parts still to be built:
+
+* In the corrector, out-of-band mode becomes the reset default of CAL_CTRL
+  once the out-of-band statistics exist, because statistics mode on broadband
+  noise leaves about 70 fs per lane after 2^21 samples.
+* In trim-only, the skew error of lane k is the running sum over i = 1 to k of
+  (D_i - Dm), with Dm = (sum of D_0 to D_15) >> 4. It is proportional to the
+  lane's skew against lane 0, whereas D_k - D_{k+1} only compares a lane with
+  its neighbours and lets a bowed skew profile settle with lanes far from
+  lane 0 once the code steps are coarse.
+
 Trim
 ----
 

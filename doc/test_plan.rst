@@ -66,20 +66,110 @@ Tests in the suite
      - random traffic, tones and register activity for a long run
    * - ``acc_saturation`` (long)
      - MSD saturation at 2^24-beat windows, with its flag and freeze
+   * - ``skew_converge``
+     - statistics-mode skew acquisition on a -1 dBFS tone from 2 ps (lane 0
+       at +2 ps, lane 6 at -2 ps) with offsets, gains and DTC step errors,
+       to under 10 fs rms
+   * - ``spur_sweep_skew``
+     - spurs on -1 dBFS tones from 100 MHz to 3.2 GHz after convergence, with
+       offsets, gains and skews at their limits
+   * - ``handover_drift``
+     - handovers on a 3.2 GHz tone under skew drift, each with q Q + c held
+       and no output step
+   * - ``handover_lapply127``
+     - the same at L_apply = 127 with 4096-beat windows
+   * - ``handover_limits``
+     - a lane driven past code +63, held there with c clamped, and brought
+       back through zero to -64 as the drift reverses
+   * - ``commit_skew_far``
+     - a committed total skew far from its code, walked back by handovers,
+       and a Q commit that moves neither q nor c
+
+Skew loop and handover
+----------------------
+
+The skew tests run on the corrector only and compare every beat, strobe and
+APB response with the model, as every other test does. On top of that they
+check the trim against the harness after every update, because the harness
+knows the injected skews, the DTC codes in effect and their step errors:
+
+- the code read back in ACT_TRIM is the code the DTC model holds, and
+  ACT_SKEW reads q Q + c
+- the residual of lane k is its injected skew, less its DTC code times the
+  actual step, less c x 33.1 as, with the mean over the lanes removed
+
+At every handover we check that the code moved by one, that the strobe came
+exactly L_apply cycles ahead of the update beat, and that q Q + c moved by no
+more than two loop steps (the lane's own step and the midrange). We also
+compute, independently of the model, the corrected tone that the lane would
+give if its state before the handover had held. A sine, cosine and constant
+are fitted to the output error against it over the 512 beats on each side of
+the update beat, and the change between the two fits is the output step,
+which must stay under 1 LSB.
+
+The drift in ``handover_drift`` and ``handover_lapply127`` is 16 fs per 2^16
+cycles, sixteen times the specified rate, so that a short run sees several
+handovers. The long run of ``handover_drift`` uses the specified rate.
+
+In ``handover_limits`` lane 4 is injected at +6 ps and lane 12 at -6 ps, and
+the two then swap at 1240 fs per 2^16 cycles, which is faster than one code
+per update. The midrange settles with max T equal to -min T, and because
+63 Q + 32767 is the smaller of the two limits only the lane at +63 ends with
+its c clamped. The lane at -64 holds abs(c) above TRIM_WIN and sets
+TRIM_LIMIT. The fixed step of 2048 units is larger than 2 TRIM_WIN - Q, so
+lanes near a threshold hand over back and forth on most updates.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 45
+
+   * - test
+     - skew gears (WIN_LOG2, START/FINAL_EXP, GEAR_WINDOWS)
+     - figures
+   * - ``skew_converge``, ``spur_sweep_skew``
+     - 12, 24/12, 40
+     - ``skew_rms_fs``, ``skew_peak_fs``, ``skew_windows`` (first update
+       after which the residual stayed under 10 fs), ``worst_spur_dbfs``,
+       ``target_miss``
+   * - ``handover_drift``, ``handover_lapply127``
+     - 12, 22/18, 8
+     - ``handovers``, ``handover_jump_lsb``, ``handover_total_units``,
+       ``handover_physical_fs``, ``drift_rms_fs`` (worst over the drift),
+       ``drift_final_rms_fs``
+   * - ``handover_limits``
+     - 12, 23/23, 0
+     - ``limit_updates``, ``return_updates``
+   * - ``commit_skew_far``
+     - reset values
+     - ``far_handovers``, ``q_commit_jump_lsb``
+
+A spur above -78 dBFS is counted and printed, and a spur above its analytic
+bound fails the test.
+
+The skew error of a lane is D_k - D_{k+1}, so only lanes at a bend of the
+residual profile see an error, and the bends must work their way along the
+lanes. A 2 ps error on lane 0 takes several hundred windows to remove on a
+1.3 GHz tone. With the reset gear of 16 windows the step runs out first, and
+with the skew loop starting at once we measured 340 fs rms left after 208
+windows. The acquisition tests therefore hold each skew gear for 40 windows
+and run 600, which leaves the residual close to the 10 fs target (see
+``dv/known_failures.txt``).
+
+The skew loop waits for the final gain gear, which the acquisition gears
+reach after 72 windows. The handover tests start from 300 fs and check
+handovers only after 112 windows, when the skew gear is final too, because a
+coarse skew step lands on the same beat as a handover. They do not wait for
+full convergence, because their checks do not depend on it.
 
 Planned with the skew loop and the handover
 -------------------------------------------
 
 - residual skew on noise band-limited to 3.2 GHz from reset defaults, with no
   mode writes, with injected gains and offsets as well as skews
-- drift of 1 fs per 2^16 cycles
 - trim-only with a bowed skew profile (lane k late by 20 k (16 - k) fs), where
   the running-sum error must bring every lane within one step
 - trim-only on a stationary tone between two codes, where the code settles
-- handovers at L_apply = 127 with the shortest window, at codes +63 and -64
-  with the drift reversing, acquisition from 2 ps with the largest start step
-- a commit of a total skew far from its code, and a Q commit with no output
-  step
+- acquisition from 2 ps with the largest start step
 - the proof that every commit and handover lands on its sample in all lanes
 
 Planned with the snapshot buffer

@@ -22,14 +22,20 @@ def load_suite(path, suite):
     return runs
 
 
+# test variant [seed=N] reason
 def load_known(path):
     known = {}
     if path and os.path.exists(path):
         with open(path) as handle:
             for line in handle:
                 words = line.strip().split(None, 2)
-                if len(words) >= 2 and not line.startswith("#"):
-                    known[(words[0], words[1])] = words[2] if len(words) > 2 else ""
+                if len(words) < 2 or line.startswith("#"):
+                    continue
+                key, reason = (words[0], words[1]), words[2] if len(words) > 2 else ""
+                if reason.startswith("seed="):
+                    seed, _, reason = reason.partition(" ")
+                    key += (seed[len("seed="):],)
+                known[key] = reason
     return known
 
 
@@ -79,7 +85,8 @@ def main():
         futures = [pool.submit(run, binaries[job[1]], args.out, args.timeout, job) for job in runs]
         for future in concurrent.futures.as_completed(futures):
             job, line, seconds = future.result()
-            reason = known.get((job[0], job[1]), known.get((job[0], "*")))
+            reason = known.get((job[0], job[1], job[2]),
+                               known.get((job[0], job[1]), known.get((job[0], "*"))))
             if line.startswith("PASS "):
                 passed += 1
             elif reason is not None:

@@ -87,7 +87,7 @@ constexpr uint32_t kTrimEn = 1u << 3;
 constexpr uint32_t kDcRemove = 1u << 4;
 constexpr uint32_t kOobMode = 1u << 5;
 constexpr uint32_t win_log2(int w) { return static_cast<uint32_t>(w) << 8; }
-constexpr uint32_t kCalCtrlReset = 0x0C03;
+constexpr uint32_t kCalCtrlReset = 0x0C0F;
 
 // COMMIT_CTRL
 constexpr uint32_t kArm = 1u << 0;

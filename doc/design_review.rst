@@ -25,15 +25,16 @@ First review
      - serious
      - a gap of at least 512 beats, and the readiness assertion in the loop
        checker (results complete by the decision cycle X - L_apply - 3)
-     - ``commit_lanes`` with L_apply = 127 and the readiness assertion on;
-       planned: handovers at L_apply = 127 with the shortest window
+     - ``commit_lanes`` with L_apply = 127, ``handover_lapply127`` (handovers
+       at L_apply = 127 with 4096-beat windows), with the readiness assertion
+       on
    * - A large first skew step let the digital coefficient saturate, after
        which a handover moved the DTC with no digital counter-step
      - serious
      - c is clamped to its range after every update and commit, so T stays
        within q Q plus or minus the digital range
-     - planned: a commit of a total skew far from its code, acquisition from
-       2 ps, a lane held at code +63 with the drift reversing
+     - ``commit_skew_far``, ``handover_limits`` (lanes driven to +63 and -64
+       with the skews reversing), ``skew_converge`` (acquisition from 2 ps)
    * - With lane 0 at +2 % gain and another lane at -2 %, the lane-0
        reference needed 4.08 % of a 3.125 % range
      - serious
@@ -86,7 +87,7 @@ First review
    * - A committed change of Q moved every lane's skew
      - minor
      - the trim keeps q and c, so a Q commit recomputes T
-     - planned: a Q commit with no output step
+     - ``commit_skew_far`` (Q commit with no output step)
    * - d clipped above about 1.3 GHz at 16 bits
      - minor
      - d is 18 bits
@@ -114,11 +115,23 @@ Findings from verification
      - severity
      - fix
      - covered by
+   * - An arming access that started in the first cycle out of reset took
+       its cycle number from a counter that had not started, so the commit
+       landed one cycle before N
+     - serious
+     - that start cycle is taken as cycle -1
+     - ``make formal`` (``prove_early_start``)
    * - A lane stuck at a rail spread the lane means and powers, so the spread
        rules froze every lane, not only the stuck one
      - minor
      - lanes with an overrange sample are left out of the spreads
      - ``unit-loop`` (random readout banks with overrange lanes)
+   * - With the skew loop running from reset, gain errors of 2 % read as
+       false skew in the MSD detector, and the coarse skew steps ran away
+       before the gain loop settled (-66 dBFS spurs)
+     - serious
+     - the skew loop waits until the gain gear is final
+     - ``spur_sweep``, ``skew_converge``
    * - A tone 293 kHz from 3 fs/16 aliases to a slow sinusoid in every lane,
        and sign-LMS settled on a 3.5 % false gain pattern
      - serious

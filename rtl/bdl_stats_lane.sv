@@ -186,9 +186,11 @@ module bdl_stats_lane
   assign sat_s4[SAT_OOB_C] = 1'b0;
 
   // OVERRANGE COUNT
+  // The load selects after the increment, because term_load_s3 fans out to
+  // every accumulator of all sixteen lanes and arrives late.
   always_ff @(posedge clk) begin
     if (term_valid_s3 && (term_load_s3 || term_add_s3)) begin
-      ovr_count_s4 <= (term_load_s3 ? '0 : ovr_count_s4) + OVR_CNT_W'(ovr_s3);
+      ovr_count_s4 <= term_load_s3 ? OVR_CNT_W'(ovr_s3) : ovr_count_s4 + OVR_CNT_W'(ovr_s3);
     end
   end
 

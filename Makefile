@@ -45,3 +45,4 @@ elab:
 -include $(wildcard dv/unit/*/unit.mk)
 -include syn/syn.mk
 -include dv/formal/formal.mk
+-include dv/mutants/mutants.mk

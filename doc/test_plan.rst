@@ -84,6 +84,14 @@ Tests in the suite
    * - ``commit_skew_far``
      - a committed total skew far from its code, walked back by handovers,
        and a Q commit that moves neither q nor c
+   * - ``mutants_ofs_limit``, ``mutants_gain_limit``
+     - an offset and a gain mismatch beyond the coefficient range saturate
+       their integrators and set INT_LIMIT
+   * - ``mutants_wide_mean``
+     - window sums above 2^34, which use the top limb of the squarer
+   * - ``mutants_skew_fraction``
+     - skew steps below one coefficient LSB with a skew leak, bit-exact
+       against the model
 
 Skew loop and handover
 ----------------------

@@ -100,3 +100,78 @@ TB_TEST(mutants_wide_mean) {
 }
 
 }  // namespace tb
+
+namespace tb {
+
+// Lanes 1 and 2 at +3.6 % and -3.6 % gain. After re-centering each needs
+// about 3.6 % of correction against a 3.125 % range, so their gain integrators
+// saturate and set INT_LIMIT. Offsets are zero and the skew loop waits for a
+// final gain gear, so no other integrator can set the bit. PWR_SPREAD_SHIFT is
+// opened to 1/4, because the 7 % power spread would freeze the gain loop.
+TB_TEST(mutants_gain_limit) {
+  for (int k = 0; k < kLanes; ++k) {
+    bench.adc.lane[k].offset_lsb = 0.0;
+    bench.adc.lane[k].gain = 0.0;
+    bench.adc.lane[k].noise_rms = 1.0;
+  }
+  bench.adc.lane[1].gain = 0.036;
+  bench.adc.lane[2].gain = -0.036;
+  bench.adc.tones = {{coherent(1.3e9), -3.0, 0.0}};
+  bench.hardware_reset();
+  bench.write(reg::kGainStep, (20u << 8) | 24u);
+  bench.write(reg::kGainGear, 0);
+  bench.write(reg::kQualShift, (2u << 8) | 6u);
+  const CommitTicket ticket = commit_now(bench);
+  bench.check(ticket.accepted, "step commit refused");
+  finish_commit(bench, ticket);
+
+  int windows = -1;
+  for (int done = 2; done <= 60 && windows < 0; done += 2) {
+    wait_windows(bench, 2);
+    if ((read_status(bench) >> reg::kStIntLimit) & 1u) windows = done;
+  }
+  bench.check(windows > 0, "INT_LIMIT not set with lanes 1 and 2 beyond the gain range");
+  bench.figure("limit_windows", std::to_string(windows));
+
+  wait_windows(bench, 1);
+  const ActiveCoefficients active = read_active(bench);
+  bench.figure("gain_1", std::to_string(active.gain[1]));
+  bench.figure("gain_2", std::to_string(active.gain[2]));
+  bench.check(active.gain[1] == -32768 || active.gain[2] == 32767,
+              "neither lane 1 nor lane 2 sits at the end of the gain range");
+}
+
+}  // namespace tb
+
+namespace tb {
+
+// Skew steps finer than one coefficient LSB and a skew leak, so the fraction
+// of c below the coefficient takes part. Re-centering alone would take a common
+// fraction out again, but the leak of each lane depends on its own fraction.
+// The gain gear is final from the start, so the skew loop runs at once. Every
+// beat is compared with the model.
+TB_TEST(mutants_skew_fraction) {
+  for (int k = 0; k < kLanes; ++k) {
+    bench.adc.lane[k].offset_lsb = 0.0;
+    bench.adc.lane[k].gain = 0.0;
+    bench.adc.lane[k].noise_rms = 1.0;
+    bench.adc.lane[k].skew_fs = (k % 2 == 0) ? 40.0 : -40.0;
+  }
+  bench.adc.tones = {{coherent(1.3e9), -3.0, 0.0}};
+  bench.hardware_reset();
+  bench.write(reg::kGainStep, (12u << 8) | 12u);
+  bench.write(reg::kSkewStep, (10u << 16) | (6u << 8) | 14u);
+  bench.write(reg::kSkewGear, 2);
+  const CommitTicket ticket = commit_now(bench);
+  bench.check(ticket.accepted, "step commit refused");
+  finish_commit(bench, ticket);
+  wait_windows(bench, 24);
+
+  const ActiveCoefficients active = read_active(bench);
+  int moved = 0;
+  for (int k = 1; k < kLanes; ++k) moved += active.digital[k] != 0 || active.code[k] != 0;
+  bench.figure("lanes_moved", std::to_string(moved));
+  bench.check(moved > 0, "no skew coefficient moved");
+}
+
+}  // namespace tb

@@ -12,7 +12,7 @@ one on.
 | column | contents |
 | --- | --- |
 | id | `m01` onwards, in draw order |
-| file, line | RTL file and line number at the time of the draw |
+| file, line | RTL file and line number, moved along when edits above it shift the line |
 | unit, class | unit of the file, and control or data |
 | operator | operator from the fixed list in `draw.py` |
 | test | unit target (`unit-loop`) or top-level run as name.variant.seed |

@@ -736,7 +736,7 @@ end with PSLVERR. Writes to those blocks end with PSLVERR without a wait state.
 Writes to COMMIT_CTRL take exactly three.
 
 A 64-bit value is read low word first. Reading any LO word of TB_COUNT,
-SYSREF_CAPT or a statistic loads one shared high-word latch, and reading any
+SYSREF_CAPT, SNAP_FIRST or a statistic loads one shared high-word latch, and reading any
 HI word of those returns the latch.
 
 .. list-table::
@@ -771,7 +771,7 @@ HI word of those returns the latch.
      - IRQ_EN
      - RW
      - 0
-     - [18:0] one enable per status bit
+     - [20:0] one enable per status bit
    * - 0x014
      - WINDOW_COUNT
      - RO
@@ -921,6 +921,27 @@ HI word of those returns the latch.
      - shadow
      - 4
      - [7:0]
+   * - 0x0E0
+     - SNAP_CTRL
+     - RW
+     - 0
+     - [0] SOURCE (0 corrected output, 1 raw input), [2:1] TRIGGER (0
+       immediate, 1 index, 2 marker), write: [8] ARM, [9] CANCEL (read 0)
+   * - 0x0E4
+     - SNAP_STATUS
+     - RO
+     - 0
+     - [0] ARMED, [1] CAPTURING, [2] DONE
+   * - 0x0E8, 0x0EC
+     - SNAP_N_LO, HI
+     - RW
+     - 0
+     - capture trigger sample index N
+   * - 0x0F0, 0x0F4
+     - SNAP_FIRST_LO, HI
+     - RO
+     - 0
+     - idx of the first beat of the last capture that fired
    * - 0x0C0 + 4i
      - counters
      - RO
@@ -982,6 +1003,11 @@ HI word of those returns the latch.
      - RO
      - 0
      - [5:0] saturation flags in the order of the fields above
+   * - 0x8000 + 32b + 4p
+     - SNAP_DATA b, p
+     - RO
+     - undefined
+     - [15:0] lane 2p, [31:16] lane 2p + 1 of buffer beat b
 
 Shadow registers read back the shadow. A write of WIN_LOG2 outside 12 to 24,
 of MARKER_SHIFT below 4, or of L_APPLY while a commit is armed or fired, is
@@ -1035,13 +1061,19 @@ Status and counters
      - an update dropped by a schedule stop
    * - 16
      - SNAP_READ_ERR
-     - reserved for the snapshot buffer (not built in this release)
+     - a snapshot data read refused while the buffer is busy
    * - 17
      - APB_ERR
      - an access completed with PSLVERR other than a refused commit or restart
    * - 18
      - RESTART_REFUSED
      - a refused CAL_RESTART
+   * - 19
+     - SNAP_DONE
+     - a snapshot capture completed
+   * - 20
+     - SNAP_CANCELLED
+     - a snapshot capture cancelled by a realignment
 
 Writing 1 to a status bit clears it. When a bit is set and cleared on the same
 cycle, the set wins. ``irq`` is high while STATUS AND IRQ_EN is nonzero.
@@ -1060,6 +1092,97 @@ cycle, the set wins. ``irq`` is high while STATUS AND IRQ_EN is nonzero.
      - REALIGN
    * - 9
      - COMMIT_CANCELLED
+
+Snapshot buffer
+---------------
+
+The snapshot buffer holds 1024 consecutive beats of 16 x 16 bits, taken from
+the corrected output or from the raw input. Software arms a capture, the
+capture starts on its trigger, and the beats are read back over APB once it
+is complete.
+
+Arming
+~~~~~~
+
+A write to SNAP_CTRL with ARM set arms a capture with the SOURCE and TRIGGER
+of the same write. Let a be the cycle the write acts on. The capture fires on
+cycle s:
+
+.. list-table::
+   :header-rows: 1
+
+   * - TRIGGER
+     - s
+   * - immediate (0)
+     - a
+   * - index (1)
+     - the first cycle c >= a with cyc(c) - floor(N / 16) >= 0, taken as a
+       signed 60-bit difference, where N = {SNAP_N_HI, SNAP_N_LO} at arming.
+       An index already passed fires on a.
+   * - marker (2)
+     - the first cycle c >= a whose beat carries TUSER ``marker``
+
+``cyc(c)`` is the comparison number of cycle c as defined under Clock, reset
+and cycle numbering. The low four bits of N are ignored, because a capture
+takes whole beats.
+
+A realignment on cycle c cancels an index or marker capture that has not
+fired on an earlier cycle. The capture then never fires, SNAP_CANCELLED is
+set in STATUS, and the buffer is idle from cycle c + 1. An immediate capture
+is never cancelled. A write of SNAP_CTRL with CANCEL acting on cycle k drops
+an armed capture that has not fired on an earlier cycle in the same way, but
+without setting SNAP_CANCELLED. CANCEL after firing does nothing.
+
+Capture
+~~~~~~~
+
+A capture that fires on cycle s takes the beats of input cycles s to
+s + 1023, in order, into buffer beats 0 to 1023. With SOURCE = 0 a beat is the
+sixteen 16-bit output samples of that input cycle as sent on TDATA. With
+SOURCE = 1 it is the sixteen input codes of that cycle, sign-extended to 16
+bits. SNAP_FIRST is loaded with idx(s), the sample index of lane 0 of the
+first beat, after any realignment on cycle s itself. A capture that has fired
+always completes, whatever the counter, the commits and the loops do.
+
+The capture is complete on cycle D = s + 1025 + L_s, where L_s is 0 for the
+raw input and the variant's latency (16 or 6) for the corrected output. On
+cycle D - 1 SNAP_DONE is set in STATUS.
+
+The buffer is *busy* for cycle t when a capture armed on cycle a has
+a < t, and t < D if it has fired, or t <= k if it was cancelled on cycle k.
+SNAP_STATUS read by an access acting on cycle t shows:
+
+* ARMED when busy and the capture has not fired by cycle t - 1
+* CAPTURING when busy and the capture fired on cycle t - 1 or earlier
+* DONE when a capture has completed (t >= D) since reset and no capture has
+  been armed since
+
+Readback
+~~~~~~~~
+
+Beat b, lanes 2p and 2p + 1 (p = 0 to 7), is read at
+0x8000 + 32 b + 4 p, lane 2p in bits [15:0] and lane 2p + 1 in bits [31:16].
+Every word of 0x8000 to 0xFFFF is mapped.
+
+Let E_t be the edge at which a SNAP_DATA read is first seen in its access
+phase (``psel`` and ``penable`` high). If the buffer is busy for cycle t, the
+read completes at E_t with PSLVERR and no wait state, returns zero, and sets
+SNAP_READ_ERR (not APB_ERR). Otherwise it completes at E_{t+2}, exactly two
+wait states, with the word. Writes to SNAP_DATA complete with PSLVERR and
+APB_ERR and no wait state.
+
+The data of a word reads as captured by the last capture that completed. After
+a hardware reset, and until a capture completes, the contents are undefined.
+A capture that was cancelled leaves the buffer contents as they were.
+
+Registers
+~~~~~~~~~
+
+A write of SNAP_CTRL while the buffer is busy, other than one with CANCEL
+alone, is refused with PSLVERR and APB_ERR and changes nothing. So is a write
+with both ARM and CANCEL, or with ARM and TRIGGER = 3. SNAP_N_LO and HI can
+be written at any time and are taken at arming. A write of SNAP_CTRL with
+neither ARM nor CANCEL only stores SOURCE and TRIGGER.
 
 Requests that meet
 ------------------
@@ -1093,11 +1216,21 @@ Requests that meet
      - either window, see Statistics
    * - a write to L_APPLY while a commit is armed or fired
      - refused
+   * - a snapshot data read while the buffer is busy
+     - PSLVERR with no wait state, SNAP_READ_ERR
+   * - arming a capture while the buffer is busy
+     - refused
+   * - a realignment on the cycle an index or marker capture would fire
+     - the capture is cancelled
+   * - a realignment, commit or reset of the loops during a capture that has
+       fired
+     - the capture completes on its beats
 
 Reset
 -----
 
 A hardware reset returns every register, coefficient, integrator, statistic and
-counter to its reset value, cancels any commit and stops the schedule. The
+counter to its reset value, cancels any commit and any snapshot capture, and
+stops the schedule. The snapshot contents are undefined after it. The
 schedule then starts at X_0 = 1024, and every DTC is strobed with code 0 at
 E_1.

@@ -180,7 +180,9 @@ package bdl_pkg;
   localparam int ST_SNAP_READ_ERR = 16;
   localparam int ST_APB_ERR = 17;
   localparam int ST_RESTART_REFUSED = 18;
-  localparam int STATUS_W = 19;
+  localparam int ST_SNAP_DONE = 19;
+  localparam int ST_SNAP_CANCELLED = 20;
+  localparam int STATUS_W = 21;
 
   // REGISTER MAP
   localparam int APB_ADDR_W = 16;
@@ -245,6 +247,14 @@ package bdl_pkg;
   localparam int CNT_COMMIT_CANCELLED = 9;
   localparam int COUNTERS = 10;
 
+  // Snapshot buffer control
+  localparam logic [15:0] REG_SNAP_CTRL = 16'h00E0;
+  localparam logic [15:0] REG_SNAP_STATUS = 16'h00E4;
+  localparam logic [15:0] REG_SNAP_N_LO = 16'h00E8;
+  localparam logic [15:0] REG_SNAP_N_HI = 16'h00EC;
+  localparam logic [15:0] REG_SNAP_FIRST_LO = 16'h00F0;
+  localparam logic [15:0] REG_SNAP_FIRST_HI = 16'h00F4;
+
   // Per-lane shadows at base + 16 * lane
   localparam logic [15:0] REG_SHADOW_BASE = 16'h0100;
   localparam logic [15:0] LANE_OFS = 16'h0;
@@ -257,6 +267,27 @@ package bdl_pkg;
 
   // Per-lane statistics at base + 64 * lane, one wait state
   localparam logic [15:0] REG_STATS_BASE = 16'h0400;
+
+  // Snapshot data, 32 bytes per beat, lanes 2p and 2p+1 in the word at 4p
+  localparam logic [15:0] REG_SNAP_DATA_BASE = 16'h8000;
+  localparam int SNAP_BEATS = 1024;
+  localparam int SNAP_ADDR_W = 10;
+  localparam int SNAP_WAIT = 2;  // wait states of a snapshot data read
+
+  typedef enum logic [1:0] {
+    SNAP_TRIG_NOW    = 2'd0,
+    SNAP_TRIG_INDEX  = 2'd1,
+    SNAP_TRIG_MARKER = 2'd2
+  } bdl_snap_trig_e;
+
+  localparam int SNAP_CTRL_SOURCE = 0;  // 0 corrected output, 1 raw input
+  localparam int SNAP_CTRL_TRIG_LSB = 1;
+  localparam int SNAP_CTRL_ARM = 8;
+  localparam int SNAP_CTRL_CANCEL = 9;
+
+  localparam int SNAP_ST_ARMED = 0;
+  localparam int SNAP_ST_CAPTURING = 1;
+  localparam int SNAP_ST_DONE = 2;
 
   // CONTROL BITS
   localparam int CTRL_CAL_RESTART = 0;

@@ -92,6 +92,9 @@ Tests in the suite
    * - ``mutants_skew_fraction``
      - skew steps below one coefficient LSB with a skew leak, bit-exact
        against the model
+   * - ``mutants_skew_fraction_lane0``
+     - a first skew update with a leak in which lanes 1 to 15 all step one
+       way and lane 0 stays, so the reset fraction of c shows in every c
 
 Skew loop and handover
 ----------------------

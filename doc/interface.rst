@@ -921,32 +921,32 @@ HI word of those returns the latch.
      - shadow
      - 4
      - [7:0]
-   * - 0x0E0
-     - SNAP_CTRL
-     - RW
-     - 0
-     - [0] SOURCE (0 corrected output, 1 raw input), [2:1] TRIGGER (0
-       immediate, 1 index, 2 marker), write: [8] ARM, [9] CANCEL (read 0)
-   * - 0x0E4
-     - SNAP_STATUS
-     - RO
-     - 0
-     - [0] ARMED, [1] CAPTURING, [2] DONE
-   * - 0x0E8, 0x0EC
-     - SNAP_N_LO, HI
-     - RW
-     - 0
-     - capture trigger sample index N
-   * - 0x0F0, 0x0F4
-     - SNAP_FIRST_LO, HI
-     - RO
-     - 0
-     - idx of the first beat of the last capture that fired
    * - 0x0C0 + 4i
      - counters
      - RO
      - 0
      - [15:0] saturating, i as in the counter table
+   * - 0x0E8
+     - SNAP_CTRL
+     - RW
+     - 0
+     - [0] SOURCE (0 corrected output, 1 raw input), [2:1] TRIGGER (0
+       immediate, 1 index, 2 marker), write: [8] ARM, [9] CANCEL (read 0)
+   * - 0x0EC
+     - SNAP_STATUS
+     - RO
+     - 0
+     - [0] ARMED, [1] CAPTURING, [2] DONE
+   * - 0x0F0, 0x0F4
+     - SNAP_N_LO, HI
+     - RW
+     - 0
+     - capture trigger sample index N
+   * - 0x0F8, 0x0FC
+     - SNAP_FIRST_LO, HI
+     - RO
+     - 0
+     - idx of the first beat of the last capture that fired
    * - 0x100 + 16k
      - OFS k
      - shadow
@@ -1131,7 +1131,8 @@ fired on an earlier cycle. The capture then never fires, SNAP_CANCELLED is
 set in STATUS, and the buffer is idle from cycle c + 1. An immediate capture
 is never cancelled. A write of SNAP_CTRL with CANCEL acting on cycle k drops
 an armed capture that has not fired on an earlier cycle in the same way, but
-without setting SNAP_CANCELLED. CANCEL after firing does nothing.
+without setting SNAP_CANCELLED, also when a realignment falls on cycle k.
+CANCEL after firing does nothing.
 
 Capture
 ~~~~~~~
@@ -1182,7 +1183,12 @@ A write of SNAP_CTRL while the buffer is busy, other than one with CANCEL
 alone, is refused with PSLVERR and APB_ERR and changes nothing. So is a write
 with both ARM and CANCEL, or with ARM and TRIGGER = 3. SNAP_N_LO and HI can
 be written at any time and are taken at arming. A write of SNAP_CTRL with
-neither ARM nor CANCEL only stores SOURCE and TRIGGER.
+neither ARM nor CANCEL only stores SOURCE and TRIGGER. A write with CANCEL
+leaves SOURCE and TRIGGER unchanged.
+
+Byte strobes apply as to any register, so ARM and CANCEL count only when byte
+1 is strobed. An arming write stores and uses SOURCE and TRIGGER as they stand
+after the write, which keeps their old values when byte 0 is not strobed.
 
 Requests that meet
 ------------------

@@ -41,7 +41,9 @@ ModelState::ModelState(bool trim_only_variant) : trim_only(trim_only_variant) {
 
 OutBeat ModelState::step(const InBeat& in, DtcDrive* dtc) {
   const uint64_t c = cycle;
+  const uint64_t number = now();
   uint32_t side = timebase_step(in.sysref);
+  snapshot_step(number, side, in);
 
   if (c == next_start_) {
     start_window();
@@ -111,13 +113,16 @@ OutBeat ModelState::step(const InBeat& in, DtcDrive* dtc) {
   OutBeat out;
   if (trim_only) {
     correct_beat(c, &out);
+    snapshot_output(c, out);
     if (c >= 1) accumulate(c - 1);
   } else if (c >= 1) {
     correct_beat(c - 1, &out);
+    snapshot_output(c - 1, out);
     if (c >= 2) accumulate(c - 2);
   }
 
   if (status_.busy()) status_.retire(c);
+  snapshot_history();
   ++cycle;
   return out;
 }

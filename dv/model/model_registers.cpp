@@ -138,6 +138,7 @@ void Ambiguity::note_mask(uint32_t same, uint64_t from, uint64_t to) {
 ApbResult ModelState::access(const ApbAccess& request) {
   ApbResult result;
   const uint16_t addr = request.addr & 0xFFFCu;
+  if (!request.write && addr >= 0x8000) return read_snapshot_data(addr);
   bool ok = false;
   bool quiet = false;
   if (request.write) {
@@ -350,7 +351,7 @@ bool ModelState::read_register(uint16_t addr, uint32_t* data, uint32_t* mask, in
       *data = dirty_cfg_;
       return true;
     default:
-      return false;
+      return read_snapshot_register(addr, data, mask);
   }
 }
 
@@ -449,7 +450,7 @@ bool ModelState::write_register(uint16_t addr, uint32_t data, uint32_t byte_mask
       return true;
     }
     default:
-      return false;
+      return write_snapshot_register(addr, data, byte_mask);
   }
 }
 

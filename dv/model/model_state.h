@@ -11,7 +11,7 @@ namespace bdl {
 constexpr uint64_t kNever = ~0ull;
 constexpr int kConfigRegs = 14;
 constexpr int kCounters = 10;
-constexpr int kStatusBits = 19;
+constexpr int kStatusBits = 21;
 constexpr uint32_t kStatusMask = (1u << kStatusBits) - 1;
 constexpr uint64_t kCycleMask = (1ull << 60) - 1;
 constexpr int kLatencyCorrector = 16;
@@ -62,7 +62,9 @@ enum StatusBit : uint32_t {
   kStUpdateDropped = 1u << 15,
   kStSnapReadErr = 1u << 16,
   kStApbErr = 1u << 17,
-  kStRestartRefused = 1u << 18
+  kStRestartRefused = 1u << 18,
+  kStSnapDone = 1u << 19,
+  kStSnapCancelled = 1u << 20
 };
 constexpr int kFreezeShift = 3;  // freeze reasons sit at status bits 3 to 9
 constexpr uint32_t kStFreezeAll = 0x7Fu << kFreezeShift;
@@ -213,6 +215,36 @@ struct Commit {
   std::array<uint32_t, kConfigRegs> config{};
 };
 
+// SNAPSHOT BUFFER
+constexpr int kSnapBeats = 1024;
+using SnapBeat = std::array<int16_t, kLanes>;
+
+struct Snapshot {
+  enum class Phase { kIdle, kArmed, kCapturing };
+
+  // Registers
+  uint32_t control = 0;  // [0] SOURCE, [2:1] TRIGGER
+  uint64_t n_index = 0;
+  uint64_t first = 0;  // SNAP_FIRST
+
+  // Capture in flight, or the last one
+  Phase phase = Phase::kIdle;
+  bool raw = false;
+  uint32_t trigger = 0;
+  uint64_t target = 0;  // floor(N / 16)
+  uint64_t arm_cycle = kNever;
+  uint64_t fire_cycle = kNever;
+  uint64_t done_cycle = kNever;  // D
+  uint64_t cancel_cycle = kNever;
+  bool done = false;   // SNAP_STATUS DONE
+  bool valid = false;  // contents defined
+  uint32_t busy_history = 0;  // bit i: busy for cycle - 1 - i
+
+  bool busy(uint64_t t) const;
+  std::array<SnapBeat, kSnapBeats> data{};
+  std::array<SnapBeat, kSnapBeats> fill{};
+};
+
 // MODEL STATE
 class ModelState {
  public:
@@ -251,6 +283,14 @@ class ModelState {
   void note_trim_move(int lane, int q, int c, uint64_t first, uint64_t last);
   void move_trim(int lane, int q, int64_t c_fine, uint64_t first, uint64_t last);
   int64_t trim_total(int lane) const;
+
+  // SNAPSHOT
+  void snapshot_step(uint64_t number, uint32_t side, const InBeat& in);
+  void snapshot_output(uint64_t beat, const OutBeat& out);
+  void snapshot_history();
+  bool read_snapshot_register(uint16_t addr, uint32_t* data, uint32_t* mask);
+  bool write_snapshot_register(uint16_t addr, uint32_t data, uint32_t byte_mask);
+  ApbResult read_snapshot_data(uint16_t addr);
 
   // DATA PATH
   void front_stage(const InBeat& in, FrontBeat& beat) const;
@@ -347,6 +387,9 @@ class ModelState {
 
   // Commit
   Commit commit_;
+
+  // Snapshot
+  Snapshot snapshot_;
 
   // Statistics
   StatsBank accumulator_{};

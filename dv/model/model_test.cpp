@@ -117,6 +117,12 @@ class Bench {
     return low | (uint64_t{read(static_cast<uint16_t>(addr + 4))} << 32);
   }
 
+  void reset() {
+    model_.reset();
+    beats_.clear();
+    dtc_.clear();
+  }
+
   uint64_t last_cycle = 0;
 
  private:
@@ -347,7 +353,7 @@ void test_refusals(bool trim_only) {
   constexpr uint32_t kRefused = 1u << 12;
   constexpr uint32_t kRestartRefused = 1u << 18;
 
-  bdl::ApbResult result = bench.access(false, 0x0FC);
+  bdl::ApbResult result = bench.access(false, 0x0B8);
   expect(result.slverr && result.rdata == 0, name + " unmapped read");
   expect_eq(bench.read(kStatus), kApbErr, name + " APB_ERR");
   bench.write(kStatus, kApbErr);
@@ -863,6 +869,233 @@ void test_handover_refused(bool trim_only) {
     expect_eq(bench.dtc(t).update, want, name + " strobe on " + std::to_string(t));
   }
 }
+
+// SNAPSHOT BUFFER
+constexpr uint16_t kSnapCtrl = 0x0E8;
+constexpr uint16_t kSnapStatus = 0x0EC;
+constexpr uint16_t kSnapNLo = 0x0F0;
+constexpr uint16_t kSnapFirstLo = 0x0F8;
+constexpr uint32_t kSnapRaw = 1;
+constexpr uint32_t kSnapArm = 1u << 8;
+constexpr uint32_t kSnapCancel = 1u << 9;
+constexpr uint32_t kStSnapReadErr = 1u << 16;
+constexpr uint32_t kStApbErr = 1u << 17;
+constexpr uint32_t kStSnapDone = 1u << 19;
+constexpr uint32_t kStSnapCancelled = 1u << 20;
+
+constexpr uint32_t snap_trigger(int trigger) { return static_cast<uint32_t>(trigger) << 1; }
+constexpr uint16_t snap_word(int beat, int pair) {
+  return static_cast<uint16_t>(0x8000 + 32 * beat + 4 * pair);
+}
+
+int16_t snap_code(uint64_t c, int k) {
+  return static_cast<int16_t>(((c * 2654435761u + 977u * static_cast<uint64_t>(k)) % 4096) - 2048);
+}
+
+uint32_t pack(int16_t low, int16_t high) {
+  return static_cast<uint16_t>(low) | (static_cast<uint32_t>(static_cast<uint16_t>(high)) << 16);
+}
+
+void snap_index(Bench& bench, uint64_t n_index) {
+  bench.write(kSnapNLo, static_cast<uint32_t>(n_index));
+  bench.write(kSnapNLo + 4, static_cast<uint32_t>(n_index >> 32));
+}
+
+bdl::ApbResult snap_read(Bench& bench, int beat, int pair) {
+  return bench.access(false, snap_word(beat, pair));
+}
+
+// Expected word of a capture fired on s
+uint32_t snap_expected(Bench& bench, bool raw, uint64_t s, int beat, int pair) {
+  if (raw) return pack(snap_code(s + beat, 2 * pair), snap_code(s + beat, 2 * pair + 1));
+  bench.run_past(s + beat);
+  const bdl::OutBeat& out = bench.beat(s + beat);
+  return pack(out.sample[2 * pair], out.sample[2 * pair + 1]);
+}
+
+void test_snapshot_immediate(bool trim_only, bool raw) {
+  Bench bench(trim_only);
+  const std::string name = variant(bench) + (raw ? " raw" : " output") + " snapshot";
+  bench.source = [](uint64_t c, bdl::InBeat& in) {
+    for (int k = 0; k < 16; ++k) in.code[k] = snap_code(c, k);
+  };
+  const int latency = raw ? 0 : (trim_only ? 6 : 16);
+
+  // Undefined contents and idle status after reset
+  bench.run_to(10);
+  bdl::ApbResult first = snap_read(bench, 5, 3);
+  expect(!first.slverr && first.wait_states == 2 && first.rdata_mask == 0,
+         name + " read after reset served with undefined data");
+  expect_eq(bench.read(kSnapStatus), 0, name + " idle after reset");
+
+  bench.run_to(100);
+  expect(bench.write(kSnapCtrl, kSnapArm | (raw ? kSnapRaw : 0)), name + " armed");
+  const uint64_t s = 100;
+  const uint64_t done = s + 1025 + latency;
+  expect_eq(bench.read(kSnapStatus), 2, name + " capturing on the cycle after arming");
+  expect_eq(static_cast<long long>(bench.read64(kSnapFirstLo)), 16 * s, name + " SNAP_FIRST");
+  expect_eq(bench.read(kSnapCtrl), raw ? 1 : 0, name + " SNAP_CTRL reads SOURCE");
+
+  // Refused read while busy, refused arming
+  const bdl::ApbResult refused = snap_read(bench, 0, 0);
+  expect(refused.slverr && refused.wait_states == 0 && refused.rdata == 0,
+         name + " busy read refused without wait state");
+  uint32_t status = bench.read(kStatus);
+  expect((status & kStSnapReadErr) != 0 && (status & kStApbErr) == 0,
+         name + " SNAP_READ_ERR without APB_ERR");
+  bench.write(kStatus, ~0u);
+  expect(!bench.write(kSnapCtrl, kSnapArm), name + " arming while busy refused");
+  expect_eq(bench.read(kStatus) & kStApbErr, kStApbErr, name + " APB_ERR on refused arming");
+  expect(!bench.write(kSnapCtrl, 1), name + " SOURCE write while busy refused");
+  expect_eq(bench.read(kSnapCtrl), raw ? 1 : 0, name + " SNAP_CTRL unchanged");
+  bench.write(kStatus, ~0u);
+
+  // Completion edge
+  bench.run_to(done - 2);
+  expect(snap_read(bench, 0, 0).slverr, name + " read on D - 2 refused");
+  expect_eq(bench.read(kStatus) & kStSnapDone, 0, name + " SNAP_DONE not yet seen on D - 1");
+  expect_eq(bench.read(kStatus) & kStSnapDone, kStSnapDone, name + " SNAP_DONE seen on D");
+  expect_eq(bench.read(kSnapStatus), 4, name + " DONE");
+  bench.run_to(done + 4);
+
+  for (const int beat : {0, 1, 2, 511, 1022, 1023}) {
+    for (int pair = 0; pair < 8; ++pair) {
+      const bdl::ApbResult word = snap_read(bench, beat, pair);
+      expect(!word.slverr && word.wait_states == 2 && word.rdata_mask == ~0u,
+             name + " served read");
+      expect_eq(word.rdata, snap_expected(bench, raw, s, beat, pair),
+                name + " beat " + std::to_string(beat) + " pair " + std::to_string(pair));
+    }
+  }
+
+  // A read that ends while idle after being busy two cycles before fits no access
+  bench.write(kSnapCtrl, kSnapArm | (raw ? kSnapRaw : 0));
+  const uint64_t second_done = bench.last_cycle + 1025 + latency;
+  bench.run_to(second_done);
+  expect_eq(snap_read(bench, 0, 0).wait_states, -1, name + " read that cannot have begun");
+  expect_eq(snap_read(bench, 0, 0).wait_states, -1, name + " read that cannot have begun");
+  expect_eq(snap_read(bench, 0, 0).wait_states, 2, name + " read after D");
+
+  // Reset leaves the contents undefined
+  bench.reset();
+  bench.run_to(20);
+  expect_eq(snap_read(bench, 0, 0).rdata_mask, 0, name + " undefined after reset");
+  expect_eq(static_cast<long long>(bench.read64(kSnapFirstLo)), 0, name + " SNAP_FIRST reset");
+}
+
+void test_snapshot_triggers(bool trim_only) {
+  Bench bench(trim_only);
+  const std::string name = variant(bench) + " snapshot trigger";
+  bench.source = [](uint64_t c, bdl::InBeat& in) {
+    for (int k = 0; k < 16; ++k) in.code[k] = snap_code(c, k);
+  };
+
+  // Index at every N mod 16, counter equal to the cycle number
+  for (int f = 0; f < 16; ++f) {
+    const uint64_t target = bench.cycle() + 50 + f;
+    snap_index(bench, 16 * target + f);
+    expect(bench.write(kSnapCtrl, kSnapRaw | snap_trigger(1) | kSnapArm), name + " index armed");
+    bench.run_to(target - 1);
+    expect_eq(bench.read(kSnapStatus), 1, name + " armed before the index");
+    bench.run_to(target + 2);
+    expect_eq(bench.read(kSnapStatus), 2, name + " capturing from the index");
+    expect_eq(static_cast<long long>(bench.read64(kSnapFirstLo)), 16 * target,
+              name + " SNAP_FIRST at N mod 16 = " + std::to_string(f));
+    bench.run_to(target + 1026);
+    expect_eq(snap_read(bench, 7, f & 7).rdata, snap_expected(bench, true, target, 7, f & 7),
+              name + " index capture data");
+  }
+
+  // An index already passed fires on the arming cycle
+  snap_index(bench, 16);
+  bench.write(kSnapCtrl, snap_trigger(1) | kSnapArm);
+  const uint64_t passed = bench.last_cycle;
+  expect_eq(static_cast<long long>(bench.read64(kSnapFirstLo)), 16 * passed,
+            name + " passed index fires on arming");
+
+  // Marker every fourth beat
+  bench.run_to(passed + 1100);
+  bench.write(kMarkerShift, 6);
+  bench.run_to(bench.cycle() + (4 - bench.cycle() % 4) % 4 + 1);
+  bench.write(kSnapCtrl, kSnapRaw | snap_trigger(2) | kSnapArm);
+  const uint64_t marker = (bench.last_cycle + 3) & ~3ull;
+  bench.run_to(marker + 2);
+  expect_eq(static_cast<long long>(bench.read64(kSnapFirstLo)), 16 * marker,
+            name + " marker capture starts on the next marker");
+  bench.run_to(marker + 1030);
+  expect_eq(snap_read(bench, 1023, 7).rdata, snap_expected(bench, true, marker, 1023, 7),
+            name + " marker capture data");
+}
+
+void test_snapshot_cancel(bool trim_only) {
+  Bench bench(trim_only);
+  const std::string name = variant(bench) + " snapshot cancel";
+  uint64_t pulse = ~0ull;
+  bench.source = [&](uint64_t c, bdl::InBeat& in) {
+    for (int k = 0; k < 16; ++k) in.code[k] = snap_code(c, k);
+    in.sysref = c >= pulse && c < pulse + 2;
+  };
+
+  // A completed raw capture whose contents must survive the cancels below
+  bench.write(kSnapCtrl, kSnapRaw | kSnapArm);
+  const uint64_t s = bench.last_cycle;
+  bench.run_to(s + 1030);
+  const uint32_t kept = snap_expected(bench, true, s, 9, 4);
+
+  // CANCEL of an armed index capture keeps the buffer busy through its cycle
+  snap_index(bench, 16 * (bench.cycle() + 500));
+  expect(bench.write(kSnapCtrl, snap_trigger(1) | kSnapArm), name + " armed");
+  expect_eq(bench.read(kSnapStatus), 1, name + " ARMED, DONE cleared by arming");
+  expect(bench.write(kSnapCtrl, kSnapCancel | 1), name + " CANCEL accepted while busy");
+  expect_eq(bench.read(kSnapCtrl), snap_trigger(1), name + " CANCEL keeps SOURCE and TRIGGER");
+  expect_eq(bench.read(kSnapStatus), 0, name + " idle after CANCEL");
+  expect_eq(snap_read(bench, 9, 4).rdata, kept, name + " contents kept after CANCEL");
+  expect_eq(bench.read(kStatus) & (kStSnapCancelled | kStApbErr), 0, name + " no status");
+
+  // Refused writes
+  expect(!bench.write(kSnapCtrl, kSnapArm | kSnapCancel), name + " ARM with CANCEL refused");
+  expect(!bench.write(kSnapCtrl, snap_trigger(3) | kSnapArm), name + " TRIGGER 3 refused");
+  expect(bench.write(kSnapCtrl, snap_trigger(3) | 1), name + " TRIGGER 3 stored");
+  expect_eq(bench.read(kSnapCtrl), 7, name + " SNAP_CTRL reads back");
+  expect(!bench.write(kSnapCtrl, kSnapArm, 0x2), name + " stored TRIGGER 3 used by ARM");
+  expect_eq(bench.read(kSnapStatus), 0, name + " nothing armed");
+  bench.write(kStatus, ~0u);
+
+  // Realignment cancels a marker capture
+  bench.write(kSysrefCtrl, 2);
+  bench.write(kSysrefPeriod, 1000);
+  bench.write(kMarkerShift, 40);
+  expect(bench.write(kSnapCtrl, snap_trigger(2) | kSnapArm), name + " marker armed");
+  pulse = bench.cycle() + 10;
+  bench.run_to(pulse);
+  expect_eq(bench.read(kSnapStatus), 1, name + " armed on the realigning cycle");
+  expect_eq(bench.read(kSnapStatus), 0, name + " idle after the realigning cycle");
+  expect_eq(bench.read(kStatus) & kStSnapCancelled, kStSnapCancelled, name + " SNAP_CANCELLED");
+  expect_eq(snap_read(bench, 9, 4).rdata, kept, name + " contents kept after realignment");
+
+  // CANCEL and a realignment on one cycle: the CANCEL wins
+  bench.write(kStatus, ~0u);
+  bench.write(kSnapCtrl, snap_trigger(2) | kSnapArm);
+  pulse = bench.cycle() + 10;
+  bench.run_to(pulse);
+  bench.write(kSnapCtrl, kSnapCancel);
+  expect_eq(bench.read(kStatus) & kStSnapCancelled, 0, name + " CANCEL on the realigning cycle");
+  bench.run_past(pulse);
+  expect_eq(bench.beat(pulse).tuser & kTuRealign, kTuRealign, name + " realigned with CANCEL");
+
+  // CANCEL after firing, and a realignment during the capture, change nothing
+  bench.write(kSnapCtrl, kSnapRaw | kSnapArm);
+  const uint64_t fired = bench.last_cycle;
+  expect(bench.write(kSnapCtrl, kSnapCancel), name + " CANCEL after firing accepted");
+  pulse = bench.cycle() + 5;
+  bench.run_to(fired + 1024);
+  expect_eq(bench.read(kSnapStatus), 2, name + " capturing on D - 1");
+  expect_eq(bench.read(kSnapStatus), 4, name + " capture completed on D");
+  expect_eq(snap_read(bench, 900, 1).rdata, snap_expected(bench, true, fired, 900, 1),
+            name + " capture across a realignment");
+  expect_eq(bench.beat(pulse).tuser & kTuRealign, kTuRealign, name + " realigned in capture");
+  expect_eq(bench.read(kStatus) & kStSnapCancelled, 0, name + " fired capture not cancelled");
+}
 }  // namespace
 
 int main() {
@@ -884,6 +1117,10 @@ int main() {
     test_skew_two_lanes(trim_only);
     test_handover(trim_only);
     test_handover_refused(trim_only);
+    test_snapshot_immediate(trim_only, true);
+    test_snapshot_immediate(trim_only, false);
+    test_snapshot_triggers(trim_only);
+    test_snapshot_cancel(trim_only);
   }
   test_skew_recentre();
   test_skew_clamp_limit();

@@ -180,8 +180,53 @@ Planned with the skew loop and the handover
 - acquisition from 2 ps with the largest start step
 - the proof that every commit and handover lands on its sample in all lanes
 
-Planned with the snapshot buffer
---------------------------------
+Snapshot buffer
+---------------
 
-- captures from both sources with each trigger at every index mod 16, reads
-  during capture, and a reset in the middle of a capture
+The snapshot tests run on both variants. Every SNAP_DATA read is compared with
+the model, which keeps its own copy of each capture and reports the wait
+states and the refusal the specification gives. Each test also keeps the codes
+it drove and the TDATA beats it observed, by input cycle, and checks every word
+it reads against them: a raw capture must hold the driven codes sign-extended,
+and an output capture the beats sent on TDATA from the firing cycle on. The
+firing cycle, SNAP_FIRST and the completion cycle D are computed in the test
+from the arming cycle and TB_COUNT.
+
+To test the busy boundaries, a read is placed so that its access phase is
+first seen on a chosen cycle. A refused read must complete on that cycle with
+zero data, and a served read exactly two cycles later. Reads queued back to
+back must complete every four cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - test
+     - what it shows
+   * - ``snap_immediate``
+     - immediate captures from both sources with all 8192 words read back
+       back to back, refused reads during a capture with SNAP_READ_ERR and no
+       APB_ERR, arming and SOURCE writes refused while busy, a read refused on
+       D - 1 and served on D, SNAP_DONE seen from D, and a read before any
+       capture
+   * - ``snap_index``
+     - index triggers at every value of N mod 16, alternating the source, with
+       SNAP_STATUS on the firing cycle and after it, an index already passed
+       (fires on the arming cycle) and one 2^58 cycles ahead (never fires)
+   * - ``snap_marker``
+     - marker triggers at MARKER_SHIFT of 4, 6, 7 and 10, where the first
+       captured beat must carry the marker
+   * - ``snap_realign``
+     - captures that fired before a realignment run on, index and marker
+       triggers cancelled by a realignment (also on the cycle the index would
+       fire) with the buffer busy through that cycle and its contents kept,
+       an immediate capture armed on a realigning cycle, and a capture across
+       a commit landing
+   * - ``snap_cancel``
+     - CANCEL of an armed capture, after firing and while idle, refused
+       SNAP_CTRL writes, TRIGGER = 3, byte strobes on ARM, writes to
+       read-only snapshot registers, and a CANCEL on a realigning cycle
+   * - ``snap_reset``
+     - hardware reset during a capture and while an index capture is armed,
+       with SNAP_STATUS or SNAP_DATA as the first access after the release,
+       and a capture after the reset

@@ -59,6 +59,18 @@ constexpr int kCntUpdateDropped = 7;
 constexpr int kCntRealign = 8;
 constexpr int kCntCommitCancelled = 9;
 
+// Snapshot buffer
+constexpr uint16_t kSnapCtrl = 0x0E8;
+constexpr uint16_t kSnapStatus = 0x0EC;
+constexpr uint16_t kSnapNLo = 0x0F0;
+constexpr uint16_t kSnapNHi = 0x0F4;
+constexpr uint16_t kSnapFirstLo = 0x0F8;
+constexpr uint16_t kSnapFirstHi = 0x0FC;
+constexpr int kSnapBeats = 1024;
+constexpr uint16_t snap_data(int beat, int pair) {
+  return static_cast<uint16_t>(0x8000 + 32 * beat + 4 * pair);
+}
+
 // Per-lane blocks
 constexpr uint16_t shadow_ofs(int lane) { return static_cast<uint16_t>(0x100 + 16 * lane); }
 constexpr uint16_t shadow_gain(int lane) { return static_cast<uint16_t>(0x104 + 16 * lane); }
@@ -97,6 +109,18 @@ constexpr uint32_t kArmed = 1u << 0;
 constexpr uint32_t kFired = 1u << 1;
 constexpr uint32_t kStopped = 1u << 2;
 
+// SNAP_CTRL and SNAP_STATUS
+constexpr uint32_t kSnapRaw = 1u << 0;
+constexpr int kSnapImmediate = 0;
+constexpr int kSnapIndex = 1;
+constexpr int kSnapMarker = 2;
+constexpr uint32_t snap_trigger(int trigger) { return static_cast<uint32_t>(trigger) << 1; }
+constexpr uint32_t kSnapArm = 1u << 8;
+constexpr uint32_t kSnapCancel = 1u << 9;
+constexpr uint32_t kSnapArmed = 1u << 0;
+constexpr uint32_t kSnapCapturing = 1u << 1;
+constexpr uint32_t kSnapDone = 1u << 2;
+
 // SYSREF_CTRL
 constexpr uint32_t kSysrefOff = 0;
 constexpr uint32_t kSysrefOneShot = 1;
@@ -120,8 +144,11 @@ constexpr int kStCommitRefused = 12;
 constexpr int kStCommitLanded = 13;
 constexpr int kStWindowDone = 14;
 constexpr int kStUpdateDropped = 15;
+constexpr int kStSnapReadErr = 16;
 constexpr int kStApbErr = 17;
 constexpr int kStRestartRefused = 18;
+constexpr int kStSnapDone = 19;
+constexpr int kStSnapCancelled = 20;
 
 // TUSER
 constexpr int kTuserMarker = 16;

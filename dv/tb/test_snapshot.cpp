@@ -241,11 +241,13 @@ TB_TEST(snap_immediate) {
     bench.check(bit(status, reg::kStApbErr) && !bit(status, reg::kStSnapReadErr),
                 name + ": STATUS " + hex(status) + " after refused writes");
 
-    // Completion on D, SNAP_DONE from D - 1
-    const ApbRecord last_busy = access_at(bench, capture.done - 1, read_access(reg::snap_data(0, 0)));
-    expect_refused_read(bench, last_busy, capture.done - 1, name + " on D - 1");
-    const ApbRecord ready = access_at(bench, capture.done, read_access(reg::snap_data(0, 0)));
-    expect_served_read(bench, ready, capture.done, name + " on D");
+    // Completion on D. A refused read ends on its first access edge, so the
+    // next one can start two cycles later at the earliest.
+    const uint64_t busy_start = raw ? capture.done - 2 : capture.done - 1;
+    const ApbRecord last_busy = access_at(bench, busy_start, read_access(reg::snap_data(0, 0)));
+    expect_refused_read(bench, last_busy, busy_start, name + " before D");
+    const ApbRecord ready = access_at(bench, busy_start + 2, read_access(reg::snap_data(0, 0)));
+    expect_served_read(bench, ready, busy_start + 2, name + " from D");
     status = status_and_clear(bench);
     bench.check(bit(status, reg::kStSnapDone), name + ": SNAP_DONE not set");
     bench.check(bench.read(reg::kSnapStatus) == reg::kSnapDone, name + ": SNAP_STATUS not DONE");
@@ -288,7 +290,7 @@ TB_TEST(snap_index) {
 
     const ApbRecord armed = access_at(bench, target, read_access(reg::kSnapStatus));
     bench.check(armed.result.rdata == reg::kSnapArmed, name + ": SNAP_STATUS " + hex(armed.result.rdata) + " on the firing cycle");
-    const ApbRecord capturing = access_at(bench, target + 1, read_access(reg::kSnapStatus));
+    const ApbRecord capturing = access_at(bench, target + 2, read_access(reg::kSnapStatus));
     bench.check(capturing.result.rdata == reg::kSnapCapturing, name + ": not capturing after the index");
     const uint64_t first = bench.read64(reg::kSnapFirstLo);
     bench.check(first == (n_index & ~15ull), name + ": SNAP_FIRST " + hex(first, 16));

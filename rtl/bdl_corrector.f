@@ -14,5 +14,9 @@ bdl_loop.sv
 bdl_trim.sv
 bdl_regs_cfg.sv
 bdl_regs_status.sv
+bdl_regs_snap.sv
 bdl_regs.sv
+sim/fakeram7_256x256.sv
+bdl_ram_sp.sv
+bdl_snap.sv
 bdl_top.sv

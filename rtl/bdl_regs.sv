@@ -2,7 +2,8 @@
 module bdl_regs
   import bdl_pkg::*;
 #(
-    parameter bit TRIM_ONLY = 1'b0
+    parameter  bit TRIM_ONLY  = 1'b0,
+    localparam int WORD_SEL_W = $clog2(LANES * SAMPLE_W / APB_DATA_W)
 ) (
     input logic clk,
     input logic rst_n,
@@ -72,7 +73,24 @@ module bdl_regs
     input logic     loop_regs_int_limit,
     input logic     loop_regs_update_dropped,
     input logic     trim_regs_int_limit,
-    input logic     trim_regs_trim_limit
+    input logic     trim_regs_trim_limit,
+
+    output logic                             regs_snap_arm,
+    output logic                             regs_snap_cancel,
+    output logic                             regs_snap_source,
+    output bdl_snap_trig_e                   regs_snap_trigger,
+    output logic           [    INDEX_W-1:0] regs_snap_n,
+    output logic                             regs_snap_read_start,
+    output logic           [SNAP_ADDR_W-1:0] regs_snap_read_beat,
+    output logic           [ WORD_SEL_W-1:0] regs_snap_read_word,
+    input  logic                             snap_regs_busy,
+    input  logic                             snap_regs_armed,
+    input  logic                             snap_regs_capturing,
+    input  logic                             snap_regs_done,
+    input  logic           [    INDEX_W-1:0] snap_regs_first,
+    input  logic                             snap_regs_evt_done,
+    input  logic                             snap_regs_evt_cancelled,
+    input  logic           [ APB_DATA_W-1:0] snap_regs_read_data
 );
 
   localparam int WAIT_W = 2;
@@ -87,6 +105,7 @@ module bdl_regs
 
   localparam logic [WAIT_W-1:0] WAIT_SLOW = WAIT_W'(1);
   localparam logic [WAIT_W-1:0] WAIT_COMMIT = WAIT_W'(COMMIT_WAIT);
+  localparam logic [WAIT_W-1:0] WAIT_SNAP = WAIT_W'(SNAP_WAIT);
   localparam logic [PERIOD_W-1:0] PERIOD_RESET = PERIOD_W'(64);
   localparam logic [MARKER_W-1:0] MARKER_SHIFT_RESET = MARKER_W'(16);
 
@@ -151,6 +170,18 @@ module bdl_regs
   assign pready  = access_done;
   assign pslverr = access_done && access_error;
 
+  // SNAPSHOT DECODE
+  logic snap_control_hit;
+  logic snap_first_low_hit;
+  logic snap_control_read_only;
+  logic snap_control_refused;
+  word_t snap_control_rdata;
+  logic snap_data_hit;
+  logic snap_data_refused;
+  logic snap_data_wait;
+  word_t high_word;
+  word_t write_mask;
+
   // ADDRESS DECODE
   logic [APB_ADDR_W-1:0] word_addr;
   logic in_control;
@@ -188,8 +219,9 @@ module bdl_regs
   assign cfg_hit = in_control && paddr[7:6] == REG_CAL_CTRL[7:6] && 32'(block_index) < CFG_REGS;
   assign counter_hit = in_control && paddr[7:6] == REG_CNT_BASE[7:6] && 32'(block_index) < COUNTERS;
 
-  assign addr_mapped = (in_control && control_mapped) || in_shadow || in_active || stats_mapped;
-  assign addr_read_only = in_control ? control_read_only : (in_active || in_stats);
+  assign addr_mapped = (in_control && control_mapped) || in_shadow || in_active || stats_mapped ||
+      snap_data_hit;
+  assign addr_read_only = in_control ? control_read_only : (in_active || in_stats || snap_data_hit);
 
   // ERRORS AND REFUSALS
   logic commit_busy;
@@ -211,8 +243,8 @@ module bdl_regs
   assign marker_bad = word_addr == REG_MARKER_SHIFT && pstrb[0] &&
       pwdata[MARKER_W-1:0] < MARKER_W'(MARKER_SHIFT_MIN);
   assign l_apply_locked = word_addr == REG_L_APPLY && commit_busy;
-  assign apb_error = !addr_mapped ||
-      (pwrite && (addr_read_only || win_log2_bad || marker_bad || l_apply_locked));
+  assign apb_error = !addr_mapped || (pwrite &&
+      (addr_read_only || win_log2_bad || marker_bad || l_apply_locked || snap_control_refused));
 
   assign restart_request = pwrite && word_addr == REG_CTRL && pstrb[0] && pwdata[CTRL_CAL_RESTART];
   assign restart_refused = restart_request && commit_busy;
@@ -225,11 +257,11 @@ module bdl_regs
       (commit_op.arm && commit_op.cancel) || (commit_op.now && commit_op.cancel);
   assign commit_refused = commit_op != '0 && (tb_regs_commit_refuse || commit_op_multiple);
 
-  assign access_error = apb_error || restart_refused || commit_refused;
+  assign access_error = apb_error || restart_refused || commit_refused || snap_data_refused;
 
   // WAIT STATES
   assign access_waits = commit_write ? WAIT_COMMIT :
-      (!pwrite && (in_active || in_stats)) ? WAIT_SLOW : '0;
+      (!pwrite && (in_active || in_stats)) ? WAIT_SLOW : snap_data_wait ? WAIT_SNAP : '0;
 
   // COMMIT HANDSHAKE
   assign regs_tb_commit_start = access_first && commit_write;
@@ -239,13 +271,46 @@ module bdl_regs
   assign regs_loop_restart_next = write_ok && restart_request;
 
   // WRITE DATA
-  word_t write_mask;
   logic shadow_write;
   logic [LANES-1:0] lane_select;
 
   assign write_mask   = {{8{pstrb[3]}}, {8{pstrb[2]}}, {8{pstrb[1]}}, {8{pstrb[0]}}};
   assign shadow_write = write_ok && in_shadow && |pstrb;
   assign lane_select  = LANES'(1) << lane;
+
+  // SNAPSHOT REGISTERS
+  bdl_regs_snap u_snap (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .access_first        (access_first),
+      .write_ok            (write_ok),
+      .bus_write           (pwrite),
+      .word_addr           (word_addr),
+      .write_data          (pwdata),
+      .write_mask          (write_mask),
+      .high_word           (high_word),
+      .snap_regs_busy      (snap_regs_busy),
+      .snap_regs_armed     (snap_regs_armed),
+      .snap_regs_capturing (snap_regs_capturing),
+      .snap_regs_done      (snap_regs_done),
+      .first_low           (snap_regs_first[WORD_W-1:0]),
+      .control_hit         (snap_control_hit),
+      .first_low_hit       (snap_first_low_hit),
+      .control_read_only   (snap_control_read_only),
+      .control_refused     (snap_control_refused),
+      .control_rdata       (snap_control_rdata),
+      .data_hit            (snap_data_hit),
+      .data_refused        (snap_data_refused),
+      .data_wait           (snap_data_wait),
+      .regs_snap_arm       (regs_snap_arm),
+      .regs_snap_cancel    (regs_snap_cancel),
+      .regs_snap_source    (regs_snap_source),
+      .regs_snap_trigger   (regs_snap_trigger),
+      .regs_snap_n         (regs_snap_n),
+      .regs_snap_read_start(regs_snap_read_start),
+      .regs_snap_read_beat (regs_snap_read_beat),
+      .regs_snap_read_word (regs_snap_read_word)
+  );
 
   // TIMEBASE REGISTERS
   always_ff @(posedge clk or negedge rst_n) begin
@@ -394,12 +459,14 @@ module bdl_regs
   logic apb_error_event;
   logic commit_refused_event;
   logic restart_refused_event;
+  logic snap_read_error_event;
   logic status_write;
   logic irq_enable_write;
 
   assign apb_error_event = access_done && apb_error;
   assign commit_refused_event = access_done && commit_refused;
   assign restart_refused_event = access_done && restart_refused;
+  assign snap_read_error_event = access_done && snap_data_refused;
   assign status_write = write_ok && word_addr == REG_STATUS;
   assign irq_enable_write = write_ok && word_addr == REG_IRQ_EN;
 
@@ -422,6 +489,9 @@ module bdl_regs
       .apb_error_event         (apb_error_event),
       .commit_refused_event    (commit_refused_event),
       .restart_refused_event   (restart_refused_event),
+      .snap_read_error_event   (snap_read_error_event),
+      .snap_regs_evt_done      (snap_regs_evt_done),
+      .snap_regs_evt_cancelled (snap_regs_evt_cancelled),
       .status_write            (status_write),
       .irq_enable_write        (irq_enable_write),
       .write_data              (pwdata),
@@ -434,7 +504,6 @@ module bdl_regs
   );
 
   // CONTROL BLOCK READ
-  word_t high_word;
   word_t control_rdata;
 
   always_comb begin
@@ -446,6 +515,9 @@ module bdl_regs
       control_rdata = cfg_shadow_word[block_index];
     end else if (counter_hit) begin
       control_rdata = word_t'(event_count[block_index]);
+    end else if (snap_control_hit) begin
+      control_read_only = snap_control_read_only;
+      control_rdata = snap_control_rdata;
     end else begin
       case (word_addr)
         REG_ID: control_rdata = BDL_ID;
@@ -587,14 +659,16 @@ module bdl_regs
   logic  high_load;
   word_t high_value;
 
-  assign high_load = read_done &&
-      (word_addr == REG_TB_COUNT_LO || word_addr == REG_SYSREF_CAPT_LO || stats_low);
+  assign high_load = read_done && (word_addr == REG_TB_COUNT_LO ||
+      word_addr == REG_SYSREF_CAPT_LO || snap_first_low_hit || stats_low);
 
   always_comb begin
     if (word_addr == REG_TB_COUNT_LO) begin
       high_value = tb_regs_count[INDEX_W-1:WORD_W];
     end else if (word_addr == REG_SYSREF_CAPT_LO) begin
       high_value = tb_regs_capture[INDEX_W-1:WORD_W];
+    end else if (snap_first_low_hit) begin
+      high_value = snap_regs_first[INDEX_W-1:WORD_W];
     end else begin
       high_value = stats_wide[INDEX_W-1:WORD_W];
     end
@@ -612,7 +686,9 @@ module bdl_regs
   word_t read_value;
 
   always_comb begin
-    if (in_active) begin
+    if (snap_data_hit) begin
+      read_value = snap_data_refused ? '0 : snap_regs_read_data;
+    end else if (in_active) begin
       read_value = active_rdata;
     end else if (in_stats) begin
       read_value = stats_rdata;

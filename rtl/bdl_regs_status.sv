@@ -24,6 +24,9 @@ module bdl_regs_status
     input logic apb_error_event,
     input logic commit_refused_event,
     input logic restart_refused_event,
+    input logic snap_read_error_event,
+    input logic snap_regs_evt_done,
+    input logic snap_regs_evt_cancelled,
 
     // register writes
     input logic                  status_write,
@@ -59,6 +62,9 @@ module bdl_regs_status
     status_set[ST_UPDATE_DROPPED] = loop_regs_update_dropped;
     status_set[ST_APB_ERR] = apb_error_event;
     status_set[ST_RESTART_REFUSED] = restart_refused_event;
+    status_set[ST_SNAP_READ_ERR] = snap_read_error_event;
+    status_set[ST_SNAP_DONE] = snap_regs_evt_done;
+    status_set[ST_SNAP_CANCELLED] = snap_regs_evt_cancelled;
   end
 
   always_comb begin

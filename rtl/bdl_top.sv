@@ -31,6 +31,8 @@ module bdl_top
     output logic                  irq
 );
 
+  localparam int SNAP_WORD_W = $clog2(LANES * SAMPLE_W / APB_DATA_W);
+
   // RESET
   logic rst_sync_n;
 
@@ -147,6 +149,24 @@ module bdl_top
   logic [Q_W-1:0] trim_regs_q_step;
   logic trim_regs_int_limit;
   logic trim_regs_trim_limit;
+
+  // SNAPSHOT
+  logic regs_snap_arm;
+  logic regs_snap_cancel;
+  logic regs_snap_source;
+  bdl_snap_trig_e regs_snap_trigger;
+  logic [INDEX_W-1:0] regs_snap_n;
+  logic regs_snap_read_start;
+  logic [SNAP_ADDR_W-1:0] regs_snap_read_beat;
+  logic [SNAP_WORD_W-1:0] regs_snap_read_word;
+  logic snap_regs_busy;
+  logic snap_regs_armed;
+  logic snap_regs_capturing;
+  logic snap_regs_done;
+  logic [INDEX_W-1:0] snap_regs_first;
+  logic snap_regs_evt_done;
+  logic snap_regs_evt_cancelled;
+  logic [APB_DATA_W-1:0] snap_regs_read_data;
 
   bdl_reset_sync u_reset_sync (
       .clk        (clk),
@@ -416,7 +436,55 @@ module bdl_top
       .loop_regs_int_limit     (loop_regs_int_limit),
       .loop_regs_update_dropped(loop_regs_update_dropped),
       .trim_regs_int_limit     (trim_regs_int_limit),
-      .trim_regs_trim_limit    (trim_regs_trim_limit)
+      .trim_regs_trim_limit    (trim_regs_trim_limit),
+      .regs_snap_arm           (regs_snap_arm),
+      .regs_snap_cancel        (regs_snap_cancel),
+      .regs_snap_source        (regs_snap_source),
+      .regs_snap_trigger       (regs_snap_trigger),
+      .regs_snap_n             (regs_snap_n),
+      .regs_snap_read_start    (regs_snap_read_start),
+      .regs_snap_read_beat     (regs_snap_read_beat),
+      .regs_snap_read_word     (regs_snap_read_word),
+      .snap_regs_busy          (snap_regs_busy),
+      .snap_regs_armed         (snap_regs_armed),
+      .snap_regs_capturing     (snap_regs_capturing),
+      .snap_regs_done          (snap_regs_done),
+      .snap_regs_first         (snap_regs_first),
+      .snap_regs_evt_done      (snap_regs_evt_done),
+      .snap_regs_evt_cancelled (snap_regs_evt_cancelled),
+      .snap_regs_read_data     (snap_regs_read_data)
+  );
+
+  // The corrected beat is taken as sent on TDATA, and the raw beat, the
+  // marker, the realignment and the index from stage 1.
+  bdl_snap #(
+      .TRIM_ONLY(TRIM_ONLY)
+  ) u_snap (
+      .clk                    (clk),
+      .rst_n                  (rst_sync_n),
+      .tb_snap_valid_s1       (tb_front_valid_s1),
+      .tb_snap_code_s1        (tb_front_beat_s1.code),
+      .tb_snap_marker_s1      (tb_front_side_s1.marker),
+      .tb_snap_realign_s1     (tb_regs_evt_realign),
+      .tb_snap_count          (tb_regs_count),
+      .regs_snap_reload       (regs_tb_reload),
+      .egress_snap_tdata      (m_axis_tdata),
+      .regs_snap_arm          (regs_snap_arm),
+      .regs_snap_cancel       (regs_snap_cancel),
+      .regs_snap_source       (regs_snap_source),
+      .regs_snap_trigger      (regs_snap_trigger),
+      .regs_snap_n            (regs_snap_n),
+      .regs_snap_read_start   (regs_snap_read_start),
+      .regs_snap_read_beat    (regs_snap_read_beat),
+      .regs_snap_read_word    (regs_snap_read_word),
+      .snap_regs_busy         (snap_regs_busy),
+      .snap_regs_armed        (snap_regs_armed),
+      .snap_regs_capturing    (snap_regs_capturing),
+      .snap_regs_done         (snap_regs_done),
+      .snap_regs_first        (snap_regs_first),
+      .snap_regs_evt_done     (snap_regs_evt_done),
+      .snap_regs_evt_cancelled(snap_regs_evt_cancelled),
+      .snap_regs_read_data    (snap_regs_read_data)
   );
 
 endmodule

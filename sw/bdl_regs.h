@@ -95,6 +95,27 @@
 #define BDL_CNT_REALIGN 8u
 #define BDL_CNT_COMMIT_CANCELLED 9u
 
+/* SNAPSHOT BUFFER */
+#define BDL_SNAP_CTRL 0x0E8u
+#define BDL_SNAP_STATUS 0x0ECu
+#define BDL_SNAP_N_LO 0x0F0u
+#define BDL_SNAP_N_HI 0x0F4u
+#define BDL_SNAP_FIRST_LO 0x0F8u
+#define BDL_SNAP_FIRST_HI 0x0FCu
+#define BDL_SNAP_DATA(beat, pair) (0x8000u + 32u * (beat) + 4u * (pair))
+#define BDL_SNAP_BEATS 1024u
+
+#define BDL_SNAP_SOURCE_RAW (1u << 0)
+#define BDL_SNAP_TRIGGER_IMMEDIATE (0u << 1)
+#define BDL_SNAP_TRIGGER_INDEX (1u << 1)
+#define BDL_SNAP_TRIGGER_MARKER (2u << 1)
+#define BDL_SNAP_TRIGGER_MASK (3u << 1)
+#define BDL_SNAP_ARM (1u << 8)
+#define BDL_SNAP_CANCEL (1u << 9)
+#define BDL_SNAP_ARMED (1u << 0)
+#define BDL_SNAP_CAPTURING (1u << 1)
+#define BDL_SNAP_DONE (1u << 2)
+
 /* PER-LANE SHADOWS */
 #define BDL_OFS(lane) (0x100u + 16u * (lane))
 #define BDL_GAIN(lane) (0x104u + 16u * (lane))
@@ -139,5 +160,7 @@
 #define BDL_ST_SNAP_READ_ERR (1u << 16)
 #define BDL_ST_APB_ERR (1u << 17)
 #define BDL_ST_RESTART_REFUSED (1u << 18)
+#define BDL_ST_SNAP_DONE (1u << 19)
+#define BDL_ST_SNAP_CANCELLED (1u << 20)
 
 #endif

@@ -57,6 +57,11 @@ module bdl_regs_chk
     input logic                 trim_regs_int_limit,
     input logic                 trim_regs_trim_limit,
 
+    input logic snap_regs_busy,
+    input logic [INDEX_W-1:0] snap_regs_first,
+    input logic snap_regs_evt_done,
+    input logic snap_regs_evt_cancelled,
+
     input logic [STATUS_W-1:0]       status_value,
     input logic [STATUS_W-1:0]       irq_enable,
     input logic [COUNTERS-1:0][15:0] event_count,
@@ -69,6 +74,8 @@ module bdl_regs_chk
 
   localparam int FRZ_REASONS = $bits(bdl_frz_t);
   localparam int CFG_BASE = int'(REG_CAL_CTRL[APB_ADDR_W-1:2]);
+  localparam logic [APB_ADDR_W-1:0] SNAP_FIRST_LO = 16'h00F8;
+  localparam logic [APB_ADDR_W-1:0] SNAP_FIRST_HI = 16'h00FC;
 
   // ACCESS CLASSES
   logic [APB_ADDR_W-1:0] addr;
@@ -79,6 +86,7 @@ module bdl_regs_chk
   logic write_taken;
   logic in_active;
   logic in_stats;
+  logic in_snap_data;
   logic [3:0] stats_word;
   logic stats_mapped;
   logic stats_low;
@@ -95,10 +103,12 @@ module bdl_regs_chk
 
   assign in_active = addr >= REG_ACTIVE_BASE && addr < REG_ACTIVE_BASE + 16'(16 * LANES);
   assign in_stats = addr >= REG_STATS_BASE && addr < REG_STATS_BASE + 16'(64 * LANES);
+  assign in_snap_data = addr >= REG_SNAP_DATA_BASE;
   assign stats_word = addr[5:2];
   assign stats_mapped = in_stats && stats_word < 4'd14;
   assign stats_low = stats_mapped && stats_word < 4'd12 && !stats_word[0];
   assign high_word_read = addr == REG_TB_COUNT_HI || addr == REG_SYSREF_CAPT_HI ||
+      addr == SNAP_FIRST_HI ||
       (stats_mapped && stats_word < 4'd12 && stats_word[0]);
 
   always_comb begin
@@ -106,6 +116,8 @@ module bdl_regs_chk
       expected_waits = 3'(COMMIT_WAIT);
     end else if (!pwrite && (in_active || in_stats)) begin
       expected_waits = 3'd1;
+    end else if (!pwrite && in_snap_data && !snap_regs_busy) begin
+      expected_waits = 3'(SNAP_WAIT);
     end else begin
       expected_waits = 3'd0;
     end
@@ -176,6 +188,8 @@ module bdl_regs_chk
       latch_model <= tb_regs_count[INDEX_W-1:APB_DATA_W];
     end else if (done_read && addr == REG_SYSREF_CAPT_LO) begin
       latch_model <= tb_regs_capture[INDEX_W-1:APB_DATA_W];
+    end else if (done_read && addr == SNAP_FIRST_LO) begin
+      latch_model <= snap_regs_first[INDEX_W-1:APB_DATA_W];
     end else if (done_read && stats_low) begin
       latch_model <= {
         {(INDEX_W - ACC_W) {stats_regs_rd_data[ACC_W-1]}}, stats_regs_rd_data[ACC_W-1:APB_DATA_W]
@@ -429,8 +443,12 @@ module bdl_regs_chk
     status_set[ST_COMMIT_LANDED] = tb_regs_evt_landed;
     status_set[ST_WINDOW_DONE] = stats_regs_window_done;
     status_set[ST_UPDATE_DROPPED] = loop_regs_update_dropped;
-    status_set[ST_APB_ERR] = pslverr && !(pwrite && (addr == REG_COMMIT_CTRL || addr == REG_CTRL));
+    status_set[ST_SNAP_READ_ERR] = pslverr && !pwrite && in_snap_data;
+    status_set[ST_APB_ERR] = pslverr && !(pwrite && (addr == REG_COMMIT_CTRL || addr == REG_CTRL)) &&
+        !(!pwrite && in_snap_data);
     status_set[ST_RESTART_REFUSED] = pslverr && pwrite && addr == REG_CTRL;
+    status_set[ST_SNAP_DONE] = snap_regs_evt_done;
+    status_set[ST_SNAP_CANCELLED] = snap_regs_evt_cancelled;
   end
 
   assign status_clear = (write_taken && addr == REG_STATUS) ? STATUS_W'(pwdata & byte_mask) : '0;
@@ -438,8 +456,9 @@ module bdl_regs_chk
   a_status_sticky :
   assert property (@(posedge clk) disable iff (!rst_n) tracking |-> status_value == status_next);
 
-  a_no_snapshot_error :
-  assert property (@(posedge clk) disable iff (!rst_n) !status_value[ST_SNAP_READ_ERR]);
+  a_snapshot_read_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access && !pwrite && in_snap_data && snap_regs_busy |-> pready && pslverr);
 
   a_irq :
   assert property (@(posedge clk) disable iff (!rst_n) irq == |(status_value & irq_enable));

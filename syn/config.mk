@@ -17,7 +17,8 @@ export DESIGN_NAME = $(BDL_UNIT)
 export DESIGN_NICKNAME = $(BDL_UNIT)_$(BDL_VARIANT)
 
 # List entries may be relative to the repository or to the list itself.
-BDL_SOURCES = $(filter %.sv %.v,$(shell cat $(BDL_FILELIST)))
+# Simulation models of hard macros under sim/ are left to the macros.
+BDL_SOURCES = $(filter-out sim/%,$(filter %.sv %.v,$(shell cat $(BDL_FILELIST))))
 bdl_source = $(firstword $(wildcard $(BDL_ROOT)/$(1) $(dir $(BDL_FILELIST))$(1)) $(1))
 
 export VERILOG_FILES = $(foreach file,$(BDL_SOURCES),$(call bdl_source,$(file)))
@@ -43,6 +44,14 @@ export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# MACROS
+# The snapshot buffer holds four fakeram7_256x256 macros. They come with an
+# abstract and timing but no layout, so their GDS cells are allowed empty.
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
 
 # FLOORPLAN AND PLACEMENT
 # Units with many ports run out of pin slots on a 40 % core, so their core is

@@ -18,9 +18,10 @@ Two variants are built from one source tree with the top-level parameter
   DTCs alone, and has a latency of 6 cycles
 
 In this release the skew loop runs in statistics mode in the corrector, with
-automatic trim handovers. The out-of-band statistics and mode, the skew loop
-of trim-only and the snapshot buffer are not built. Their registers and fields
-are listed where they exist and their behaviour in this release is stated.
+automatic trim handovers, and the snapshot buffer is built. The out-of-band
+statistics and mode and the skew loop of trim-only are not built. Their
+registers and fields are listed where they exist and their behaviour in this
+release is stated.
 
 Ports
 -----

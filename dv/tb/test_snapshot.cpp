@@ -411,12 +411,18 @@ TB_TEST(snap_realign) {
     rise = round == 2 ? fire : capture.arm + random.range(20, 150);
     const std::string name = "realignment on cycle " + std::to_string(rise) + " round " + std::to_string(round);
 
-    // Busy through the realigning cycle, idle from the next
+    // Busy through the realigning cycle, idle from the next. The status bits
+    // of the realignment are seen from the next cycle.
     uint64_t start = rise + 1;
-    if (round != 2) {
+    if (round == 0) {
       const ApbRecord busy = access_at(bench, rise, read_access(reg::snap_data(5, 5)));
       expect_refused_read(bench, busy, rise, name);
       start = rise + 2;
+    } else if (round == 1) {
+      const ApbRecord seen = access_at(bench, rise + 1, read_access(reg::kStatus));
+      bench.check(bit(seen.result.rdata, reg::kStSnapCancelled) && bit(seen.result.rdata, reg::kStRealign),
+                  name + ": STATUS " + hex(seen.result.rdata) + " on the cycle after the realignment");
+      start = rise + 3;
     }
     const ApbRecord idle = access_at(bench, start, read_access(reg::snap_data(5, 5)));
     expect_served_read(bench, idle, start, name);

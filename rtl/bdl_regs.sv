@@ -452,9 +452,15 @@ module bdl_regs
   );
 
   // STATUS AND COUNTERS
-  logic [STATUS_W-1:0] status_value;
+  logic [STATUS_W-1:0] status_read;
   logic [STATUS_W-1:0] irq_enable;
+  logic [COUNTERS-1:0][COUNT_W-1:0] count_read;
+
+  // The flop values themselves are read only by the register checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [STATUS_W-1:0] status_value;
   logic [COUNTERS-1:0][COUNT_W-1:0] event_count;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [WINDOW_COUNT_W-1:0] window_count;
   logic apb_error_event;
   logic commit_refused_event;
@@ -497,8 +503,10 @@ module bdl_regs
       .write_data              (pwdata),
       .write_mask              (write_mask),
       .status_value            (status_value),
+      .status_read             (status_read),
       .irq_enable              (irq_enable),
       .event_count             (event_count),
+      .count_read              (count_read),
       .window_count            (window_count),
       .irq                     (irq)
   );
@@ -514,7 +522,7 @@ module bdl_regs
       control_read_only = 1'b0;
       control_rdata = cfg_shadow_word[block_index];
     end else if (counter_hit) begin
-      control_rdata = word_t'(event_count[block_index]);
+      control_rdata = word_t'(count_read[block_index]);
     end else if (snap_control_hit) begin
       control_read_only = snap_control_read_only;
       control_rdata = snap_control_rdata;
@@ -525,7 +533,7 @@ module bdl_regs
         REG_CTRL: control_read_only = 1'b0;
         REG_STATUS: begin
           control_read_only = 1'b0;
-          control_rdata = word_t'(status_value);
+          control_rdata = word_t'(status_read);
         end
         REG_IRQ_EN: begin
           control_read_only = 1'b0;

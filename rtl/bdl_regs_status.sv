@@ -35,13 +35,23 @@ module bdl_regs_status
     input logic [APB_DATA_W-1:0] write_mask,
 
     output logic [      STATUS_W-1:0]              status_value,
+    output logic [      STATUS_W-1:0]              status_read,
     output logic [      STATUS_W-1:0]              irq_enable,
     output logic [      COUNTERS-1:0][COUNT_W-1:0] event_count,
+    output logic [      COUNTERS-1:0][COUNT_W-1:0] count_read,
     output logic [WINDOW_COUNT_W-1:0]              window_count,
     output logic                                   irq
 );
 
   localparam int FRZ_REASONS = $bits(bdl_frz_t);
+
+  // A realignment and what it cancels are decided while their beat is in
+  // stage 1, which is the cycle before the one a read completing now acts
+  // on. Reads and irq therefore see these events before the flops take them.
+  localparam logic [STATUS_W-1:0] EARLY_STATUS = STATUS_W'((1 << ST_REALIGN) |
+      (1 << ST_COMMIT_CANCELLED) | (1 << ST_SNAP_CANCELLED));
+  localparam logic [COUNTERS-1:0] EARLY_COUNT = COUNTERS'((1 << CNT_REALIGN) |
+      (1 << CNT_COMMIT_CANCELLED));
 
   logic [STATUS_W-1:0] status_set;
   logic [STATUS_W-1:0] status_clear;
@@ -94,9 +104,11 @@ module bdl_regs_status
     end
   end
 
+  assign status_read = status_value | (status_set & EARLY_STATUS);
+
   // The reset also gates irq directly, so that irq is low in reset even
   // before the flops have been cleared.
-  assign irq = rst_n && |(status_value & irq_enable);
+  assign irq = rst_n && |(status_read & irq_enable);
 
   // COUNTERS
   always_ff @(posedge clk or negedge rst_n) begin
@@ -107,6 +119,15 @@ module bdl_regs_status
         if (count_event[i] && event_count[i] != '1) begin
           event_count[i] <= event_count[i] + COUNT_W'(1);
         end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < COUNTERS; i++) begin
+      count_read[i] = event_count[i];
+      if (EARLY_COUNT[i] && count_event[i] && event_count[i] != '1) begin
+        count_read[i] = event_count[i] + COUNT_W'(1);
       end
     end
   end

@@ -460,8 +460,14 @@ module bdl_regs_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       access && !pwrite && in_snap_data && snap_regs_busy |-> pready && pslverr);
 
+  logic [STATUS_W-1:0] status_early;
+
+  assign status_early = status_set &
+      STATUS_W'((1 << ST_REALIGN) | (1 << ST_COMMIT_CANCELLED) | (1 << ST_SNAP_CANCELLED));
+
   a_irq :
-  assert property (@(posedge clk) disable iff (!rst_n) irq == |(status_value & irq_enable));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      irq == |((status_value | status_early) & irq_enable));
 
   // COUNTERS
   logic [COUNTERS-1:0] count_event;

@@ -13,17 +13,17 @@ module bdl_snap
     input logic                       tb_snap_marker_s1,
     input logic                       tb_snap_realign_s1,
     input logic  [       INDEX_W-1:0] tb_snap_count,       // idx of the stage-1 beat
+    input logic  [LANES*SAMPLE_W-1:0] egress_snap_tdata,
     // The low four bits of RELOAD and N are stored but never used
     /* verilator lint_off UNUSEDSIGNAL */
     input logic  [       INDEX_W-1:0] regs_snap_reload,
-    input logic  [LANES*SAMPLE_W-1:0] egress_snap_tdata,
+    input logic  [       INDEX_W-1:0] regs_snap_n,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     input logic                             regs_snap_arm,
     input logic                             regs_snap_cancel,
     input logic                             regs_snap_source,
     input bdl_snap_trig_e                   regs_snap_trigger,
-    input logic           [    INDEX_W-1:0] regs_snap_n,
-    /* verilator lint_on UNUSEDSIGNAL */
     input logic                             regs_snap_read_start,
     input logic           [SNAP_ADDR_W-1:0] regs_snap_read_beat,
     input logic           [ WORD_SEL_W-1:0] regs_snap_read_word,
@@ -134,13 +134,12 @@ module bdl_snap
   logic [WIDTH/APB_DATA_W-1:0][APB_DATA_W-1:0] ram_read_words;
 
   // INDEX COMPARATOR
-  // The comparison for cycle c is started while the beat of c - 1 is in
-  // stage 1, from the registered number of c - 2 plus two, and is finished
-  // from registered halves in the next cycle. A realignment on c - 1 makes
-  // that guess wrong, so a second comparison starts from RELOAD plus one.
-  // Only a capture armed on c itself can use that one, because the
-  // realignment cancels any capture armed earlier, so it always takes the
-  // live N.
+  // The comparison for cycle c starts while c - 1 is in stage 1, from the
+  // registered number of c - 2 plus two, and ends from registered halves
+  // while c is in stage 1. A realignment on c - 1 spoils that guess, so a
+  // second comparison starts from RELOAD plus one. Only a capture armed on c
+  // itself can need it, because the realignment cancels any earlier one, so
+  // it always compares with the live N.
   assign reload_cycle = regs_snap_reload[INDEX_W-1:LANE_BITS];
   assign count_target = armed ? target : regs_snap_n[INDEX_W-1:LANE_BITS];
 
@@ -159,11 +158,10 @@ module bdl_snap
     end
   end
 
-  assign index_reached = realign_previous ? compare_reached(
-      reload_compare
-  ) : compare_reached(
-      count_compare
-  );
+  always_comb begin
+    if (realign_previous) index_reached = compare_reached(reload_compare);
+    else index_reached = compare_reached(count_compare);
+  end
 
   // TRIGGER
   always_comb begin

@@ -248,12 +248,12 @@ package bdl_pkg;
   localparam int COUNTERS = 10;
 
   // Snapshot buffer control
-  localparam logic [15:0] REG_SNAP_CTRL = 16'h00E0;
-  localparam logic [15:0] REG_SNAP_STATUS = 16'h00E4;
-  localparam logic [15:0] REG_SNAP_N_LO = 16'h00E8;
-  localparam logic [15:0] REG_SNAP_N_HI = 16'h00EC;
-  localparam logic [15:0] REG_SNAP_FIRST_LO = 16'h00F0;
-  localparam logic [15:0] REG_SNAP_FIRST_HI = 16'h00F4;
+  localparam logic [15:0] REG_SNAP_CTRL = 16'h00E8;
+  localparam logic [15:0] REG_SNAP_STATUS = 16'h00EC;
+  localparam logic [15:0] REG_SNAP_N_LO = 16'h00F0;
+  localparam logic [15:0] REG_SNAP_N_HI = 16'h00F4;
+  localparam logic [15:0] REG_SNAP_FIRST_LO = 16'h00F8;
+  localparam logic [15:0] REG_SNAP_FIRST_HI = 16'h00FC;
 
   // Per-lane shadows at base + 16 * lane
   localparam logic [15:0] REG_SHADOW_BASE = 16'h0100;

@@ -46,13 +46,12 @@ module bdl_regs_snap
   localparam int BEAT_LSB = WORD_LSB + WORD_SEL_W;
   localparam logic [TRIGGER_W-1:0] TRIGGER_NONE = 2'd3;
 
-  // Offsets of the control words, clear of the ten counters below them
-  localparam logic [APB_ADDR_W-1:0] ADDR_CTRL = 16'h00E8;
-  localparam logic [APB_ADDR_W-1:0] ADDR_STATUS = 16'h00EC;
-  localparam logic [APB_ADDR_W-1:0] ADDR_N_LO = 16'h00F0;
-  localparam logic [APB_ADDR_W-1:0] ADDR_N_HI = 16'h00F4;
-  localparam logic [APB_ADDR_W-1:0] ADDR_FIRST_LO = 16'h00F8;
-  localparam logic [APB_ADDR_W-1:0] ADDR_FIRST_HI = 16'h00FC;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CTRL = REG_SNAP_CTRL;
+  localparam logic [APB_ADDR_W-1:0] ADDR_STATUS = REG_SNAP_STATUS;
+  localparam logic [APB_ADDR_W-1:0] ADDR_N_LO = REG_SNAP_N_LO;
+  localparam logic [APB_ADDR_W-1:0] ADDR_N_HI = REG_SNAP_N_HI;
+  localparam logic [APB_ADDR_W-1:0] ADDR_FIRST_LO = REG_SNAP_FIRST_LO;
+  localparam logic [APB_ADDR_W-1:0] ADDR_FIRST_HI = REG_SNAP_FIRST_HI;
 
   typedef logic [WORD_W-1:0] word_t;
 

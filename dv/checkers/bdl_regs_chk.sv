@@ -74,8 +74,8 @@ module bdl_regs_chk
 
   localparam int FRZ_REASONS = $bits(bdl_frz_t);
   localparam int CFG_BASE = int'(REG_CAL_CTRL[APB_ADDR_W-1:2]);
-  localparam logic [APB_ADDR_W-1:0] SNAP_FIRST_LO = 16'h00F8;
-  localparam logic [APB_ADDR_W-1:0] SNAP_FIRST_HI = 16'h00FC;
+  localparam logic [APB_ADDR_W-1:0] SNAP_FIRST_LO = REG_SNAP_FIRST_LO;
+  localparam logic [APB_ADDR_W-1:0] SNAP_FIRST_HI = REG_SNAP_FIRST_HI;
 
   // ACCESS CLASSES
   logic [APB_ADDR_W-1:0] addr;

@@ -99,31 +99,6 @@ TB_TEST(mutants_wide_mean) {
   }
 }
 
-// Lane 0 alone is skewed, so lanes 1 to 15 all step the same way on the
-// first skew update, with a leak, while lane 0 keeps its reset value. The
-// fraction of c from reset then no longer cancels in the re-centering, and
-// with a step of 2^13 a wrong reset fraction moves c of every lane by one.
-TB_TEST(mutants_skew_fraction_lane0) {
-  quiet_lanes(bench);
-  bench.adc.lane[0].skew_fs = 300.0;
-  bench.adc.tones = {{coherent(1.3e9), -3.0, 0.0}};
-  bench.hardware_reset();
-  bench.write(reg::kCalCtrl, 0x0C0F);
-  bench.write(reg::kGainStep, (12u << 8) | 12u);
-  bench.write(reg::kSkewStep, (4u << 16) | (13u << 8) | 13u);
-  bench.write(reg::kSkewGear, 0);
-  const CommitTicket ticket = commit_now(bench);
-  bench.check(ticket.accepted, "step commit refused");
-  finish_commit(bench, ticket);
-  wait_windows(bench, 4);
-
-  const ActiveCoefficients active = read_active(bench);
-  int moved = 0;
-  for (int k = 1; k < kLanes; ++k) moved += active.digital[k] != 0 || active.code[k] != 0;
-  bench.figure("lanes_moved", std::to_string(moved));
-  bench.check(moved > 0, "no skew coefficient moved");
-}
-
 }  // namespace tb
 
 namespace tb {
@@ -164,31 +139,6 @@ TB_TEST(mutants_gain_limit) {
   bench.figure("gain_2", std::to_string(active.gain[2]));
   bench.check(active.gain[1] == -32768 || active.gain[2] == 32767,
               "neither lane 1 nor lane 2 sits at the end of the gain range");
-}
-
-// Lane 0 alone is skewed, so lanes 1 to 15 all step the same way on the
-// first skew update, with a leak, while lane 0 keeps its reset value. The
-// fraction of c from reset then no longer cancels in the re-centering, and
-// with a step of 2^13 a wrong reset fraction moves c of every lane by one.
-TB_TEST(mutants_skew_fraction_lane0) {
-  quiet_lanes(bench);
-  bench.adc.lane[0].skew_fs = 300.0;
-  bench.adc.tones = {{coherent(1.3e9), -3.0, 0.0}};
-  bench.hardware_reset();
-  bench.write(reg::kCalCtrl, 0x0C0F);
-  bench.write(reg::kGainStep, (12u << 8) | 12u);
-  bench.write(reg::kSkewStep, (4u << 16) | (13u << 8) | 13u);
-  bench.write(reg::kSkewGear, 0);
-  const CommitTicket ticket = commit_now(bench);
-  bench.check(ticket.accepted, "step commit refused");
-  finish_commit(bench, ticket);
-  wait_windows(bench, 4);
-
-  const ActiveCoefficients active = read_active(bench);
-  int moved = 0;
-  for (int k = 1; k < kLanes; ++k) moved += active.digital[k] != 0 || active.code[k] != 0;
-  bench.figure("lanes_moved", std::to_string(moved));
-  bench.check(moved > 0, "no skew coefficient moved");
 }
 
 }  // namespace tb

@@ -207,8 +207,8 @@ back must complete every four cycles.
      - immediate captures from both sources with all 8192 words read back
        back to back, refused reads during a capture with SNAP_READ_ERR and no
        APB_ERR, arming and SOURCE writes refused while busy, a read refused on
-       D - 1 and served on D, SNAP_DONE seen from D, and a read before any
-       capture
+       D - 1 and served on D, SNAP_DONE seen from D, ``irq`` from SNAP_DONE
+       and SNAP_READ_ERR, and a read before any capture
    * - ``snap_index``
      - index triggers at every value of N mod 16, alternating the source, with
        SNAP_STATUS on the firing cycle and after it, an index already passed

@@ -138,6 +138,14 @@ uint32_t status_and_clear(Bench& bench) {
 
 bool bit(uint32_t value, int index) { return ((value >> index) & 1u) != 0; }
 
+// The interrupt pin on the edge after a STATUS read, as reg_random checks it
+void expect_irq(Bench& bench, bool high, const std::string& what) {
+  const uint32_t status = read_status(bench);
+  bench.step();
+  bench.check(bench.irq() == high, what + ": irq " + (bench.irq() ? "high" : "low") +
+                                       " with STATUS " + hex(status));
+}
+
 // Reads the listed beats back to back and checks every word against the
 // recorder. The model checks each response on its own.
 int check_beats(Bench& bench, const Recorder& recorder, const Capture& capture,
@@ -205,6 +213,7 @@ TB_TEST(snap_immediate) {
   int words = 0;
 
   bench.check(bench.read(reg::kSnapStatus) == 0, "SNAP_STATUS not idle after reset");
+  bench.write(reg::kIrqEn, (1u << reg::kStSnapDone) | (1u << reg::kStSnapReadErr));
   const uint64_t early_start = bench.cycle() + 3;
   const ApbRecord early = access_at(bench, early_start, read_access(reg::snap_data(3, 2)));
   expect_served_read(bench, early, early_start, "read before any capture");
@@ -226,11 +235,13 @@ TB_TEST(snap_immediate) {
 
     // Refused while busy, without APB_ERR
     clear_status(bench);
+    expect_irq(bench, false, name + " before refused reads");
     for (int i = 0; i < 4; ++i) {
       const uint64_t t0 = bench.cycle() + 1 + bench.random().range(0, 200);
       const ApbRecord record = access_at(bench, t0, read_access(reg::snap_data(static_cast<int>(bench.random().below(1024)), i)));
       expect_refused_read(bench, record, t0, name + " during capture");
     }
+    expect_irq(bench, true, name + " after refused reads");
     uint32_t status = status_and_clear(bench);
     bench.check(bit(status, reg::kStSnapReadErr) && !bit(status, reg::kStApbErr),
                 name + ": STATUS " + hex(status) + " after refused reads");
@@ -248,8 +259,10 @@ TB_TEST(snap_immediate) {
     expect_refused_read(bench, last_busy, busy_start, name + " before D");
     const ApbRecord ready = access_at(bench, busy_start + 2, read_access(reg::snap_data(0, 0)));
     expect_served_read(bench, ready, busy_start + 2, name + " from D");
+    expect_irq(bench, true, name + " after completion");
     status = status_and_clear(bench);
     bench.check(bit(status, reg::kStSnapDone), name + ": SNAP_DONE not set");
+    expect_irq(bench, false, name + " after clearing SNAP_DONE");
     bench.check(bench.read(reg::kSnapStatus) == reg::kSnapDone, name + ": SNAP_STATUS not DONE");
 
     words += check_beats(bench, recorder, capture, every_beat());

@@ -1129,7 +1129,8 @@ takes whole beats.
 
 A realignment on cycle c cancels an index or marker capture that has not
 fired on an earlier cycle. The capture then never fires, SNAP_CANCELLED is
-set in STATUS, and the buffer is idle from cycle c + 1. An immediate capture
+set in STATUS on cycle c (seen by a read acting on c + 1), and the buffer is
+idle from cycle c + 1. An immediate capture
 is never cancelled. A write of SNAP_CTRL with CANCEL acting on cycle k drops
 an armed capture that has not fired on an earlier cycle in the same way, but
 without setting SNAP_CANCELLED, also when a realignment falls on cycle k.

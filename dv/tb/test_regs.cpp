@@ -15,16 +15,18 @@ std::vector<uint16_t> mapped_addresses() {
   for (uint16_t a = 0x060; a <= 0x070; a += 4) list.push_back(a);
   for (uint16_t a = 0x080; a <= 0x0B4; a += 4) list.push_back(a);
   for (uint16_t a = 0x0C0; a < 0x0C0 + 4 * reg::kCounters; a += 4) list.push_back(a);
+  for (uint16_t a = reg::kSnapCtrl; a <= reg::kSnapFirstHi; a += 4) list.push_back(a);
   for (uint16_t a = 0x100; a < 0x300; a += 4) list.push_back(a);
   for (int k = 0; k < kLanes; ++k) {
     for (uint16_t o = 0; o <= 0x34; o += 4) list.push_back(static_cast<uint16_t>(0x400 + 64 * k + o));
   }
+  for (const uint16_t a : {0x8000, 0x8004, 0xC01C, 0xFFFC}) list.push_back(a);
   return list;
 }
 
 const uint16_t kUnmapped[] = {0x01C, 0x044, 0x048, 0x04C, 0x05C, 0x074, 0x078,
                               0x07C, 0x0B8, 0x0BC, 0x300, 0x3FC, 0x438, 0x43C,
-                              0x7FC, 0x800, 0x1000, 0x7FFC};
+                              0x7FC, 0x800, 0x1000, 0x4000, 0x7FFC};
 
 }  // namespace
 

@@ -64,9 +64,11 @@ module bdl_timebase
   localparam int NOW_OFFSET = NOW_LEAD + MIN_LEAD + COMMIT_PREP;
   localparam int FIRE_OFFSET = NOW_LEAD + COMMIT_PREP;
 
-  // Cycles after firing, counted from 1 on the cycle after F
-  localparam int STROBE_HIGH_AT = COMMIT_PREP - 2;
-  localparam int STROBE_LOW_AT = COMMIT_PREP - 1;
+  // Cycles after firing, counted from 1 on the cycle after F. The strobe
+  // request leads the DTC port flops by a cycle, and they lead the load edge
+  // E_(n - L_apply) by another.
+  localparam int STROBE_HIGH_AT = COMMIT_PREP - 3;
+  localparam int STROBE_LOW_AT = COMMIT_PREP - 2;
 
   localparam logic [LOW_W-1:0] LOW_ONES = '1;
   localparam logic [LOW_W-1:0] LOW_ONES_BUT_ONE = LOW_ONES - 1'b1;
@@ -160,10 +162,8 @@ module bdl_timebase
 
   // INPUT REGISTER
   always_ff @(posedge clk) begin
-    if (1'b1) begin
-      tb_front_beat_s1.code <= adc_code;
-      tb_front_beat_s1.ovr  <= adc_ovr;
-    end
+    tb_front_beat_s1.code <= adc_code;
+    tb_front_beat_s1.ovr  <= adc_ovr;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -174,7 +174,7 @@ module bdl_timebase
       win_last_s1 <= 1'b0;
       win_abort_s1 <= 1'b0;
       upd_land_s1 <= 1'b0;
-    end else if (1'b1) begin
+    end else begin
       tb_front_valid_s1 <= 1'b1;
       sysref_s1 <= sysref;
       win_start_s1 <= loop_tb_win_start_next;

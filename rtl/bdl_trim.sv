@@ -28,7 +28,11 @@ module bdl_trim
     input bdl_skew_cmd_t loop_trim_cmd,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic loop_trim_decide,
+    // The loop's strobe comes a cycle too late for the port flops, so the
+    // trim times handover strobes from the decision and leaves it unused
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic [LANES-1:0] loop_trim_strobe_next,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic loop_trim_restart,
 
     output logic [LANES-1:0]             trim_skewfir_c_wr,
@@ -159,9 +163,9 @@ module bdl_trim
 
   // DTC PORT
   logic init_seen;
-  logic init_strobe;  // high during cycle 0, so every lane loads at E_1
+  logic decide_delayed;
   logic [LANES-1:0] strobe_due;
-  code_t [LANES-1:0] strobed_code;
+  logic [LANES-1:0] strobe_request;  // the lane is strobed on the next cycle
 
   // COMMIT CAPTURE
   always_ff @(posedge clk or negedge rst_n) begin
@@ -189,7 +193,7 @@ module bdl_trim
       calc_s2 <= 1'b0;
       calc_s3 <= 1'b0;
       calc_commit <= 1'b0;
-    end else if (1'b1) begin
+    end else begin
       calc_s1 <= tb_fire || loop_trim_restart;
       calc_s2 <= calc_s1;
       calc_s3 <= calc_s2;
@@ -457,7 +461,7 @@ module bdl_trim
       trim_skewfir_c_wr <= '0;
       trim_regs_int_limit <= 1'b0;
       trim_regs_trim_limit <= 1'b0;
-    end else if (1'b1) begin
+    end else begin
       trim_skewfir_c_wr <= loop_trim_decide ? '1 : (calc_s3 && calc_commit) ? commit_lanes : '0;
       trim_regs_int_limit <= |(clamp_s3 & write_lanes_s3) || (apply_valid && apply_clamp);
       trim_regs_trim_limit <= |handover_refuse;
@@ -470,29 +474,33 @@ module bdl_trim
   assign trim_regs_q_step = q_step;
 
   // DTC PORT
-  // dtc_update and dtc_code are decoded from flops without a register stage,
-  // because the strobe requests arrive only in the cycle before the DTC loads.
+  // Both ports come straight from flops, so a request is formed one cycle
+  // before its strobe. A handover request follows the decision by a cycle.
+  assign strobe_request = (tb_trim_strobe_next | {LANES{decide_delayed}}) & strobe_due;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       init_seen <= 1'b0;
-      init_strobe <= 1'b0;
+      decide_delayed <= 1'b0;
       strobe_due <= '0;
-      strobed_code <= '0;
-    end else if (1'b1) begin
-      init_seen   <= 1'b1;
-      init_strobe <= !init_seen;
+      dtc_update <= '0;
+    end else begin
+      init_seen <= 1'b1;
+      decide_delayed <= loop_trim_decide;
       if (tb_fire) strobe_due <= strobe_due | regs_dirty_dtc;
-      else strobe_due <= (strobe_due & ~dtc_update) | handover_step;
-      for (int k = 0; k < LANES; k++) begin
-        if (dtc_update[k]) strobed_code[k] <= code[k];
-      end
+      else strobe_due <= (strobe_due & ~strobe_request) | handover_step;
+      dtc_update <= {LANES{!init_seen}} | strobe_request;
     end
   end
 
-  always_comb begin
-    dtc_update = {LANES{init_strobe}} | ((tb_trim_strobe_next | loop_trim_strobe_next) & strobe_due);
-    for (int k = 0; k < LANES; k++) begin
-      dtc_code[k*DTC_W+:DTC_W] = dtc_update[k] ? code[k] : strobed_code[k];
+  // Every lane loads its reset code at E_1
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dtc_code <= '0;
+    end else begin
+      for (int k = 0; k < LANES; k++) begin
+        if (!init_seen || strobe_request[k]) dtc_code[k*DTC_W+:DTC_W] <= code[k];
+      end
     end
   end
 

@@ -207,8 +207,8 @@ module bdl_timebase_chk
     commit_mask_expected = '0;
     landed_expected = 1'b0;
     if (model_fired) begin
-      if (since_fire == longint'(COMMIT_PREP) - 1) strobe_expected = ~mask_low;
-      if (since_fire == longint'(COMMIT_PREP)) strobe_expected = mask_low;
+      if (since_fire == longint'(COMMIT_PREP) - 2) strobe_expected = ~mask_low;
+      if (since_fire == longint'(COMMIT_PREP) - 1) strobe_expected = mask_low;
       if (since_fire == landing) commit_mask_expected = ~mask_low;
       if (since_fire == landing + 1) commit_mask_expected = mask_low;
       landed_expected = since_fire == landing + longint'(model_lane != 0);
@@ -389,9 +389,9 @@ module bdl_timebase_chk
     reference_strobe = '0;
     if (reference_fired && reference_since == reference_landing) reference_mask = ~reference_low;
     if (reference_fired && reference_since == reference_landing + 1) reference_mask = reference_low;
-    if (reference_fired && reference_since == 8'(COMMIT_PREP - 1))
+    if (reference_fired && reference_since == 8'(COMMIT_PREP - 2))
       reference_strobe = ~reference_low;
-    if (reference_fired && reference_since == 8'(COMMIT_PREP)) reference_strobe = reference_low;
+    if (reference_fired && reference_since == 8'(COMMIT_PREP - 1)) reference_strobe = reference_low;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -21,14 +21,13 @@ module bdl_trim_chk
     input logic             tb_fire,
     input logic [LANES-1:0] tb_trim_strobe_next,
 
-    input logic                      loop_trim_cmd_valid,
+    input logic          loop_trim_cmd_valid,
     // The error and sensitivity of a command are not checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input bdl_skew_cmd_t             loop_trim_cmd,
+    input bdl_skew_cmd_t loop_trim_cmd,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                      loop_trim_decide,
-    input logic          [LANES-1:0] loop_trim_strobe_next,
-    input logic                      loop_trim_restart,
+    input logic          loop_trim_decide,
+    input logic          loop_trim_restart,
 
     input logic [LANES-1:0]             trim_skewfir_c_wr,
     input logic [LANES-1:0][SKEW_W-1:0] trim_skewfir_c_val,
@@ -111,7 +110,9 @@ module bdl_trim_chk
   logic settle_check;
   logic [LANES-1:0] code_match;
   logic [LANES-1:0] coef_match;
-  logic [LANES-1:0] strobe_source;
+  logic [2:1] decide_delay;
+  logic [LANES-1:0] request_expected;  // the port strobes the lane on the next cycle
+  logic [LANES-1:0] request_held;
   logic [LANES-1:0] dtc_match;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -125,6 +126,7 @@ module bdl_trim_chk
       limit_seen <= 1'b0;
       q_step_expected <= Q_DEFAULT;
       strobe_due <= '0;
+      request_held <= '0;
       for (int k = 0; k < LANES; k++) begin
         code_expected[k] <= 0;
         coef_expected[k] <= 0;
@@ -194,7 +196,9 @@ module bdl_trim_chk
         limit_seen <= limit_seen | trim_regs_int_limit;
       end
 
-      strobe_due <= (strobe_due & ~dtc_update) | (tb_fire ? regs_dirty_dtc : '0) | step_expected;
+      strobe_due <= (strobe_due & ~request_expected) | (tb_fire ? regs_dirty_dtc : '0) |
+          step_expected;
+      request_held <= request_expected;
       for (int k = 0; k < LANES; k++) begin
         if (step_expected[k]) strobe_code[k] <= code_after[k];
       end
@@ -210,8 +214,7 @@ module bdl_trim_chk
     for (int k = 0; k < LANES; k++) begin
       code_match[k] = int'($signed(trim_regs_q[k])) == code_expected[k];
       coef_match[k] = int'($signed(trim_regs_c[k])) == coef_expected[k];
-      strobe_source[k] = clock == 1 ||
-          (strobe_due[k] && (tb_trim_strobe_next[k] || loop_trim_strobe_next[k]));
+      request_expected[k] = strobe_due[k] && (tb_trim_strobe_next[k] || decide_delay[1]);
       dtc_match[k] = int'($signed(dtc_code[k*DTC_W+:DTC_W])) ==
           (dtc_update[k] && clock != 1 ? strobe_code[k] : strobed_code[k]);
     end
@@ -255,7 +258,6 @@ module bdl_trim_chk
   int code_held[LANES];
   int coef_held[LANES];
   logic [LANES-1:0] strobe_owed;  // a stepped lane not yet strobed
-  logic [2:1] decide_delay;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -466,12 +468,12 @@ module bdl_trim_chk
     )) == coef_expected[k]);
 
     // DTC PORT
-    a_dtc_source :
-    assert property (@(posedge clk) disable iff (!rst_n) dtc_update[k] |-> strobe_source[k]);
-
-    a_dtc_requested :
+    // A commit strobe is requested two cycles before E_(n - L_apply) and a
+    // handover strobe on the cycle after its decision, one cycle ahead of
+    // the port.
+    a_dtc_strobe :
     assert property (@(posedge clk) disable iff (!rst_n)
-      strobe_due[k] && tb_trim_strobe_next[k] |-> dtc_update[k]);
+      clock >= 2 |-> dtc_update[k] == request_held[k]);
 
     a_dtc_code :
     assert property (@(posedge clk) disable iff (!rst_n) clock >= 1 |-> dtc_match[k]);

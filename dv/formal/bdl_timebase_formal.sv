@@ -206,10 +206,11 @@ module bdl_timebase_formal
     if (fired && since_fire == landing) expect_mask = lanes_high;
     if (fired && since_fire == landing + 1'b1) expect_mask = lanes_low;
 
-    // Requests one cycle ahead of E_(n - L_apply) and E_(n + 1 - L_apply)
+    // Requests two cycles ahead of E_(n - L_apply) and E_(n + 1 - L_apply),
+    // because the DTC port flops sit between them and the pins
     expect_strobe = '0;
-    if (fired && since_fire == 8'(COMMIT_PREP - 1)) expect_strobe = lanes_high;
-    if (fired && since_fire == 8'(COMMIT_PREP)) expect_strobe = lanes_low;
+    if (fired && since_fire == 8'(COMMIT_PREP - 2)) expect_strobe = lanes_high;
+    if (fired && since_fire == 8'(COMMIT_PREP - 1)) expect_strobe = lanes_low;
   end
 
   // Landing is timed from F in cycles, because a commit that has fired

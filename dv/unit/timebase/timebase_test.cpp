@@ -126,8 +126,9 @@ class Reference {
       const uint16_t low = uint16_t((1u << f_) - 1);
       const uint16_t high = uint16_t(~low);
       const uint64_t land = uint64_t(cfg.l_apply) + kPrep;
-      if (since_fire_ == kPrep - 1) out.strobe_next = high;
-      if (since_fire_ == kPrep) out.strobe_next = low;
+      // The request leads the DTC port flops, which lead the load edge
+      if (since_fire_ == kPrep - 2) out.strobe_next = high;
+      if (since_fire_ == kPrep - 1) out.strobe_next = low;
       if (since_fire_ == land) out.commit_mask = high;
       if (since_fire_ == land + 1) out.commit_mask = low;
       if (since_fire_ == land + (f_ != 0 ? 1 : 0)) {

@@ -507,6 +507,17 @@ module bdl_trim_chk
       loop_trim_cmd_valid
   ) && !trim_busy);
 
+  // FIRING AGAINST HANDOVERS
+  // On a firing cycle the trim takes only the commit's lanes into its
+  // pending strobes, so a handover step decided there, or a strobe requested
+  // there, would be lost. The schedule keeps them apart: it stops 1024
+  // cycles before F, and no update decided after the stop lands.
+  a_fire_no_handover_step :
+  assert property (@(posedge clk) disable iff (!rst_n) tb_fire |-> step_expected == '0);
+
+  a_fire_no_strobe_request :
+  assert property (@(posedge clk) disable iff (!rst_n) tb_fire |-> request_expected == '0);
+
   // RESET STROBE
   a_no_strobe_at_e0 :
   assert property (@(posedge clk) disable iff (!rst_n) clock == 0 |-> dtc_update == '0);

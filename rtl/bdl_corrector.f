@@ -11,6 +11,7 @@ bdl_loop_eval.sv
 bdl_loop_integrator.sv
 bdl_loop_seq.sv
 bdl_loop.sv
+bdl_trim_seek.sv
 bdl_trim.sv
 bdl_regs_cfg.sv
 bdl_regs_status.sv

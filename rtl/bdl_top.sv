@@ -337,6 +337,7 @@ module bdl_top
       .loop_trim_cmd_valid   (loop_trim_cmd_valid),
       .loop_trim_cmd         (loop_trim_cmd),
       .loop_trim_decide      (loop_trim_decide),
+      .loop_tb_win_start_next(loop_tb_win_start_next),
       .loop_trim_strobe_next (loop_trim_strobe_next),
       .loop_trim_restart     (loop_trim_restart),
       .trim_skewfir_c_wr     (trim_skewfir_c_wr),

@@ -23,11 +23,15 @@ module bdl_trim
     input logic [LANES-1:0] tb_trim_strobe_next,
 
     input logic loop_trim_cmd_valid,
-    // The error and sensitivity of a command are not used in statistics mode
+    // The corrector reads the step of a command, trim-only its error and SENS
     /* verilator lint_off UNUSEDSIGNAL */
     input bdl_skew_cmd_t loop_trim_cmd,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic loop_trim_decide,
+    // Only trim-only reads the window start
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic loop_tb_win_start_next,
+    /* verilator lint_on UNUSEDSIGNAL */
     // The loop's strobe comes a cycle too late for the port flops, so the
     // trim times handover strobes from the decision and leaves it unused
     /* verilator lint_off UNUSEDSIGNAL */
@@ -160,6 +164,16 @@ module bdl_trim
   logic [LANES-1:0] handover_refuse;
   coef_t [LANES-1:0] handover_coef;
   code_t [LANES-1:0] handover_code;
+
+  // TRIM-ONLY SKEW LOOP
+  logic seek_write;
+  code_t [LANES-1:0] seek_code_next;
+  logic [LANES-1:0] seek_moved;
+  logic seek_refuse;
+  // Read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic seek_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // DTC PORT
   logic init_seen;
@@ -427,6 +441,39 @@ module bdl_trim
     end
   end
 
+  // TRIM-ONLY SKEW LOOP
+  // A commit or restart returns its lanes to seek when it writes them.
+  if (TRIM_ONLY) begin : g_seek
+    bdl_trim_seek #(
+        .ERR_W ($bits(loop_trim_cmd.err)),
+        .SENS_W($bits(loop_trim_cmd.sens))
+    ) u_seek (
+        .clk                (clk),
+        .rst_n              (rst_n),
+        .regs_trim_hold     (regs_cal_cfg.trim_hold),
+        .loop_seek_cmd_valid(loop_trim_cmd_valid && !loop_trim_cmd.recentre),
+        .loop_seek_cmd_lane (loop_trim_cmd.lane),
+        .loop_seek_cmd_err  (loop_trim_cmd.err),
+        .loop_seek_cmd_sens (loop_trim_cmd.sens),
+        .loop_seek_decide   (loop_trim_decide),
+        .loop_seek_win_start(loop_tb_win_start_next),
+        .seek_kill          (tb_fire || loop_trim_restart),
+        .seek_lane_reset    (write_lanes_s3),
+        .seek_code_now      (code),
+        .seek_write         (seek_write),
+        .seek_code_next     (seek_code_next),
+        .seek_moved         (seek_moved),
+        .seek_refuse        (seek_refuse),
+        .seek_busy          (seek_busy)
+    );
+  end else begin : g_no_seek
+    assign seek_write = 1'b0;
+    assign seek_code_next = code;
+    assign seek_moved = '0;
+    assign seek_refuse = 1'b0;
+    assign seek_busy = 1'b0;
+  end
+
   // TRIM STATE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -448,6 +495,8 @@ module bdl_trim
         end else if (handover_step[k]) begin
           code[k] <= handover_code[k];
           coef[k] <= handover_coef[k];
+        end else if (seek_write) begin
+          code[k] <= seek_code_next[k];
         end else if (apply_valid && apply_lane == LANE_W'(k)) begin
           {coef[k], fraction[k]} <= apply_result;
         end
@@ -464,7 +513,7 @@ module bdl_trim
     end else begin
       trim_skewfir_c_wr <= loop_trim_decide ? '1 : (calc_s3 && calc_commit) ? commit_lanes : '0;
       trim_regs_int_limit <= |(clamp_s3 & write_lanes_s3) || (apply_valid && apply_clamp);
-      trim_regs_trim_limit <= |handover_refuse;
+      trim_regs_trim_limit <= |handover_refuse || seek_refuse;
     end
   end
 
@@ -488,7 +537,7 @@ module bdl_trim
       init_seen <= 1'b1;
       decide_delayed <= loop_trim_decide;
       if (tb_fire) strobe_due <= strobe_due | regs_dirty_dtc;
-      else strobe_due <= (strobe_due & ~strobe_request) | handover_step;
+      else strobe_due <= (strobe_due & ~strobe_request) | handover_step | seek_moved;
       dtc_update <= {LANES{!init_seen}} | strobe_request;
     end
   end

@@ -55,6 +55,7 @@ module bdl_trim_chk
     input logic signed [ LANES-1:0][TOTAL_W+SKEW_FRAC_W+3:0] moved,
     input logic        [ LANES-1:0]                          moved_valid,
     input logic                                              trim_busy,
+    input logic                                              seek_busy,
     input logic        [       2:0]                          recentre_state,  // 2 is the scan
     input logic        [LANE_W-1:0]                          recentre_lane
 );
@@ -113,6 +114,9 @@ module bdl_trim_chk
   logic [2:1] decide_delay;
   logic [LANES-1:0] request_expected;  // the port strobes the lane on the next cycle
   logic [LANES-1:0] request_held;
+  int code_before[LANES];
+  logic [LANES-1:0] seek_moved_seen;  // moved by a trim-only decision
+  logic [LANES-1:0] seek_step_small;
   logic [LANES-1:0] dtc_match;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -196,11 +200,13 @@ module bdl_trim_chk
         limit_seen <= limit_seen | trim_regs_int_limit;
       end
 
-      strobe_due <= (strobe_due & ~request_expected) | (tb_fire ? regs_dirty_dtc : '0) |
-          step_expected;
+      strobe_due <= ((strobe_due | seek_moved_seen) & ~request_expected) |
+          (tb_fire ? regs_dirty_dtc : '0) | step_expected;
       request_held <= request_expected;
       for (int k = 0; k < LANES; k++) begin
+        code_before[k] <= int'($signed(trim_regs_q[k]));
         if (step_expected[k]) strobe_code[k] <= code_after[k];
+        if (seek_moved_seen[k]) strobe_code[k] <= int'($signed(trim_regs_q[k]));
       end
 
       for (int k = 0; k < LANES; k++) begin
@@ -214,7 +220,12 @@ module bdl_trim_chk
     for (int k = 0; k < LANES; k++) begin
       code_match[k] = int'($signed(trim_regs_q[k])) == code_expected[k];
       coef_match[k] = int'($signed(trim_regs_c[k])) == coef_expected[k];
-      request_expected[k] = strobe_due[k] && (tb_trim_strobe_next[k] || decide_delay[1]);
+      seek_step_small[k] = int'($signed(trim_regs_q[k])) - code_before[k] <= (k == 0 ? 1 : 2) &&
+          int'($signed(trim_regs_q[k])) - code_before[k] >= (k == 0 ? -1 : -2);
+      seek_moved_seen[k] = TRIM_ONLY && decide_delay[1] &&
+          int'($signed(trim_regs_q[k])) != code_before[k];
+      request_expected[k] = (strobe_due[k] || seek_moved_seen[k]) &&
+          (tb_trim_strobe_next[k] || decide_delay[1]);
       dtc_match[k] = int'($signed(dtc_code[k*DTC_W+:DTC_W])) ==
           (dtc_update[k] && clock != 1 ? strobe_code[k] : strobed_code[k]);
     end
@@ -393,6 +404,13 @@ module bdl_trim_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     loop_trim_decide |-> !trim_busy && command_owed == '0 && !recentre_owed);
 
+  // TRIM-ONLY SKEW LOOP
+  a_seek_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) loop_trim_decide |-> !seek_busy);
+
+  a_seek_only_in_trim_only :
+  assert property (@(posedge clk) disable iff (!rst_n) !TRIM_ONLY |-> !seek_busy);
+
   a_no_skew_in_trim_only :
   assert property (@(posedge clk) disable iff (!rst_n) TRIM_ONLY |-> !trim_busy);
 
@@ -411,7 +429,13 @@ module bdl_trim_chk
     a_q_changes_on_commit_or_handover :
     assert property (@(posedge clk) disable iff (!rst_n) clock > 0 && trim_regs_q[k] != $past(
         trim_regs_q[k]
-    ) |-> (commit_open && !settle_check) || handover_check);
+    ) |-> (commit_open && !settle_check) || handover_check || (TRIM_ONLY && decide_delay[1]));
+
+    // A lane steps by one at most and the re-centering moves every code by
+    // one at most, and lane 0 only re-centres.
+    a_seek_step_size :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      TRIM_ONLY && decide_delay[1] && !commit_open |-> seek_step_small[k]);
 
     // SKEW COMMANDS AND HANDOVERS
     a_command_result :
@@ -514,6 +538,9 @@ module bdl_trim_chk
   // cycles before F, and no update decided after the stop lands.
   a_fire_no_handover_step :
   assert property (@(posedge clk) disable iff (!rst_n) tb_fire |-> step_expected == '0);
+
+  a_fire_no_decision :
+  assert property (@(posedge clk) disable iff (!rst_n) tb_fire |-> !loop_trim_decide);
 
   a_fire_no_strobe_request :
   assert property (@(posedge clk) disable iff (!rst_n) tb_fire |-> request_expected == '0);

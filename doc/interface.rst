@@ -17,10 +17,11 @@ Two variants are built from one source tree with the top-level parameter
 * trim-only (``TRIM_ONLY = 1``) has no skew filter, corrects skew through the
   DTCs alone, and has a latency of 6 cycles
 
-In this release the skew loop runs in statistics mode in the corrector, with
-automatic trim handovers. The out-of-band statistics and mode, the skew loop
-of trim-only and the snapshot buffer are not built. Their registers and fields
-are listed where they exist and their behaviour in this release is stated.
+In this release the skew loop runs in statistics mode in both variants, with
+automatic trim handovers in the corrector and the DTC codes alone in
+trim-only. The out-of-band statistics and mode and the snapshot buffer are
+not built. Their registers and fields are listed where they exist and their
+behaviour in this release is stated.
 
 Ports
 -----
@@ -550,42 +551,74 @@ G_k >>> 12, and the skew coefficient c_k held by the trim.
 Skew loop
 ~~~~~~~~~
 
-The skew loop runs in the corrector, in statistics mode. Its integrators are
-the total skews T_k = q_k Q + c_k held by the trim, with the 12 fraction bits of
-c as the integrator fraction, so one integrator LSB is 2^-12 of a skew
-coefficient LSB.
+The skew loop runs in statistics mode in both variants. In the corrector it
+integrates the total skews T_k = q_k Q + c_k held by the trim, with the 12
+fraction bits of c as the integrator fraction, so one integrator LSB is 2^-12
+of a skew coefficient LSB. In trim-only it moves the DTC codes directly, as
+described under Trim-only skew loop.
 
-The error of lane k = 1 to 15 is D_k - D_{k+1}, where D_k is MSD_k and D_16 is
-MSD_0. A lane that samples late widens its gap to the lane before and narrows
-the one to the lane after, so sign = sgn(D_k - D_{k+1}) and a qualified lane is
-updated as T_k <- T_k - leak(T_k) + sign x 2^e, with the step, gear and leak of
-SKEW_STEP and SKEW_GEAR. Lane 0 is never driven by its own error.
+Skew error
+^^^^^^^^^^
 
-A lane k = 1 to 15 is qualified for the skew loop when SKEW_EN is set, the gain
-gear is final (as it stood before the window's own gain update) or GAIN_EN is
-clear, none of FRZ_POWER, FRZ_SENS, FRZ_PWR_SPREAD, FRZ_MEAN_SPREAD and FRZ_SAT
-holds, and lanes k-1, k and k+1 (lane 16 is lane 0) have OVR = 0. A gain error
-reads as a false skew in the MSD detector, so the skew loop waits for the gain
-loop to settle instead of running away with its coarse steps.
+D_k is MSD_k, which grows with the gap between lane k-1 and lane k (lane 0
+pairs with lane 15 of the previous beat). A lane sampled late by t widens its
+gap to the previous lane by t and narrows its gap to the next lane by t, so
+D_k rises and D_{k+1} falls. Summed from lane 1 to lane k, the deviations of
+the D from their mean telescope to a figure proportional to the skew of
+lane k against lane 0. For lanes k = 1 to 15:
 
-After the lane updates of a window in which the skew loop advanced, the
-midrange m = (max T + min T) >>> 1 over all sixteen lanes, in integrator
-units, is subtracted from every T_k. Then each lane's c is clamped to
-[-32768, 32767] around its present code, which sets INT_LIMIT when it acts.
+* Dm = (D_0 + D_1 + ... + D_15) >> 4, 56-bit unsigned (the sum takes 60 bits)
+* E_k = sum over i = 1 to k of (D_i - Dm), 60-bit signed
+
+E_k is exact. It cannot overflow, because abs(E_k) < 15 x 2^55, so no
+saturation is applied. E_k > 0 means that lane k samples late against lane 0
+and needs a larger T (a higher code). The errors can be formed serially, one
+lane a cycle, with no divider: one pass sums the sixteen D, and a second
+forms E_k = E_{k-1} + D_k - Dm from E_0 = 0.
+
+On every completed window the loop hands E_k and S_k (SENS_k) of lanes 1 to
+15 to the trim, together with the window's qualification.
+
+Qualification
+^^^^^^^^^^^^^
+
+The skew loop is qualified on a window when all of the following hold:
+
+* SKEW_EN is set, and in trim-only TRIM_EN is set as well
+* the gain gear is final (as it stood before the window's own gain update),
+  or GAIN_EN is clear
+* none of FRZ_OVR, FRZ_SAT, FRZ_POWER, FRZ_SENS, FRZ_PWR_SPREAD and
+  FRZ_MEAN_SPREAD holds
+
+Qualification covers lanes 1 to 15 together. Dm takes the MSD of every lane,
+so an overrange sample on any lane spoils the error of every lane, and so
+does a saturated accumulator. A gain error reads as a false skew in the MSD
+detector, so the skew loop waits for the gain loop to settle instead of
+running away with its coarse steps.
+
+A window on which the loop is not qualified changes nothing in it. No T or
+code moves, nothing leaks, the skew gear does not advance, there is no
+re-centering, and the per-lane state of the trim-only skew loop keeps its
+values. The handover of the corrector is decided on every update whatever
+the loop does.
+
+Corrector
+^^^^^^^^^
+
+On a qualified window every lane k = 1 to 15 is updated as
+T_k <- T_k - leak(T_k) + sgn(E_k) x 2^e, with the step, gear and leak of
+SKEW_STEP and SKEW_GEAR, and the loop advances its gear. Lane 0 is never
+driven by its own error.
+
+After the lane updates the midrange m = (max T + min T) >>> 1 over all
+sixteen lanes, in integrator units, is subtracted from every T_k. Then each
+lane's c is clamped to [-32768, 32767] around its present code, which sets
+INT_LIMIT when it acts.
 
 OOB_MODE has no effect in this release, and the loop always runs in
-statistics mode. In trim-only, SKEW_EN and TRIM_EN have no effect.
-
-Two rules are fixed for the parts still to be built:
-
-* In the corrector, out-of-band mode becomes the reset default of CAL_CTRL
-  once the out-of-band statistics exist, because statistics mode on broadband
-  noise leaves about 70 fs per lane after 2^21 samples.
-* In trim-only, the skew error of lane k is the running sum over i = 1 to k of
-  (D_i - Dm), with Dm = (sum of D_0 to D_15) >> 4. It is proportional to the
-  lane's skew against lane 0, whereas D_k - D_{k+1} only compares a lane with
-  its neighbours and lets a bowed skew profile settle with lanes far from
-  lane 0 once the code steps are coarse.
+statistics mode. In the corrector, out-of-band mode becomes the reset default
+of CAL_CTRL once the out-of-band statistics exist, because statistics mode on
+broadband noise leaves about 70 fs per lane after 2^21 samples.
 
 Trim
 ----
@@ -628,6 +661,125 @@ lane steps again on the next update.
 A skew update that is dropped by a schedule stop still moves T, but no
 handover is decided for it. The next update that lands decides handovers on
 the values it carries.
+
+Trim-only skew loop
+~~~~~~~~~~~~~~~~~~~
+
+In trim-only the DTC is the whole skew correction, so every code change is an
+uncompensated step of one DTC step (about 50 fs) at the output. The loop
+therefore moves a lane's code by at most one per update, toward the sign of
+its error, until the sign reverses. It then keeps whichever of the two codes
+gave the smaller error, and holds that code until the error has kept one sign
+for TRIM_HOLD windows. SKEW_STEP, SKEW_GEAR, TRIM_WIN and the handover are not
+used in trim-only.
+
+Each lane k = 1 to 15 holds the following state. Lane 0 has none, and its code
+moves only by re-centering and commits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - width
+     - meaning
+   * - phase
+     - 1
+     - seek or hold
+   * - valid
+     - 1
+     - a record is held
+   * - r
+     - 1
+     - the record belongs to code q + r, r = +1 or -1
+   * - e_r
+     - 60, signed
+     - E_k of the window recorded
+   * - s_r
+     - 56, unsigned
+     - S_k of the window recorded
+   * - run sign
+     - 1
+     - sign of E_k in the present run of windows
+   * - run count
+     - 8
+     - windows in the present run, saturating at 255
+
+Because the record is tied to the code next to the present one rather than to
+a code value, re-centering leaves every lane's state as it is.
+
+For a window with error e = E_k and sensitivity s, the window is *smaller*
+than the record when abs(e) s_r < abs(e_r) s, and has *grown past* it when
+abs(e) s_r > abs(e_r) s. Both products are exact unsigned values below 2^114.
+Cross-multiplying normalizes each error by its own S_k, so a change of signal
+level between the two windows does not decide the choice.
+
+Decision
+^^^^^^^^
+
+The loop decides on the decision cycle X - L_apply - 3 of the update that
+window j carries to X, from the E_k, S_k and qualification of window j. On a
+qualified window each lane k = 1 to 15, with g = sgn(E_k), does the following.
+
+In seek:
+
+* g = 0: nothing changes
+* no record is held, or g = -r (the error still points away from the
+  recorded code): record e and s, set r = -g and step q by g
+* g = r (the sign has reversed): the bracket is found between q and q + r.
+  If the window is smaller than the record or equal to it, the lane keeps q
+  and its record. Otherwise it steps q by g back to the recorded code, records
+  e and s, and sets r = -g. Either way it enters hold with the run count at 0.
+
+In hold, a window *counts* when g = -r, or when g = r and the window has grown
+past the record. A window that does not count clears the run count. A window
+that counts with g equal to the run sign increments the run count, and one
+with the other sign starts a new run with that sign and a count of 1. When
+the run count has then reached TRIM_HOLD (TRIM_HOLD = 0 acts as 1):
+
+* g = r: the lane steps q by g to the recorded code, records e and s, sets
+  r = -g and clears the run count. It stays in hold.
+* g = -r: the error points away from the bracket, so the lane steps q by g,
+  records e and s, sets r = -g, clears the run count and returns to seek.
+
+There is no magnitude test for a step away from the recorded code. When the
+skew has moved past the held code, away from the recorded one, the error at
+the held code is smaller than the recorded error, so such a test would never
+pass and the lane would stay behind.
+
+After the lane steps, the codes of all sixteen lanes are re-centred:
+
+* if max q + min q >= 2, every code decrements by one
+* if max q + min q <= -2, every code increments by one
+
+A lane step that would take q outside [-64, 63] is not taken. The lane keeps
+its code, phase and record, its run goes on counting, and TRIM_LIMIT is set.
+Re-centering never leaves the range, because a decrement needs
+min q >= -61 and an increment needs max q <= 62.
+
+Every lane whose code differs after the decision is strobed with its new code
+at E_{X - L_apply}, and the DTC applies it from X on, so each window is
+measured with one set of codes. The loop does not change c. ACT_TRIM reads
+q and c, and ACT_SKEW reads q Q + c, so T moves by Q with every code step. A
+code that moves for the update landing on X may read as old or new from the
+cycle after the last beat of window j to X, and reads new after X.
+
+Events
+^^^^^^
+
+* A window on which the loop is not qualified, or whose update is dropped
+  by a schedule stop, takes no decision. No code moves, and every lane's
+  state, run included, stays as it was.
+* A commit that lands a lane's SKEW or DTC returns that lane to seek with no
+  record and a run count of 0, on its landing cycle. Other commits leave the
+  state alone. A committed TRIM_HOLD applies from the next decision on.
+* Calibration restart on cycle t returns every lane to seek with no record
+  and a run count of 0, after any decision taken on t. The codes stay and are not strobed, and c is recomputed as
+  described under Calibration restart.
+* A hardware reset sets every code to 0, strobed at E_1, and every lane to
+  seek with no record.
+
+SKEW_EN and TRIM_EN must both be set for the loop to act. Clearing either
+holds every code and every lane's state.
 
 Commits
 -------

@@ -670,7 +670,8 @@ uncompensated step of one DTC step (about 50 fs) at the output. The loop
 therefore moves a lane's code by at most one per update, toward the sign of
 its error, until the sign reverses. It then keeps whichever of the two codes
 gave the smaller error, and holds that code until the error has kept one sign
-for TRIM_HOLD windows. SKEW_STEP, SKEW_GEAR, TRIM_WIN and the handover are not
+for TRIM_HOLD windows and has grown past the error recorded at the other
+code. SKEW_STEP, SKEW_GEAR, TRIM_WIN and the handover are not
 used in trim-only.
 
 Each lane k = 1 to 15 holds the following state. Lane 0 has none, and its code
@@ -730,21 +731,19 @@ In seek:
   and its record. Otherwise it steps q by g back to the recorded code, records
   e and s, and sets r = -g. Either way it enters hold with the run count at 0.
 
-In hold, a window *counts* when g = -r, or when g = r and the window has grown
-past the record. A window that does not count clears the run count. A window
-that counts with g equal to the run sign increments the run count, and one
-with the other sign starts a new run with that sign and a count of 1. When
-the run count has then reached TRIM_HOLD (TRIM_HOLD = 0 acts as 1):
+In hold, a window *counts* when g is not 0 and the window has grown past the
+record. A window that does not count clears the run count. A window that
+counts with g equal to the run sign increments the run count, and one with
+the other sign starts a new run with that sign and a count of 1. When the
+run count has then reached TRIM_HOLD (TRIM_HOLD = 0 acts as 1), the lane
+steps q by g, records e and s, sets r = -g, clears the run count and returns
+to seek. From there it goes on stepping while the error points away from the
+code it left, so it follows a skew that has moved past the next code.
 
-* g = r: the lane steps q by g to the recorded code, records e and s, sets
-  r = -g and clears the run count. It stays in hold.
-* g = -r: the error points away from the bracket, so the lane steps q by g,
-  records e and s, sets r = -g, clears the run count and returns to seek.
-
-There is no magnitude test for a step away from the recorded code. When the
-skew has moved past the held code, away from the recorded one, the error at
-the held code is smaller than the recorded error, so such a test would never
-pass and the lane would stay behind.
+A lane holds while its error stays inside the error recorded on the other
+side, so noise at the best code does not move it. A sign reversal that noise
+causes during seek can leave a lane one code from the best one until its
+error grows past the record.
 
 After the lane steps, the codes of all sixteen lanes are re-centred:
 

@@ -607,6 +607,7 @@ bool ModelState::land_commit(uint32_t* side) {
     const int gain = ((commit_.dirty_gain >> k) & 1u) ? commit_.gain[k] : active_gain_[k];
     const int skew = ((commit_.dirty_trim >> k) & 1u) ? commit_.skew[k] : active_skew_[k];
     set_active(k, ofs, gain, skew);
+    if ((commit_.dirty_trim >> k) & 1u) seek_[k] = SeekLane{};
   }
   *side |= kTuCommit;
   if (c != commit_.land_last) return true;

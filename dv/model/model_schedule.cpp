@@ -99,6 +99,7 @@ void ModelState::decide_updates() {
     if (update.decided || cycle + l_apply_ + 3 < update.land) continue;
     update.decided = true;
     hand_over(update, true);
+    seek_codes(update, true);
     for (int k = 0; k < kLanes; ++k) {
       update.ofs[k] = static_cast<int32_t>(ofs_integrator_[k] >> kIntegratorFraction);
       update.gain[k] = static_cast<int32_t>(gain_integrator_[k] >> kIntegratorFraction);
@@ -164,6 +165,7 @@ void ModelState::calibration_restart() {
   restart_gear(gain_gear_, kGainStep);
   restart_gear(skew_gear_, kSkewStep);
   previous_dm_held_ = false;
+  seek_.fill(SeekLane{});
 
   bool clamped = false;
   for (int k = 0; k < kLanes; ++k) {
@@ -350,12 +352,23 @@ void ModelState::run_loops(const CompletingWindow& window, uint64_t first, uint6
     }
   }
 
-  // Skew loop
-  const bool skew_frozen = frz_power || frz_sens || frz_pwr_spread || frz_mean_spread || frz_sat ||
-                           !skew_after_gain;
+  // Skew loop. Dm takes every lane, so any overrange freezes every lane.
+  const bool skew_frozen = frz_ovr || frz_power || frz_sens || frz_pwr_spread || frz_mean_spread ||
+                           frz_sat || !skew_after_gain;
   limit |= run_skew_loop(skew_frozen, window.last_beat + kTrimSettle, window.next_start);
+  const bool seek = trim_only && (cal_ctrl & 0xCu) == 0xCu && !skew_frozen;
+  const std::array<int64_t, kLanes> error = skew_errors();
   for (int i = 0; i < update_count_; ++i) {
-    if (updates_[i].land == window.next_start && !updates_[i].decided) hand_over(updates_[i], false);
+    PendingUpdate& update = updates_[i];
+    if (update.land != window.next_start || update.decided) continue;
+    if (trim_only) {
+      update.seek = seek;
+      update.error = error;
+      for (int k = 0; k < kLanes; ++k) update.sens[k] = bank_[k].sens;
+      seek_codes(update, false);
+    } else {
+      hand_over(update, false);
+    }
   }
 
   if (limit) status_.set_within(kStIntLimit, first, deadline, true, true);
@@ -368,19 +381,14 @@ bool ModelState::run_skew_loop(bool frozen, uint64_t first, uint64_t land) {
   std::array<int64_t, kLanes> total{};
   for (int k = 0; k < kLanes; ++k) total[k] = trim_total(k);
 
-  // Lane steps on the MSD either side
+  // Lane steps on the running-sum error
+  const std::array<int64_t, kLanes> error = skew_errors();
   const int leak_shift = static_cast<int>(config_field(kSkewStep, 16, 5));
-  bool advanced = false;
   for (int k = 1; k < kLanes; ++k) {
-    const int next = (k + 1) % kLanes;
-    if (bank_[k - 1].ovr != 0 || bank_[k].ovr != 0 || bank_[next].ovr != 0) continue;
-    const int sign = sign_of(bank_[k].msd - bank_[next].msd);
     const int64_t leak = leak_shift == 0 ? 0 : total[k] >> leak_shift;
-    total[k] = saturate(total[k] - leak + sign * (int64_t{1} << skew_gear_.exp),
+    total[k] = saturate(total[k] - leak + sign_of(error[k]) * (int64_t{1} << skew_gear_.exp),
                         kSkewIntegratorWidth, &limit);
-    advanced = true;
   }
-  if (!advanced) return false;
 
   // Re-centre, then keep c in range around the present code
   const auto [low, high] = std::minmax_element(total.begin(), total.end());
@@ -399,6 +407,113 @@ bool ModelState::run_skew_loop(bool frozen, uint64_t first, uint64_t land) {
     if (skew_gear_.exp > final_exp) --skew_gear_.exp;
   }
   return limit;
+}
+
+// Running sums of the MSD deviations, positive for a lane late against lane 0
+std::array<int64_t, kLanes> ModelState::skew_errors() const {
+  int64_t total = 0;
+  for (const LaneStats& lane : bank_) total += lane.msd;
+  const int64_t mean = total >> 4;
+
+  std::array<int64_t, kLanes> error{};
+  for (int k = 1; k < kLanes; ++k) error[k] = error[k - 1] + bank_[k].msd - mean;
+  return error;
+}
+
+// TRIM-ONLY SKEW LOOP
+
+// Decided on the decision cycle. The preview at the window's end only widens
+// the read-back masks.
+void ModelState::seek_codes(PendingUpdate& update, bool apply) {
+  if (!trim_only || !update.seek) return;
+
+  const int hold_windows = std::max(1, static_cast<int>(config_field(kTrimHold, 0, 8)));
+  std::array<SeekLane, kLanes> lanes = seek_;
+  std::array<int, kLanes> code{};
+  for (int k = 0; k < kLanes; ++k) code[k] = trim_q_[k];
+  bool refused = false;
+
+  // Lane steps
+  for (int k = 1; k < kLanes; ++k) {
+    SeekLane& lane = lanes[k];
+    const SeekLane before = lane;
+    const int64_t e = update.error[k];
+    const int64_t s = update.sens[k];
+    const int g = sign_of(e);
+    if (g == 0 && !lane.hold) continue;
+
+    using Wide = unsigned __int128;
+    const Wide present = static_cast<Wide>(e < 0 ? -e : e) * static_cast<uint64_t>(lane.sens);
+    const Wide recorded =
+        static_cast<Wide>(lane.error < 0 ? -lane.error : lane.error) * static_cast<uint64_t>(s);
+
+    int step = 0;
+    bool to_seek = false;
+    if (!lane.hold) {
+      if (!lane.valid || g == -lane.side) {
+        step = g;
+      } else {
+        lane.hold = true;
+        lane.run_count = 0;
+        if (present > recorded) step = g;
+        if (step == 0) continue;
+      }
+    } else {
+      const bool counts = g != 0 && present > recorded;
+      if (!counts) {
+        lane.run_count = 0;
+      } else if (g == lane.run_sign) {
+        lane.run_count = std::min(lane.run_count + 1, 255);
+      } else {
+        lane.run_sign = g;
+        lane.run_count = 1;
+      }
+      if (lane.run_count < hold_windows) continue;
+      step = g;
+      to_seek = true;
+    }
+
+    const int q = code[k] + step;
+    if (q < kDtcMin || q > kDtcMax) {
+      refused = true;
+      const SeekLane counted = lane;
+      lane = before;
+      if (before.hold) {
+        lane.run_sign = counted.run_sign;
+        lane.run_count = counted.run_count;
+      }
+      continue;
+    }
+    code[k] = q;
+    lane.valid = true;
+    lane.error = e;
+    lane.sens = s;
+    lane.side = -g;
+    lane.run_count = 0;
+    if (to_seek) lane.hold = false;
+  }
+
+  // Re-centring by one code
+  const auto [low, high] = std::minmax_element(code.begin(), code.end());
+  const int spread = *low + *high;
+  const int shift = spread >= 2 ? -1 : (spread <= -2 ? 1 : 0);
+  for (int& q : code) q += shift;
+
+  for (int k = 0; k < kLanes; ++k) {
+    if (code[k] == trim_q_[k]) continue;
+    if (!apply) {
+      note_trim_move(k, code[k], trim_c_[k], update.trim_from, update.land);
+      continue;
+    }
+    const int64_t fine = int64_t{trim_c_[k]} * kIntegratorOne + trim_fraction_[k];
+    move_trim(k, code[k], fine, update.trim_from, update.land);
+    update.stepped |= static_cast<uint16_t>(1u << k);
+    update.dtc[k] = code[k];
+  }
+  if (!apply) return;
+  seek_ = lanes;
+  if (update.stepped != 0) update.strobe = update.land - l_apply_;
+  if (refused) status_.set(kStTrimLimit);
 }
 
 // HANDOVER

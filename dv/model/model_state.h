@@ -178,6 +178,22 @@ struct PendingUpdate {
   LaneValues gain{};
   LaneValues skew{};
   LaneValues dtc{};
+
+  // Trim-only skew loop input from the window
+  bool seek = false;  // loop qualified
+  std::array<int64_t, kLanes> error{};
+  std::array<int64_t, kLanes> sens{};
+};
+
+// Bracket-and-hold state of one lane in trim-only
+struct SeekLane {
+  bool hold = false;
+  bool valid = false;
+  int side = 1;  // the record belongs to code q + side
+  int64_t error = 0;
+  int64_t sens = 0;
+  int run_sign = 1;
+  int run_count = 0;
 };
 
 // A completed window whose statistics are not yet in the readout bank
@@ -239,6 +255,8 @@ class ModelState {
   bool land_updates(bool commit_lands);
   void run_loops(const CompletingWindow& window, uint64_t first, uint64_t deadline);
   bool run_skew_loop(bool frozen, uint64_t first, uint64_t land);
+  std::array<int64_t, kLanes> skew_errors() const;
+  void seek_codes(PendingUpdate& update, bool apply);
   void hand_over(PendingUpdate& update, bool apply);
   void restart_gear(Gear& gear, ConfigReg step_reg);
   void count_event(int counter, uint32_t status_bit);
@@ -319,6 +337,7 @@ class ModelState {
   std::array<Ambiguity, kLanes> trim_ambiguity_{};
   std::array<Ambiguity, kLanes> skew_ambiguity_{};
   std::array<int8_t, kLanes> dtc_code_{};
+  std::array<SeekLane, kLanes> seek_{};
 
   // Loops
   std::array<int64_t, kLanes> ofs_integrator_{};

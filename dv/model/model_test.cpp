@@ -2,6 +2,8 @@
 // this test is only built when model.mk defines BDL_MODEL_TEST.
 #ifdef BDL_MODEL_TEST
 
+#include <array>
+#include <cmath>
 #include <cstdio>
 #include <functional>
 #include <string>
@@ -658,14 +660,12 @@ void test_trim_clamp(bool trim_only) {
 
 // SKEW LOOP AND HANDOVER
 
-// Beats alternate in sign, every lane at 100 codes except the ones given. A
-// lane-0 overrange in window 0 keeps lanes 1 and 15, whose errors straddle the
-// beat boundary, out of the skew loop and freezes offset and gain.
-void alternating_source(Bench& bench, const std::array<int, 16>& amplitude, uint64_t overrange) {
-  bench.source = [amplitude, overrange](uint64_t c, bdl::InBeat& in) {
+// Beats alternate in sign, each lane at its own amplitude. Every beat has an
+// even count in a window, so the means are zero.
+void alternating_source(Bench& bench, const std::array<int, 16>& amplitude) {
+  bench.source = [amplitude](uint64_t c, bdl::InBeat& in) {
     const int sign = (c % 2 == 0) ? 1 : -1;
     for (int k = 0; k < 16; ++k) in.code[k] = static_cast<int16_t>(sign * amplitude[k]);
-    if (c == overrange) in.ovr = 1;
   };
 }
 
@@ -675,11 +675,21 @@ std::array<int, 16> flat_amplitude() {
   return amplitude;
 }
 
+// Lanes 8 to 15 inverted and lane 7 at 104, so D_7 = 64^2 W, D_8 = 3264^2 W
+// and every other D is 0. Dm = 666112 W puts E_1 to E_7 below zero and E_8 to
+// E_15 above it.
+std::array<int, 16> split_amplitude() {
+  std::array<int, 16> amplitude{};
+  for (int k = 0; k < 16; ++k) amplitude[k] = k < 8 ? 100 : -100;
+  amplitude[7] = 104;
+  return amplitude;
+}
+
 // The skew loop waits for a final gain gear, so these cases run with GAIN_EN
 // clear. The commit restarts the schedule on the cycle after its landing,
 // which moves every window by the returned number of cycles.
-uint64_t gain_off(Bench& bench, int l_apply) {
-  bench.write(kCalCtrl, 0x0C0D);
+uint64_t gain_off(Bench& bench, int l_apply, uint32_t cal_ctrl = 0x0C0D) {
+  bench.write(kCalCtrl, cal_ctrl);
   const uint64_t land = commit_now(bench, l_apply);
   return land + 1 - 1024;
 }
@@ -688,14 +698,22 @@ uint32_t trim_word(int q, int c) {
   return (static_cast<uint32_t>(q) & 0xFFFFu) | (static_cast<uint32_t>(c) << 16);
 }
 
-// MSD_7 = MSD_8 = 64^2 W, so lane 6 steps down and lane 8 up by 2^24, the
-// midrange is 0, and both digital parts of 4096 hand over one code
-void test_skew_two_lanes(bool trim_only) {
+// First update beat after the given cycle
+uint64_t next_update(Bench& bench, uint64_t after) {
+  uint64_t c = after + 1;
+  for (;; ++c) {
+    bench.run_past(c);
+    if (bench.beat(c).tuser & kTuUpdate) return c;
+  }
+}
+
+// The corrector steps lanes 1 to 7 down and 8 to 15 up by 2^24, the midrange
+// is 0, and every digital part of 4096 hands over one code. Trim-only moves
+// the same codes directly and keeps c.
+void test_skew_running_sum(bool trim_only) {
   Bench bench(trim_only);
-  const std::string name = variant(bench) + " skew two lanes";
-  std::array<int, 16> amplitude = flat_amplitude();
-  amplitude[7] = 104;
-  alternating_source(bench, amplitude, 2000);
+  const std::string name = variant(bench) + " skew running sum";
+  alternating_source(bench, split_amplitude());
   bench.write(kLApply, 20);
   const uint64_t shift = gain_off(bench, 20);
 
@@ -703,51 +721,63 @@ void test_skew_two_lanes(bool trim_only) {
   const uint64_t land = 6083 + shift;
   bench.run_to(land - 1);
   const bdl::ApbResult before = bench.access(false, act_reg(6, 3));
-  expect_eq(before.rdata_mask, trim_only ? ~0u : ~(trim_word(0, 0) ^ trim_word(-1, -2586)),
+  const uint32_t moved6 = trim_only ? trim_word(-1, 0) : trim_word(-1, -2586);
+  expect_eq(before.rdata_mask, ~(trim_word(0, 0) ^ moved6),
             name + " ACT_TRIM lane 6 mask before landing");
   bench.run_to(land + 2);
-  expect_eq(bench.read(kStatus) & 0x1FFu, 1u << 3, name + " only FRZ_OVR holds");
-  expect_eq(bench.read(0x430), 1, name + " OVR_0");
+  expect_eq(bench.read(kStatus) & 0x3F8u, 0, name + " no freeze");
+  expect_eq(static_cast<long long>(bench.read64(stat_reg(0, 2))), 0, name + " MSD_0");
   expect_eq(static_cast<long long>(bench.read64(stat_reg(7, 2))), 16777216, name + " MSD_7");
-  expect_eq(static_cast<long long>(bench.read64(stat_reg(8, 2))), 16777216, name + " MSD_8");
+  expect_eq(static_cast<long long>(bench.read64(stat_reg(8, 2))), 43637538816LL, name + " MSD_8");
 
-  const std::array<int, 16> q = {0, 0, 0, 0, 0, 0, -1, 0, 1, 0, 0, 0, 0, 0, 0, 0};
-  const std::array<int, 16> c = {0, 0, 0, 0, 0, 0, -2586, 0, 2586, 0, 0, 0, 0, 0, 0, 0};
   for (int k = 0; k < 16; ++k) {
     const std::string lane = name + " lane " + std::to_string(k);
+    const int q = k == 0 ? 0 : (k < 8 ? -1 : 1);
+    const int c = trim_only ? 0 : q * 2586;
     const bdl::ApbResult trim = bench.access(false, act_reg(k, 3));
     expect_eq(trim.rdata_mask, ~0u, lane + " ACT_TRIM fixed after landing");
-    expect_eq(trim.rdata, trim_only ? 0 : trim_word(q[k], c[k]), lane + " ACT_TRIM");
+    expect_eq(trim.rdata, trim_word(q, c), lane + " ACT_TRIM");
   }
-  expect_eq(bench.read(act_reg(8, 2)), trim_only ? 0 : 4096, name + " ACT_SKEW lane 8");
+  expect_eq(bench.read(act_reg(8, 2)), trim_only ? 1510 : 4096, name + " ACT_SKEW lane 8");
 
   // Strobes at E_{X - L_apply} with the new codes
   for (uint64_t t = land - 4000; t < land + 2; ++t) {
-    const bool due = !trim_only && t == land - 20;
     const bdl::DtcDrive& drive = bench.dtc(t);
-    expect_eq(drive.update, due ? 0x0140 : 0, name + " strobe on " + std::to_string(t));
+    expect_eq(drive.update, t == land - 20 ? 0xFFFE : 0, name + " strobe on " + std::to_string(t));
   }
-  expect_eq(bench.dtc(land - 20).code[6], trim_only ? 0 : -1, name + " DTC code lane 6");
-  expect_eq(bench.dtc(land - 20).code[8], trim_only ? 0 : 1, name + " DTC code lane 8");
-  expect_eq(bench.dtc(land + 1).code[6], trim_only ? 0 : -1, name + " DTC code held");
+  expect_eq(bench.dtc(land - 20).code[6], -1, name + " DTC code lane 6");
+  expect_eq(bench.dtc(land - 20).code[8], 1, name + " DTC code lane 8");
+  expect_eq(bench.dtc(land + 1).code[0], 0, name + " DTC code lane 0");
+  if (!trim_only) return;
+
+  // The error keeps its sign, so trim-only goes on seeking one code an update
+  const uint64_t second = next_update(bench, land);
+  bench.run_past(second + 2);
+  for (uint64_t t = land + 1; t <= second; ++t) {
+    expect_eq(bench.dtc(t).update, t == second - 20 ? 0xFFFE : 0,
+              name + " second strobe on " + std::to_string(t));
+  }
+  expect_eq(bench.dtc(second - 20).code[3], -2, name + " lane 3 second code");
+  expect_eq(bench.dtc(second - 20).code[12], 2, name + " lane 12 second code");
+  expect_eq(bench.read(act_reg(12, 2)), 3020, name + " ACT_SKEW lane 12");
 }
 
-// Only lane 13 steps (-2^24), so the midrange -2^23 lifts every lane by 2048
-// and each lane then hands over one code towards its own sign
+// Every lane's error is below zero because only D_0 (lane 15 against the
+// next beat) is large, so lanes 1 to 15 step down by 2^24, the midrange
+// -2^23 lifts every lane by 2048, and each lane then hands over one code
+// towards its own sign
 void test_skew_recentre() {
   Bench bench(false);
   const std::string name = "skew re-centring";
-  std::array<int, 16> amplitude = flat_amplitude();
-  amplitude[14] = 104;
-  alternating_source(bench, amplitude, 3000);
+  alternating_source(bench, flat_amplitude());
   const uint64_t shift = gain_off(bench, 0);
   bench.run_to(6090 + shift);
 
   for (int k = 0; k < 16; ++k) {
     const std::string lane = name + " lane " + std::to_string(k);
-    const int total = k == 13 ? -2048 : 2048;
+    const int total = k == 0 ? 2048 : -2048;
     expect_eq(bench.read(act_reg(k, 2)), static_cast<uint32_t>(total), lane + " ACT_SKEW");
-    const uint32_t trim = k == 13 ? trim_word(-1, -538) : trim_word(1, 538);
+    const uint32_t trim = k == 0 ? trim_word(1, 538) : trim_word(-1, -538);
     expect_eq(bench.read(act_reg(k, 3)), trim, lane + " ACT_TRIM");
   }
   expect_eq(bench.dtc(6083 + shift).update, 0xFFFF, name + " every lane strobed");
@@ -756,24 +786,176 @@ void test_skew_recentre() {
   expect_eq(bench.read(kStatus) & 0x6u, 0, name + " no INT_LIMIT or TRIM_LIMIT");
 }
 
+// Any overrange freezes every lane of the skew loop, because Dm takes them all
+void test_skew_overrange(bool trim_only) {
+  Bench bench(trim_only);
+  const std::string name = variant(bench) + " skew overrange";
+  const std::array<int, 16> amplitude = split_amplitude();
+  bench.source = [amplitude](uint64_t c, bdl::InBeat& in) {
+    const int sign = (c % 2 == 0) ? 1 : -1;
+    for (int k = 0; k < 16; ++k) in.code[k] = static_cast<int16_t>(sign * amplitude[k]);
+    if (c == 4000) in.ovr = 1u << 11;
+  };
+  const uint64_t shift = gain_off(bench, 0);
+  bench.run_to(6083 + shift + 4);
+  expect_eq(bench.read(kStatus) & 0x8u, 0x8u, name + " FRZ_OVR");
+  for (int k = 0; k < 16; ++k) {
+    expect_eq(bench.read(act_reg(k, 3)), 0, name + " lane " + std::to_string(k) + " held");
+  }
+  for (uint64_t t = 2; t < 6083 + shift; ++t) {
+    expect_eq(bench.dtc(t).update, 0, name + " no strobe on " + std::to_string(t));
+  }
+}
+
+// TRIM-ONLY BRACKET AND HOLD
+
+// A tone sampled late by tau - q step on every lane, with one code worth
+// 0.004 of a sample period (556 fs) so that the error of a fraction of a step
+// is far above the quantization. The DTC applies a strobed code L_apply = 2 cycles on.
+class DelayedTone {
+ public:
+  explicit DelayedTone(Bench& bench) : bench_(bench) {
+    bench.source = [this](uint64_t c, bdl::InBeat& in) {
+      if (c >= 2) {
+        const bdl::DtcDrive& drive = bench_.dtc(c - 2);
+        for (int k = 0; k < 16; ++k) {
+          if ((drive.update >> k) & 1u) applied[k] = drive.code[k];
+        }
+      }
+      for (int k = 0; k < 16; ++k) {
+        const double t = 16.0 * static_cast<double>(c) + k + (tau[k] - applied[k]) * 0.004;
+        const double x = 1500.0 * std::sin(2.0 * 3.14159265358979 * 0.1234567 * t);
+        in.code[k] = static_cast<int16_t>(std::lround(x));
+      }
+    };
+  }
+
+  std::array<double, 16> tau{};  // in codes
+  std::array<int, 16> applied{};
+
+  int relative(int lane) const { return applied[lane] - applied[0]; }
+
+ private:
+  Bench& bench_;
+};
+
+// Runs updates and returns how many of them strobed a DTC
+int run_updates(Bench& bench, int count) {
+  int strobed = 0;
+  uint64_t from = bench.cycle();
+  for (int i = 0; i < count; ++i) {
+    const uint64_t land = next_update(bench, from);
+    bench.run_past(land + 4);
+    if (bench.dtc(land - 2).update != 0) ++strobed;
+    from = land;
+  }
+  return strobed;
+}
+
+// Lane 5 is 10.3 codes late, so it seeks up, holds at 10 (error 0.3 against
+// 0.7 at 11) and stays. Moved to 11.9 it steps to 11 once the error has grown
+// past the one recorded at 11 for TRIM_HOLD windows, seeks on to 12 and holds
+// there (0.1 against 0.9).
+void test_trim_bracket() {
+  Bench bench(true);
+  const std::string name = "trim-only bracket";
+  DelayedTone tone(bench);
+  tone.tau[5] = 10.3;
+  bench.write(kLApply, 2);
+  gain_off(bench, 2, 0x0C0C);
+
+  run_updates(bench, 20);
+  expect_eq(tone.relative(5), 10, name + " lane 5 settles at 10");
+  for (int k = 1; k < 16; ++k) {
+    if (k != 5) expect_eq(tone.relative(k), 0, name + " lane " + std::to_string(k) + " at 0");
+  }
+  expect_eq(run_updates(bench, 30), 0, name + " no strobe once settled");
+  expect_eq(tone.relative(5), 10, name + " lane 5 still at 10");
+  expect_eq(static_cast<int32_t>(bench.read(act_reg(5, 2))), tone.applied[5] * 1510,
+            name + " ACT_SKEW is q Q");
+
+  // Jump to 11.9: four windows at 10, then one each at 11 and 12
+  tone.tau[5] = 11.9;
+  std::vector<int> path;
+  for (int i = 0; i < 20; ++i) {
+    run_updates(bench, 1);
+    path.push_back(tone.relative(5));
+  }
+  expect_eq(path[2], 10, name + " lane 5 holds 10 for three more windows");
+  expect_eq(path[3], 11, name + " lane 5 steps to 11 on the fourth");
+  expect_eq(path[4], 12, name + " lane 5 seeks on to 12");
+  expect_eq(path.back(), 12, name + " lane 5 stays at 12");
+
+  // A DTC commit returns the lane to seek, which climbs back
+  const int code = tone.applied[5];
+  bench.write(dtc_reg(5), static_cast<uint32_t>(code - 3) & 0x7Fu);
+  commit_now(bench, 2);
+  run_updates(bench, 2);
+  expect_eq(tone.relative(5), 12 - 3 + 2, name + " lane 5 seeks one code an update");
+  run_updates(bench, 5);
+  expect_eq(tone.relative(5), 12, name + " lane 5 back at 12 after the commit");
+
+  // Calibration restart keeps every code and strobes nothing
+  const std::array<int, 16> held = tone.applied;
+  expect(bench.write(kCtrl, 1), name + " restart accepted");
+  const uint64_t restart = bench.last_cycle;
+  bench.run_past(restart + 1030);
+  for (uint64_t t = restart; t < restart + 1030; ++t) {
+    expect_eq(bench.dtc(t).update, 0, name + " no strobe after restart on " + std::to_string(t));
+  }
+  expect(tone.applied == held, name + " codes kept by the restart");
+  run_updates(bench, 6);
+  expect_eq(tone.relative(5), 12, name + " lane 5 at 12 after the restart");
+}
+
+// The split pattern never reverses, so lanes 8 to 15 seek up to +63 and lanes
+// 1 to 7 down to -64. The next steps are refused with TRIM_LIMIT. With
+// TRIM_EN clear nothing moves at all.
+void test_trim_limits() {
+  Bench bench(true);
+  const std::string name = "trim-only code limits";
+  alternating_source(bench, split_amplitude());
+  gain_off(bench, 0);
+  uint64_t land = next_update(bench, bench.cycle());
+  for (int i = 1; i < 63; ++i) land = next_update(bench, land);
+  bench.run_past(land + 2);
+  expect_eq(bench.dtc(land).code[9], 63, name + " lane 9 at +63");
+  expect_eq(bench.dtc(land).code[2], -63, name + " lane 2 at -63");
+  expect_eq(bench.read(kStatus) & 0x4u, 0, name + " no TRIM_LIMIT yet");
+
+  land = next_update(bench, land);
+  bench.run_past(land + 2);
+  expect_eq(bench.dtc(land).update, 0x00FE, name + " only lanes 1 to 7 strobed");
+  expect_eq(bench.dtc(land).code[2], -64, name + " lane 2 at -64");
+  expect_eq(bench.read(kStatus) & 0x4u, 0x4u, name + " TRIM_LIMIT");
+  bench.write(kStatus, 0x4u);
+  land = next_update(bench, land);
+  bench.run_past(land + 2);
+  expect_eq(bench.dtc(land).update, 0, name + " no strobe at both limits");
+  expect_eq(bench.read(kStatus) & 0x4u, 0x4u, name + " TRIM_LIMIT again");
+  expect_eq(bench.read(act_reg(9, 3)), trim_word(63, 0), name + " lane 9 ACT_TRIM");
+
+  Bench off(true);
+  alternating_source(off, split_amplitude());
+  const uint64_t shift = gain_off(off, 0, 0x0C05);
+  off.run_past(3 * 6083 + shift);
+  for (uint64_t t = 2; t < 3 * 6083 + shift; ++t) {
+    expect_eq(off.dtc(t).update, 0, name + " TRIM_EN clear, no strobe on " + std::to_string(t));
+  }
+  expect_eq(off.read(act_reg(9, 3)), 0, name + " TRIM_EN clear, lane 9 held");
+}
+
 // Lane 8 starts at q = -20 and c = 32000 (T = 1800) with TRIM_EN clear. It
-// steps to 5896 and lane 6 to -4096, the midrange 900 comes off, and lane 8
-// wants c = 4996 + 30200, which clamps.
+// steps to 5896 and lanes 1 to 7 to -4096, the midrange 900 comes off, and
+// lane 8 wants c = 4996 + 30200, which clamps.
 void test_skew_clamp_limit() {
   Bench bench(false);
   const std::string name = "skew c clamp";
-  std::array<int, 16> amplitude = flat_amplitude();
-  amplitude[7] = 104;
-  uint64_t restart = ~0ull;
-  bench.source = [&](uint64_t c, bdl::InBeat& in) {
-    const int sign = (c % 2 == 0) ? 1 : -1;
-    for (int k = 0; k < 16; ++k) in.code[k] = static_cast<int16_t>(sign * amplitude[k]);
-    if (c == restart + 100) in.ovr = 1;
-  };
+  alternating_source(bench, split_amplitude());
   bench.write(kCalCtrl, 0x0C05);
   bench.write(skew_reg(8), 1800);
   bench.write(dtc_reg(8), static_cast<uint32_t>(-20));
-  restart = commit_now(bench, 0) + 1;
+  const uint64_t restart = commit_now(bench, 0) + 1;
   bench.run_to(restart + 10);
   expect_eq(bench.read(act_reg(8, 3)), trim_word(-20, 32000), name + " ACT_TRIM after commit");
   expect_eq(bench.read(kStatus) & 0x2u, 0, name + " no INT_LIMIT from the commit");
@@ -881,11 +1063,14 @@ int main() {
     test_restart_discard(trim_only, 5200);
     test_commit_stop(trim_only);
     test_trim_clamp(trim_only);
-    test_skew_two_lanes(trim_only);
+    test_skew_running_sum(trim_only);
+    test_skew_overrange(trim_only);
     test_handover(trim_only);
     test_handover_refused(trim_only);
   }
   test_skew_recentre();
+  test_trim_bracket();
+  test_trim_limits();
   test_skew_clamp_limit();
   test_skew_filter();
   test_skew_clamp();

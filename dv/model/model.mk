@@ -15,3 +15,16 @@ $(MODEL_TEST): $(MODEL_SRC) $(MODEL_HDR) dv/model/model_test.cpp dv/model/model.
 .PHONY: model-test
 model-test: $(MODEL_TEST)
 	$(MODEL_TEST)
+
+# Acquisition runs of the model on the testbench's sub-ADC and DTC models,
+# used to choose the reset gears: make model-acquire ACQUIRE_ARGS="trim_only seed=3"
+MODEL_ACQUIRE := $(MODEL_DIR)/model_acquire
+ACQUIRE_ARGS ?=
+
+$(MODEL_ACQUIRE): $(MODEL_SRC) $(MODEL_HDR) dv/tb/adc.cpp dv/tb/adc.h dv/model/model.mk
+	@mkdir -p $(MODEL_DIR)
+	$(MODEL_CXX) $(MODEL_CXXFLAGS) -DBDL_MODEL_ACQUIRE -Idv/model -Idv/tb -o $@ $(MODEL_SRC) dv/tb/adc.cpp
+
+.PHONY: model-acquire
+model-acquire: $(MODEL_ACQUIRE)
+	$(MODEL_ACQUIRE) $(ACQUIRE_ARGS)

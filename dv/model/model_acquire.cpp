@@ -1,0 +1,255 @@
+// The testbench build compiles every source in this folder, so this driver is
+// only built when model.mk defines BDL_MODEL_ACQUIRE.
+#ifdef BDL_MODEL_ACQUIRE
+
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <string>
+#include <vector>
+
+#include "adc.h"
+#include "bdl_model.h"
+#include "bdl_model_lag.h"
+
+namespace {
+
+constexpr double kSkewUnit = tb::kSamplePeriod / 4194304.0;  // seconds per c LSB
+constexpr uint32_t kTuUpdate = 1u << 18;
+constexpr uint16_t kCommitCtrl = 0x058;
+constexpr double kOffsetDone = 0.25;  // LSB spread
+constexpr double kGainDone = 2e-4;    // relative spread
+constexpr double kSkewDone = 10.0;    // fs rms
+
+double coherent(double freq_hz) {
+  long bin = std::lround(freq_hz / tb::kSampleRate * 65536);
+  if (bin % 2 == 0) bin += 1;
+  return static_cast<double>(bin) * tb::kSampleRate / 65536;
+}
+
+int32_t sign_extend(uint32_t value, int width) {
+  const uint32_t sign = 1u << (width - 1);
+  return static_cast<int32_t>(((value & ((1u << width) - 1)) ^ sign) - sign);
+}
+
+struct Options {
+  bool trim_only = false;
+  uint64_t seed = 1;
+  int windows = 400;
+  double freq_hz = 1.3e9;
+  bool at_limits = false;
+  bool bowed = false;
+  bool trace = false;
+  std::vector<std::pair<uint16_t, uint32_t>> writes;  // committed before the run
+};
+
+// DRIVER
+// Runs the model on the sub-ADC and DTC models of the testbench. A strobe
+// that the model drives for input cycle c reaches the DTC model from c + 1
+// on when L_apply is 0, one beat late, because the model takes the input of
+// a cycle before it gives its strobes.
+class Driver {
+ public:
+  explicit Driver(const Options& options)
+      : options_(options), adc_(options.seed), model_(options.trim_only), random_(options.seed) {
+    dtc_.reset(random_);
+  }
+
+  tb::AdcBank& adc() { return adc_; }
+
+  void step() {
+    dtc_.advance(cycle_);
+    bdl::InBeat in;
+    adc_.sample(cycle_, dtc_, in);
+    bdl::DtcDrive drive;
+    const bdl::OutBeat out = model_.cycle(in, &drive);
+    for (int k = 0; k < tb::kLanes; ++k) {
+      if ((drive.update >> k) & 1u) dtc_.strobe(k, drive.code[k], cycle_, std::max(l_apply_, 1));
+    }
+    if ((out.tuser & kTuUpdate) && cycle_ >= 16) ++updates_;
+    ++cycle_;
+  }
+
+  uint32_t access(bool write, uint16_t addr, uint32_t data = 0) {
+    bdl::ApbAccess request;
+    request.write = write;
+    request.addr = addr;
+    request.wdata = data;
+    const bdl::ApbResult result = model_.apb(request);
+    if (result.slverr) {
+      std::fprintf(stderr, "PSLVERR at 0x%03x\n", addr);
+      std::exit(2);
+    }
+    step();
+    return result.rdata;
+  }
+
+  void commit_now() {
+    access(true, kCommitCtrl, 2);
+    for (int i = 0; i < 1024 + l_apply_ + 8 + 64; ++i) step();
+  }
+
+  void next_update() {
+    const uint64_t seen = updates_;
+    while (updates_ == seen) step();
+    for (int i = 0; i < 24; ++i) step();
+  }
+
+  // Sampling instant of each lane after the DTC and c, mean removed, fs
+  double skew_rms(std::array<double, tb::kLanes>* out) {
+    std::array<double, tb::kLanes> residual{};
+    double mean = 0.0;
+    for (int k = 0; k < tb::kLanes; ++k) {
+      const uint32_t trim = access(false, static_cast<uint16_t>(0x20C + 16 * k));
+      const int c = options_.trim_only ? 0 : sign_extend(trim >> 16, 16);
+      residual[k] = (adc_.timing_error(k, dtc_.code(k)) - c * kSkewUnit) * 1e15;
+      mean += residual[k] / tb::kLanes;
+    }
+    double sum = 0.0;
+    for (double& value : residual) {
+      value -= mean;
+      sum += value * value;
+    }
+    if (out != nullptr) *out = residual;
+    return std::sqrt(sum / tb::kLanes);
+  }
+
+  // Offset spread in LSB and gain spread, relative
+  void offset_gain(double* offset_spread, double* gain_spread) {
+    std::array<double, tb::kLanes> offset{}, gain{};
+    for (int k = 0; k < tb::kLanes; ++k) {
+      const int ofs = sign_extend(access(false, static_cast<uint16_t>(0x200 + 16 * k)), 12);
+      const int g = sign_extend(access(false, static_cast<uint16_t>(0x204 + 16 * k)), 16);
+      const double corrected = 1.0 + g * 0x1.0p-20;
+      offset[k] = (adc_.lane[k].offset_lsb - ofs / 16.0) * corrected;
+      gain[k] = (1.0 + adc_.lane[k].gain) * corrected;
+    }
+    *offset_spread = *std::max_element(offset.begin(), offset.end()) -
+                     *std::min_element(offset.begin(), offset.end());
+    *gain_spread = (*std::max_element(gain.begin(), gain.end()) -
+                    *std::min_element(gain.begin(), gain.end())) / gain[0];
+  }
+
+  uint64_t cycle() const { return cycle_; }
+  int code(int lane) const { return dtc_.code(lane); }
+
+ private:
+  const Options& options_;
+  tb::AdcBank adc_;
+  tb::DtcModel dtc_;
+  bdl::Model model_;
+  tb::Random random_;
+  uint64_t cycle_ = 0;
+  uint64_t updates_ = 0;
+  int l_apply_ = 0;
+};
+
+// MISMATCH
+// As the skew tests of the testbench: offsets to 20 LSB, gains to 2 % with
+// lane 0 at +2 % and lane 9 at -2 %, skews to 2 ps with lane 0 at +2 ps and
+// lane 6 at -2 ps, DTC steps off by up to 3 %
+void inject(tb::AdcBank& adc, const Options& options) {
+  tb::Random random(options.seed * 7919 + 17);
+  auto draw = [&](double limit) {
+    if (!options.at_limits) return random.uniform(-limit, limit);
+    return random.chance(0.5) ? limit : -limit;
+  };
+  for (int k = 0; k < tb::kLanes; ++k) {
+    tb::LaneErrors& lane = adc.lane[k];
+    lane.offset_lsb = draw(20.0);
+    lane.gain = draw(0.02);
+    lane.skew_fs = options.bowed ? 20.0 * k * (16 - k) : draw(2000.0);
+    lane.dtc_step_error = random.uniform(-0.03, 0.03);
+    lane.noise_rms = 0.3;
+  }
+  adc.lane[0].gain = 0.02;
+  adc.lane[9].gain = -0.02;
+  if (!options.bowed) {
+    adc.lane[0].skew_fs = 2000.0;
+    adc.lane[6].skew_fs = -2000.0;
+  }
+  adc.tones = {{coherent(options.freq_hz), -1.0, 0.0}};
+  adc.prepare();
+}
+
+Options parse(int argc, char** argv) {
+  Options options;
+  for (int i = 1; i < argc; ++i) {
+    const std::string arg = argv[i];
+    const size_t equals = arg.find('=');
+    const std::string key = arg.substr(0, equals);
+    const std::string value = equals == std::string::npos ? "" : arg.substr(equals + 1);
+    if (key == "trim_only") {
+      options.trim_only = true;
+    } else if (key == "seed") {
+      options.seed = std::stoull(value);
+    } else if (key == "windows") {
+      options.windows = std::stoi(value);
+    } else if (key == "freq") {
+      options.freq_hz = std::stod(value);
+    } else if (key == "limits") {
+      options.at_limits = true;
+    } else if (key == "bowed") {
+      options.bowed = true;
+    } else if (key == "trace") {
+      options.trace = true;
+    } else if (key == "write") {
+      // write=ADDR:VALUE, both in C notation
+      const size_t colon = value.find(':');
+      options.writes.emplace_back(static_cast<uint16_t>(std::stoul(value.substr(0, colon), nullptr, 0)),
+                                  static_cast<uint32_t>(std::stoul(value.substr(colon + 1), nullptr, 0)));
+    } else {
+      std::fprintf(stderr, "unknown argument %s\n", arg.c_str());
+      std::exit(2);
+    }
+  }
+  return options;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  const Options options = parse(argc, argv);
+  Driver driver(options);
+  inject(driver.adc(), options);
+  for (int i = 0; i < 4; ++i) driver.step();
+  if (!options.writes.empty()) {
+    for (const auto& [addr, value] : options.writes) driver.access(true, addr, value);
+    driver.commit_now();
+  }
+
+  int offset_at = -1, gain_at = -1, skew_at = -1;
+  double skew = 0.0, offset_spread = 0.0, gain_spread = 0.0;
+  std::array<double, tb::kLanes> residual{};
+  for (int w = 1; w <= options.windows; ++w) {
+    driver.next_update();
+    skew = driver.skew_rms(&residual);
+    driver.offset_gain(&offset_spread, &gain_spread);
+    if (offset_at < 0 && offset_spread < kOffsetDone) offset_at = w;
+    if (gain_at < 0 && gain_spread < kGainDone) gain_at = w;
+    if (skew < kSkewDone) {
+      if (skew_at < 0) skew_at = w;
+    } else {
+      skew_at = -1;
+    }
+    if (options.trace) {
+      std::printf("update %4d cycle %9llu skew %8.2f fs rms, offset spread %.3f LSB, gain spread %.6f\n",
+                  w, static_cast<unsigned long long>(driver.cycle()), skew, offset_spread,
+                  gain_spread);
+    }
+  }
+  double peak = 0.0;
+  for (const double value : residual) peak = std::max(peak, std::fabs(value));
+  std::printf(
+      "%s seed %llu: offset within %.2f LSB after %d windows, gain within %.0e after %d, "
+      "skew %.2f fs rms (%.2f peak) after %d windows and %llu cycles, under %.0f fs from "
+      "window %d\n",
+      options.trim_only ? "trim-only" : "corrector", static_cast<unsigned long long>(options.seed),
+      kOffsetDone, offset_at, kGainDone, gain_at, skew, peak, options.windows,
+      static_cast<unsigned long long>(driver.cycle()), kSkewDone, skew_at);
+  return 0;
+}
+
+#endif

@@ -4,31 +4,12 @@
 #include <cstdio>
 #include <deque>
 
-#include "ops.h"
-#include "spectrum.h"
+#include "test_skew.h"
 #include "tests.h"
 
 namespace tb {
 
-namespace {
-
-constexpr double kPi = 3.14159265358979323846;
-constexpr double kSkewUnit = kSamplePeriod / 4194304.0;  // seconds per c LSB
-constexpr int kResetQ = 1510;
-constexpr int kResetTrimWin = 1000;
-constexpr double kSkewTarget = 10.0;  // fs rms
-constexpr int kSkewLog = 8192;        // input cycles of skew history
-constexpr int kDiffTap[7] = {32210, -15289, 9333, -6174, 4228, -3383, 1648};
-
 // MISMATCH
-
-struct Mismatch {
-  double offset_lsb = 20.0;
-  double gain = 0.02;
-  double skew_fs = 2000.0;
-  double step_error = 0.03;
-  bool at_limits = false;  // every lane at plus or minus its limit
-};
 
 void inject(Bench& bench, const Mismatch& limits) {
   Random& random = bench.random();
@@ -52,18 +33,12 @@ void inject(Bench& bench, const Mismatch& limits) {
 
 // GEARS
 
-struct Gears {
-  int skew_start = 24;
-  int skew_final = 12;
-  int skew_gear = 16;
-};
-
 uint32_t step_register(int start, int final_exp) {
   return (static_cast<uint32_t>(final_exp) << 8) | static_cast<uint32_t>(start);
 }
 
-// Offset and gain gears as in the offset and gain acquisition tests, because
-// the reset gears stop short of 20 LSB and 2 %
+// Gain gears of six windows reach the final gain gear, and with it the start
+// of the skew loop, after 72 windows instead of 96
 void set_gears(Bench& bench, Gears gears) {
   const Options& options = bench.options();
   gears.skew_start = static_cast<int>(options.integer("skew_start", gears.skew_start));
@@ -86,18 +61,148 @@ void set_gears(Bench& bench, Gears gears) {
   bench.figure("skew_gears", text);
 }
 
-// Only lanes at a bend of the residual profile see an error, so a 2 ps error
-// on lane 0 takes several hundred windows to work out. The reset gear of 16
-// windows runs out first and leaves a few hundred fs rms.
-Gears acquisition_gears() {
-  Gears gears;
-  gears.skew_gear = 40;
-  return gears;
+// UPDATE WATCH
+
+UpdateWatch::UpdateWatch(Bench& bench) : bench_(bench) {
+  bench.observer = [this](const Observed& beat) {
+    history_.push_back(beat);
+    if (history_.size() > kKeep) history_.pop_front();
+    if ((beat.tuser >> reg::kTuserUpdate) & 1u) {
+      last_update_ = beat.cycle;
+      ++updates_;
+    }
+  };
 }
+
+uint64_t UpdateWatch::next_update() {
+  const uint64_t seen = updates_;
+  uint64_t guard = 0;
+  while (updates_ == seen) {
+    bench_.step(16);
+    bench_.check(++guard < 200000, "no update beat");
+  }
+  return last_update_;
+}
+
+void UpdateWatch::wait_beat(uint64_t cycle) {
+  while (history_.empty() || history_.back().cycle < cycle) bench_.step(16);
+}
+
+const Observed* UpdateWatch::beat(uint64_t cycle) const {
+  if (history_.empty() || cycle < history_.front().cycle || cycle > history_.back().cycle) {
+    return nullptr;
+  }
+  const Observed& found = history_[cycle - history_.front().cycle];
+  return found.cycle == cycle ? &found : nullptr;
+}
+
+// TRIM STATE
+
+ActiveCoefficients read_trim(Bench& bench, int q_step) {
+  const ActiveCoefficients active = read_active(bench);
+  for (int k = 0; k < kLanes; ++k) {
+    const std::string lane = "lane " + std::to_string(k);
+    bench.check(active.code[k] == bench.dtc.code(k),
+                lane + " code read back " + std::to_string(active.code[k]) + ", DTC holds " +
+                    std::to_string(bench.dtc.code(k)));
+    bench.check(active.total[k] == active.code[k] * q_step + active.digital[k],
+                lane + " ACT_SKEW " + std::to_string(active.total[k]) + " is not q Q + c = " +
+                    std::to_string(active.code[k] * q_step + active.digital[k]));
+  }
+  return active;
+}
+
+std::array<double, kLanes> skew_residual(Bench& bench, const ActiveCoefficients& active) {
+  std::array<double, kLanes> residual{};
+  double mean = 0.0;
+  for (int k = 0; k < kLanes; ++k) {
+    const double late = bench.adc.timing_error(k, bench.dtc.code(k));
+    const double fine = bench.trim_only() ? 0.0 : active.digital[k] * kSkewUnit;
+    residual[k] = (late - fine) * 1e15;
+    mean += residual[k] / kLanes;
+  }
+  for (auto& value : residual) value -= mean;
+  return residual;
+}
+
+double rms(const std::array<double, kLanes>& values) {
+  double sum = 0.0;
+  for (const double value : values) sum += value * value;
+  return std::sqrt(sum / kLanes);
+}
+
+double peak(const std::array<double, kLanes>& values) {
+  double worst = 0.0;
+  for (const double value : values) worst = std::max(worst, std::fabs(value));
+  return worst;
+}
+// CONVERGENCE
+
+Convergence converge_skew(Bench& bench, UpdateWatch& watch, int windows) {
+  Convergence result;
+  for (int w = 1; w <= windows; ++w) {
+    watch.next_update();
+    if (w % 4 != 0 && w != windows) continue;
+    const ActiveCoefficients active = read_trim(bench, kResetQ);
+    const auto residual = skew_residual(bench, active);
+    result.rms_fs = rms(residual);
+    result.peak_fs = peak(residual);
+    result.windows = w;
+    if (bench.options().has("trace")) {
+      std::printf("update %d skew residual %.2f fs rms, %.2f fs peak\n", w, result.rms_fs,
+                  result.peak_fs);
+      for (int k = 0; k < kLanes; ++k) {
+        std::printf("  lane %2d injected %8.1f fs, q %3d, c %6d, residual %8.2f fs\n", k,
+                    bench.adc.lane[k].skew_fs, active.code[k], active.digital[k], residual[k]);
+      }
+    }
+    if (result.rms_fs < kSkewTarget) {
+      if (result.below_target_at < 0) result.below_target_at = w;
+    } else {
+      result.below_target_at = -1;
+    }
+  }
+  return result;
+}
+
+// The record sees one set of coefficients and DTC codes
+SpurReport measure_tone(Bench& bench, double freq_hz, const std::string& tag) {
+  bench.adc.tones = {{coherent(freq_hz), -1.0, 0.3}};
+  bench.adc.prepare();
+  bench.capture_after_update(4096);
+  uint64_t guard = 0;
+  while (bench.captured().size() < 64) {
+    bench.step(64);
+    bench.check(++guard < 100000, "no update beat to start the capture on");
+  }
+  const ActiveCoefficients active = read_trim(bench, kResetQ);
+  while (!bench.capture_done()) bench.step(64);
+
+  // ACT_TRIM leads the landed c once the window ends, so the record is
+  // checked for update beats and DTC changes instead
+  const ActiveCoefficients after = read_active(bench);
+  bench.check(after.offset == active.offset && after.gain == active.gain,
+              "offsets or gains moved during a capture shorter than a window");
+  for (int k = 0; k < kLanes; ++k) {
+    bench.check(bench.dtc.code(k) == active.code[k], "DTC code moved during a capture");
+  }
+  const auto& beats = bench.captured();
+  for (size_t i = 1; i < beats.size(); ++i) {
+    bench.check(!((beats[i].tuser >> reg::kTuserUpdate) & 1u), "update beat inside a capture");
+  }
+  return check_spurs(bench, tag, beats, active);
+}
+
+namespace {
+
+constexpr double kPi = 3.14159265358979323846;
+constexpr int kResetTrimWin = 1000;
+constexpr int kSkewLog = 8192;        // input cycles of skew history
+constexpr int kDiffTap[7] = {32210, -15289, 9333, -6174, 4228, -3383, 1648};
 
 double step_units(int exponent) { return std::ldexp(1.0, exponent - 12); }
 
-// SKEW DRIFT AND UPDATE WATCH
+// SKEW DRIFT
 
 // Moves each lane's skew toward its target at its own rate, once per input
 // cycle, and keeps the skew of recent cycles for the ideal signal
@@ -130,94 +235,6 @@ class Drift {
   std::array<double, kLanes> rate_{};
   std::vector<std::array<double, kLanes>> log_;
 };
-
-class UpdateWatch {
- public:
-  explicit UpdateWatch(Bench& bench) : bench_(bench) {
-    bench.observer = [this](const Observed& beat) {
-      history_.push_back(beat);
-      if (history_.size() > kKeep) history_.pop_front();
-      if ((beat.tuser >> reg::kTuserUpdate) & 1u) {
-        last_update_ = beat.cycle;
-        ++updates_;
-      }
-    };
-  }
-
-  // Steps until the next update beat has left the block, and returns its cycle
-  uint64_t next_update() {
-    const uint64_t seen = updates_;
-    uint64_t guard = 0;
-    while (updates_ == seen) {
-      bench_.step(16);
-      bench_.check(++guard < 200000, "no update beat");
-    }
-    return last_update_;
-  }
-
-  void wait_beat(uint64_t cycle) {
-    while (history_.empty() || history_.back().cycle < cycle) bench_.step(16);
-  }
-
-  const Observed* beat(uint64_t cycle) const {
-    if (history_.empty() || cycle < history_.front().cycle || cycle > history_.back().cycle) {
-      return nullptr;
-    }
-    const Observed& found = history_[cycle - history_.front().cycle];
-    return found.cycle == cycle ? &found : nullptr;
-  }
-
- private:
-  static constexpr size_t kKeep = 4096;
-  Bench& bench_;
-  std::deque<Observed> history_;
-  uint64_t last_update_ = 0;
-  uint64_t updates_ = 0;
-};
-
-// TRIM STATE
-
-// Reads every lane's coefficients and checks the trim against the harness:
-// the DTC model holds the code read back, and ACT_SKEW is q Q + c
-ActiveCoefficients read_trim(Bench& bench, int q_step) {
-  const ActiveCoefficients active = read_active(bench);
-  for (int k = 0; k < kLanes; ++k) {
-    const std::string lane = "lane " + std::to_string(k);
-    bench.check(active.code[k] == bench.dtc.code(k),
-                lane + " code read back " + std::to_string(active.code[k]) + ", DTC holds " +
-                    std::to_string(bench.dtc.code(k)));
-    bench.check(active.total[k] == active.code[k] * q_step + active.digital[k],
-                lane + " ACT_SKEW " + std::to_string(active.total[k]) + " is not q Q + c = " +
-                    std::to_string(active.code[k] * q_step + active.digital[k]));
-  }
-  return active;
-}
-
-// Sampling instant of each lane after the DTC and the digital correction,
-// against the mean of all lanes, fs
-std::array<double, kLanes> skew_residual(Bench& bench, const ActiveCoefficients& active) {
-  std::array<double, kLanes> residual{};
-  double mean = 0.0;
-  for (int k = 0; k < kLanes; ++k) {
-    const double late = bench.adc.timing_error(k, bench.dtc.code(k));
-    residual[k] = (late - active.digital[k] * kSkewUnit) * 1e15;
-    mean += residual[k] / kLanes;
-  }
-  for (auto& value : residual) value -= mean;
-  return residual;
-}
-
-double rms(const std::array<double, kLanes>& values) {
-  double sum = 0.0;
-  for (const double value : values) sum += value * value;
-  return std::sqrt(sum / kLanes);
-}
-
-double peak(const std::array<double, kLanes>& values) {
-  double worst = 0.0;
-  for (const double value : values) worst = std::max(worst, std::fabs(value));
-  return worst;
-}
 
 // IDEAL CORRECTED SIGNAL
 
@@ -380,72 +397,6 @@ void report_handovers(Bench& bench, const HandoverLog& log, bool jumps) {
     bench.figure("lane_error_lsb", log.worst_ideal_lsb, 3);
   }
 }
-
-// CONVERGENCE
-
-struct Convergence {
-  int windows = 0;
-  int below_target_at = -1;
-  double rms_fs = 0.0;
-  double peak_fs = 0.0;
-};
-
-Convergence converge_skew(Bench& bench, UpdateWatch& watch, int windows) {
-  Convergence result;
-  for (int w = 1; w <= windows; ++w) {
-    watch.next_update();
-    if (w % 4 != 0 && w != windows) continue;
-    const ActiveCoefficients active = read_trim(bench, kResetQ);
-    const auto residual = skew_residual(bench, active);
-    result.rms_fs = rms(residual);
-    result.peak_fs = peak(residual);
-    result.windows = w;
-    if (bench.options().has("trace")) {
-      std::printf("update %d skew residual %.2f fs rms, %.2f fs peak\n", w, result.rms_fs,
-                  result.peak_fs);
-      for (int k = 0; k < kLanes; ++k) {
-        std::printf("  lane %2d injected %8.1f fs, q %3d, c %6d, residual %8.2f fs\n", k,
-                    bench.adc.lane[k].skew_fs, active.code[k], active.digital[k], residual[k]);
-      }
-    }
-    if (result.rms_fs < kSkewTarget) {
-      if (result.below_target_at < 0) result.below_target_at = w;
-    } else {
-      result.below_target_at = -1;
-    }
-  }
-  return result;
-}
-
-// Spurs of one tone captured between two updates, so that the record sees
-// one set of coefficients and DTC codes
-SpurReport measure_tone(Bench& bench, double freq_hz, const std::string& tag) {
-  bench.adc.tones = {{coherent(freq_hz), -1.0, 0.3}};
-  bench.adc.prepare();
-  bench.capture_after_update(4096);
-  uint64_t guard = 0;
-  while (bench.captured().size() < 64) {
-    bench.step(64);
-    bench.check(++guard < 100000, "no update beat to start the capture on");
-  }
-  const ActiveCoefficients active = read_trim(bench, kResetQ);
-  while (!bench.capture_done()) bench.step(64);
-
-  // ACT_TRIM leads the landed c once the window ends, so the record is
-  // checked for update beats and DTC changes instead
-  const ActiveCoefficients after = read_active(bench);
-  bench.check(after.offset == active.offset && after.gain == active.gain,
-              "offsets or gains moved during a capture shorter than a window");
-  for (int k = 0; k < kLanes; ++k) {
-    bench.check(bench.dtc.code(k) == active.code[k], "DTC code moved during a capture");
-  }
-  const auto& beats = bench.captured();
-  for (size_t i = 1; i < beats.size(); ++i) {
-    bench.check(!((beats[i].tuser >> reg::kTuserUpdate) & 1u), "update beat inside a capture");
-  }
-  return check_spurs(bench, tag, beats, active);
-}
-
 // Acquisition and drift of the handover tests, then a run of updates with a
 // check of every handover
 void handover_run(Bench& bench, int l_apply) {
@@ -505,17 +456,17 @@ void handover_run(Bench& bench, int l_apply) {
 
 }  // namespace
 
-// Statistics-mode skew acquisition from 2 ps with offsets, gains and DTC step
-// errors, on a -1 dBFS tone
+// Statistics-mode skew acquisition from reset values, with no configuration
+// write, from 2 ps with offsets, gains and DTC step errors on a -1 dBFS tone.
+// Trim-only resolves one DTC step, so it is expected to miss 10 fs.
 TB_TEST(skew_converge) {
   Mismatch limits;
   inject(bench, limits);
   bench.adc.tones = {{coherent(1.3e9), -1.0, 0.0}};
   UpdateWatch watch(bench);
   bench.hardware_reset();
-  set_gears(bench, acquisition_gears());
 
-  const int windows = static_cast<int>(bench.options().integer("windows", 600));
+  const int windows = static_cast<int>(bench.options().integer("windows", 240));
   const Convergence result = converge_skew(bench, watch, windows);
   bench.figure("skew_rms_fs", result.rms_fs, 2);
   bench.figure("skew_peak_fs", result.peak_fs, 2);
@@ -525,7 +476,8 @@ TB_TEST(skew_converge) {
                                                " windows");
 }
 
-// Spurs after convergence with offsets, gains and skews at their limits
+// Spurs after convergence from reset values with offsets, gains and skews at
+// their limits
 TB_TEST(spur_sweep_skew) {
   Mismatch limits;
   limits.at_limits = true;
@@ -533,9 +485,8 @@ TB_TEST(spur_sweep_skew) {
   bench.adc.tones = {{coherent(1.3e9), -1.0, 0.0}};
   UpdateWatch watch(bench);
   bench.hardware_reset();
-  set_gears(bench, acquisition_gears());
   const Convergence result =
-      converge_skew(bench, watch, static_cast<int>(bench.options().integer("windows", 600)));
+      converge_skew(bench, watch, static_cast<int>(bench.options().integer("windows", 240)));
   bench.figure("skew_rms_fs", result.rms_fs, 2);
   bench.observer = nullptr;
 
@@ -557,6 +508,91 @@ TB_TEST(spur_sweep_skew) {
   bench.figure("worst_spur_mhz", worst_mhz, 1);
   bench.figure("target_miss", std::to_string(target_miss));
   bench.check(bound_miss == 0, std::to_string(bound_miss) + " spurs above the analytic bound");
+  bench.check(target_miss == 0, std::to_string(target_miss) + " spurs above -78 dBFS, worst " +
+                                    std::to_string(worst) + " dBFS");
+}
+
+// Bowed profile t_k = 20 k (16 - k) fs with no other mismatch and the gain
+// loop off, so that the skew loop starts on the first window. The running-sum
+// error sees every lane against lane 0, so the lanes far from lane 0 settle
+// as fast as the others. Trim-only must bring every lane within one DTC step
+// of lane 0.
+TB_TEST(skew_bowed) {
+  for (int k = 0; k < kLanes; ++k) {
+    LaneErrors& lane = bench.adc.lane[k];
+    lane.skew_fs = 20.0 * k * (16 - k);
+    lane.dtc_step_error = bench.random().uniform(-0.03, 0.03);
+    lane.noise_rms = 0.3;
+  }
+  bench.adc.tones = {{coherent(1.3e9), -1.0, 0.0}};
+  UpdateWatch watch(bench);
+  bench.hardware_reset();
+  commit_config(bench, reg::kCalCtrl, 0x0C0Du);
+
+  const int windows = static_cast<int>(bench.options().integer("windows", 120));
+  const Convergence result = converge_skew(bench, watch, windows);
+  bench.figure("skew_rms_fs", result.rms_fs, 2);
+  bench.figure("skew_peak_fs", result.peak_fs, 2);
+  bench.figure("skew_windows", std::to_string(result.below_target_at));
+  if (!bench.trim_only()) {
+    bench.check(result.rms_fs < kSkewTarget, "residual skew " + std::to_string(result.rms_fs) +
+                                                 " fs rms after " + std::to_string(windows) +
+                                                 " windows");
+    return;
+  }
+  const ActiveCoefficients active = read_trim(bench, kResetQ);
+  const auto residual = skew_residual(bench, active);
+  double worst = 0.0;
+  for (int k = 1; k < kLanes; ++k) worst = std::max(worst, std::fabs(residual[k] - residual[0]));
+  bench.figure("worst_against_lane0_fs", worst, 2);
+  bench.check(worst <= kDtcStep * 1.03e15, "a lane is " + std::to_string(worst) +
+                                               " fs from lane 0, more than one DTC step");
+}
+
+// Acquisition from 2 ps with the largest start step, 2^31 integrator LSBs.
+// Every update pushes c against its clamp and hands over one code until the
+// gear brings the step inside the digital range. Each update must keep the
+// code read back equal to the DTC, move a code by at most one, and strobe it
+// L_apply ahead, and the loop must still converge.
+TB_TEST(skew_large_step) {
+  Mismatch limits;
+  inject(bench, limits);
+  bench.adc.tones = {{coherent(1.3e9), -1.0, 0.0}};
+  Drift drift(bench);
+  UpdateWatch watch(bench);
+  bench.hardware_reset();
+  Gears gears;
+  gears.skew_start = 31;
+  gears.skew_final = 12;
+  gears.skew_gear = 8;
+  set_gears(bench, gears);
+  clear_status(bench);
+
+  HandoverCheck rules;
+  rules.jumps = false;
+  HandoverLog log;
+  const int windows = static_cast<int>(bench.options().integer("windows", 280));
+  watch.next_update();
+  ActiveCoefficients before = read_trim(bench, kResetQ);
+  double worst_fine = 0.0;
+  for (int w = 1; w < windows; ++w) {
+    const uint64_t update = watch.next_update();
+    const ActiveCoefficients after = read_trim(bench, kResetQ);
+    check_handovers(bench, watch, drift, before, after, update, rules, log);
+    for (int k = 0; k < kLanes; ++k) {
+      worst_fine = std::max(worst_fine, std::fabs(static_cast<double>(after.digital[k])));
+    }
+    before = after;
+  }
+  report_handovers(bench, log, false);
+  const auto residual = skew_residual(bench, before);
+  const double final_rms = rms(residual);
+  bench.figure("worst_abs_c", worst_fine, 0);
+  bench.figure("skew_rms_fs", final_rms, 2);
+  bench.check((read_status(bench) >> reg::kStIntLimit) & 1u, "INT_LIMIT never set by the clamp");
+  bench.check(final_rms < kSkewTarget, "residual skew " + std::to_string(final_rms) +
+                                           " fs rms after " + std::to_string(windows) +
+                                           " windows");
 }
 
 // Drift faster than specified, so that a short run sees several handovers

@@ -9,6 +9,7 @@ module bdl_loop_eval
     input logic [WIN_LOG2_W-1:0] seq_eval_win_log2,
     input logic [          31:0] regs_pwr_floor,
     input logic [           5:0] regs_sens_shift,
+    input logic                  regs_oob_mode,
     input logic [          15:0] regs_mean_spread,
     input logic [           5:0] regs_pwr_spread_shift,
     input logic [          15:0] regs_ofs_delta,
@@ -23,27 +24,24 @@ module bdl_loop_eval
 
     output logic                 eval_int_done,
     output bdl_frz_t             eval_int_frz,
-    output logic     [LANES-1:0] eval_int_ofs_up,     // offset sign +1
-    output logic     [LANES-1:0] eval_int_ofs_down,   // offset sign -1
-    output logic     [LANES-1:0] eval_int_gain_up,    // gain sign +1
-    output logic     [LANES-1:0] eval_int_gain_down,  // gain sign -1
-    output logic     [LANES-1:0] eval_int_lane_ovr,   // OVR_k > 0
+    output logic     [LANES-1:0] eval_int_ofs_up,      // offset sign +1
+    output logic     [LANES-1:0] eval_int_ofs_down,    // offset sign -1
+    output logic     [LANES-1:0] eval_int_gain_up,     // gain sign +1
+    output logic     [LANES-1:0] eval_int_gain_down,   // gain sign -1
+    output logic     [LANES-1:0] eval_int_lane_ovr,    // OVR_k > 0
     output logic     [LANES-1:0] eval_int_sat_sum,
     output logic     [LANES-1:0] eval_int_sat_power,
-    output logic     [LANES-1:0] eval_int_skew_up,    // skew sign +1
-    output logic     [LANES-1:0] eval_int_skew_down,  // skew sign -1
+    output logic                 eval_oob_mode,
+    output logic                 eval_skew_msd_valid,
+    output logic                 eval_skew_msd_first,  // D_0, the first of a window
+    output logic     [ACC_W-1:0] eval_skew_msd,
     output logic                 eval_busy
 );
 
   // A window of at most 2^24 beats keeps every SUM within 41 bits, so only
   // those bits are carried.
   localparam int MEAN_W = 41;
-  localparam int MAG_W = 41;
-  localparam int LIMB_W = 17;
-  localparam int HALF_LIMB_W = 8;
-  localparam int PROD_W = 2 * LIMB_W;
-  localparam int ACCUM_W = PROD_W + 3;
-  localparam int SQUARE_W = 2 * MAG_W;
+  localparam int SQUARE_W = 2 * MEAN_W;
   localparam int POWER_W = ACC_W;
   localparam int TOTAL_POWER_W = ACC_W + LANE_W;
   localparam int HALF_W = POWER_W / 2;
@@ -51,8 +49,6 @@ module bdl_loop_eval
   localparam int DELTA_W = MEAN_W + 1;  // dm_k
   localparam int DRIFT_W = DELTA_W + 1;  // dm_k - dm'_k
   localparam int READ_SLOTS = 6;
-  localparam int SQUARE_STEPS = 6;
-  localparam int MSD_HALF_W = ACC_W / 2;
 
   typedef logic signed [MEAN_W-1:0] mean_t;
   typedef logic signed [DELTA_W-1:0] delta_t;
@@ -65,13 +61,25 @@ module bdl_loop_eval
     mean_t                mean;
     power_t               power;
     power_t               sens;
+    power_t               band;   // D_k, or B_k in out-of-band mode
     logic                 ovr;
     logic [SAT_FLAGS-1:0] sat;
   } lane_record_t;
 
   // READ SEQUENCE
   // Every lane takes six cycles, one per field read, which matches the six
-  // products of its squaring.
+  // products of its squaring. The last slot reads MSD, or OOB_B in
+  // out-of-band mode.
+  logic oob_mode;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      oob_mode <= 1'b0;
+    end else if (stats_loop_window_done) begin
+      oob_mode <= regs_oob_mode;
+    end
+  end
+
   logic read_active;
   logic [LANE_W-1:0] read_lane;
   logic [2:0] read_slot;
@@ -106,7 +114,7 @@ module bdl_loop_eval
       3'd2: loop_stats_rd_field = STAT_SENS;
       3'd3: loop_stats_rd_field = STAT_OVR;
       3'd4: loop_stats_rd_field = STAT_SAT;
-      default: loop_stats_rd_field = STAT_MSD;
+      default: loop_stats_rd_field = oob_mode ? STAT_OOB_B : STAT_MSD;
     endcase
   end
 
@@ -132,14 +140,15 @@ module bdl_loop_eval
   logic record_done;
 
   always_ff @(posedge clk) begin
-    if (return_valid && return_slot != 3'(READ_SLOTS - 1)) begin
+    if (return_valid) begin
       record.lane <= return_lane;
       case (return_slot)
         3'd0: record.mean <= mean_t'(stats_loop_rd_data);
         3'd1: record.power <= stats_loop_rd_data;
         3'd2: record.sens <= stats_loop_rd_data;
         3'd3: record.ovr <= |stats_loop_rd_data[OVR_CNT_W-1:0];
-        default: record.sat <= stats_loop_rd_data[SAT_FLAGS-1:0];
+        3'd4: record.sat <= stats_loop_rd_data[SAT_FLAGS-1:0];
+        default: record.band <= stats_loop_rd_data;
       endcase
     end
   end
@@ -148,225 +157,49 @@ module bdl_loop_eval
     if (!rst_n) begin
       record_done <= 1'b0;
     end else begin
-      record_done <= return_valid && return_slot == 3'd4;
+      record_done <= return_valid && return_slot == 3'(READ_SLOTS - 1);
     end
   end
 
-  // SKEW SIGNS
-  // Lane k is compared when D_{k+1} returns, and lane 15 also against D_0
-  // when D_15 returns. The 56-bit compares take two stages.
-  logic msd_valid;
-  logic [LANE_W-1:0] msd_lane;
-  logic [ACC_W-1:0] msd_new;
-  logic [ACC_W-1:0] msd_prev;
-  logic [ACC_W-1:0] msd_zero;
-  logic compare_valid;
-  logic compare_wrap;  // the pair of lane 15 and lane 0 is present
-  logic [LANE_W-1:0] compare_lane;  // lane of the neighbour pair
-  logic [1:0][MSD_HALF_W:0] compare_low;
-  logic [1:0][ACC_W-MSD_HALF_W-1:0] left_high;
-  logic [1:0][ACC_W-MSD_HALF_W-1:0] right_high;
-  logic [1:0][ACC_W-MSD_HALF_W:0] compare_high;
-  logic [1:0] pair_up;
-  logic [1:0] pair_down;
-  logic [LANES-1:1] skew_up;
-  logic [LANES-1:1] skew_down;
+  assign eval_oob_mode = oob_mode;
+  assign eval_skew_msd_valid = record_done && !oob_mode;
+  assign eval_skew_msd_first = record.lane == '0;
+  assign eval_skew_msd = record.band;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      msd_valid <= 1'b0;
-      compare_valid <= 1'b0;
-      compare_wrap <= 1'b0;
-    end else begin
-      msd_valid <= return_valid && return_slot == 3'(READ_SLOTS - 1);
-      compare_valid <= msd_valid && msd_lane >= LANE_W'(2);
-      compare_wrap <= msd_valid && msd_lane == LANE_W'(LANES - 1);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (return_valid && return_slot == 3'(READ_SLOTS - 1)) begin
-      msd_new  <= stats_loop_rd_data;
-      msd_lane <= return_lane;
-    end
-    if (msd_valid) begin
-      msd_prev <= msd_new;
-      if (msd_lane == '0) msd_zero <= msd_new;
-      compare_lane   <= msd_lane - 1'b1;
-      compare_low[0] <= {1'b0, msd_prev[MSD_HALF_W-1:0]} - {1'b0, msd_new[MSD_HALF_W-1:0]};
-      compare_low[1] <= {1'b0, msd_new[MSD_HALF_W-1:0]} - {1'b0, msd_zero[MSD_HALF_W-1:0]};
-      left_high[0]   <= msd_prev[ACC_W-1:MSD_HALF_W];
-      right_high[0]  <= msd_new[ACC_W-1:MSD_HALF_W];
-      left_high[1]   <= msd_new[ACC_W-1:MSD_HALF_W];
-      right_high[1]  <= msd_zero[ACC_W-1:MSD_HALF_W];
-    end
-  end
-
-  always_comb begin
-    for (int i = 0; i < 2; i++) begin
-      compare_high[i] = {1'b0, left_high[i]} - {1'b0, right_high[i]} -
-          (ACC_W - MSD_HALF_W + 1)'(compare_low[i][MSD_HALF_W]);
-      pair_down[i] = compare_high[i][ACC_W-MSD_HALF_W];
-      pair_up[i] = !pair_down[i] &&
-          !(compare_high[i] == '0 && compare_low[i][MSD_HALF_W-1:0] == '0);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (compare_valid) begin
-      skew_up[compare_lane]   <= pair_up[0];
-      skew_down[compare_lane] <= pair_down[0];
-    end
-    if (compare_wrap) begin
-      skew_up[LANES-1]   <= pair_up[1];
-      skew_down[LANES-1] <= pair_down[1];
-    end
-  end
-
-  // SQUARING OPERANDS
-  // The magnitude is cut into two 17-bit limbs and a 7-bit top limb, and the
-  // six distinct limb products are issued one per cycle.
+  // SQUARING
+  // The record of a lane waits beside the squarer, and is replaced only
+  // after the last product of its square has been issued.
   lane_record_t square_record;
-  lane_record_t wait_record;  // lane whose square is still in the multiplier
-  logic [MAG_W-1:0] magnitude;
-  logic issue_active;
-  logic [2:0] issue_step;
-
-  always_ff @(posedge clk) begin
-    if (record_done) begin
-      square_record <= record;
-      magnitude <= record.mean[MEAN_W-1] ? MAG_W'(-record.mean) : MAG_W'(record.mean);
-    end
-    if (issue_active && issue_step == 3'(SQUARE_STEPS - 1)) wait_record <= square_record;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      issue_active <= 1'b0;
-      issue_step   <= '0;
-    end else if (record_done) begin
-      issue_active <= 1'b1;
-      issue_step   <= '0;
-    end else if (issue_active) begin
-      issue_active <= issue_step != 3'(SQUARE_STEPS - 1);
-      issue_step   <= issue_step + 1'b1;
-    end
-  end
-
-  logic [LIMB_W-1:0] limb_low;
-  logic [LIMB_W-1:0] limb_mid;
-  logic [LIMB_W-1:0] limb_high;
-  logic [LIMB_W-1:0] operand_a_next;
-  logic [LIMB_W-1:0] operand_b_next;
-
-  assign limb_low  = magnitude[LIMB_W-1:0];
-  assign limb_mid  = magnitude[2*LIMB_W-1:LIMB_W];
-  assign limb_high = LIMB_W'(magnitude[MAG_W-1:2*LIMB_W]);
-
-  always_comb begin
-    case (issue_step)
-      3'd0: {operand_a_next, operand_b_next} = {limb_low, limb_low};
-      3'd1: {operand_a_next, operand_b_next} = {limb_low, limb_mid};
-      3'd2: {operand_a_next, operand_b_next} = {limb_mid, limb_mid};
-      3'd3: {operand_a_next, operand_b_next} = {limb_low, limb_high};
-      3'd4: {operand_a_next, operand_b_next} = {limb_mid, limb_high};
-      default: {operand_a_next, operand_b_next} = {limb_high, limb_high};
-    endcase
-  end
-
-  // MULTIPLIER
-  // A 17x17 product in two stages: two 17x9 and 17x8 partial products, then
-  // their sum.
-  logic operand_valid;
-  logic [2:0] operand_step;
-  logic [LIMB_W-1:0] operand_a;
-  logic [LIMB_W-1:0] operand_b;
-  logic partial_valid;
-  logic [2:0] partial_step;
-  logic [LIMB_W+LIMB_W-HALF_LIMB_W-1:0] partial_high;
-  logic [LIMB_W+HALF_LIMB_W-1:0] partial_low;
-  logic product_valid;
-  logic [2:0] product_step;
-  logic [PROD_W-1:0] product;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      operand_valid <= 1'b0;
-      partial_valid <= 1'b0;
-      product_valid <= 1'b0;
-    end else begin
-      operand_valid <= issue_active;
-      partial_valid <= operand_valid;
-      product_valid <= partial_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (issue_active) begin
-      operand_step <= issue_step;
-      operand_a <= operand_a_next;
-      operand_b <= operand_b_next;
-    end
-    if (operand_valid) begin
-      partial_step <= operand_step;
-      partial_high <= operand_a * operand_b[LIMB_W-1:HALF_LIMB_W];
-      partial_low  <= operand_a * operand_b[HALF_LIMB_W-1:0];
-    end
-    if (partial_valid) begin
-      product_step <= partial_step;
-      product <= (PROD_W'(partial_high) << HALF_LIMB_W) + PROD_W'(partial_low);
-    end
-  end
-
-  // COLUMN ACCUMULATION
-  // Columns of 17 bits are closed in order and their low bits kept as
-  // digits. Cross products enter twice, by a left shift.
-  logic [ACCUM_W-1:0] accum;
-  logic [ACCUM_W-1:0] accum_carry;
-  logic [ACCUM_W-1:0] product_once;
-  logic [ACCUM_W-1:0] product_twice;
-  logic [3:0][LIMB_W-1:0] digit;
+  lane_record_t wait_record;
+  logic [2:0] square_count;
   logic square_done;
   logic [SQUARE_W-1:0] square;
 
-  assign accum_carry   = accum >> LIMB_W;
-  assign product_once  = ACCUM_W'(product);
-  assign product_twice = ACCUM_W'(product) << 1;
-
-  always_ff @(posedge clk) begin
-    if (product_valid) begin
-      case (product_step)
-        3'd0: accum <= product_once;
-        3'd1: begin
-          digit[0] <= accum[LIMB_W-1:0];
-          accum <= accum_carry + product_twice;
-        end
-        3'd2: begin
-          digit[1] <= accum[LIMB_W-1:0];
-          accum <= accum_carry + product_once;
-        end
-        3'd3: accum <= accum + product_twice;
-        3'd4: begin
-          digit[2] <= accum[LIMB_W-1:0];
-          accum <= accum_carry + product_twice;
-        end
-        default: begin
-          digit[3] <= accum[LIMB_W-1:0];
-          accum <= accum_carry + product_once;
-        end
-      endcase
-    end
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      square_done <= 1'b0;
-    end else begin
-      square_done <= product_valid && product_step == 3'(SQUARE_STEPS - 1);
+      square_count <= '0;
+    end else if (record_done) begin
+      square_count <= 3'(READ_SLOTS - 1);
+    end else if (square_count != '0) begin
+      square_count <= square_count - 1'b1;
     end
   end
 
-  assign square = {accum[SQUARE_W-4*LIMB_W-1:0], digit[3], digit[2], digit[1], digit[0]};
+  always_ff @(posedge clk) begin
+    if (record_done) square_record <= record;
+    if (square_count == 3'd1) wait_record <= square_record;
+  end
+
+  bdl_loop_square #(
+      .MEAN_W(MEAN_W)
+  ) u_square (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .eval_square_start(record_done),
+      .eval_square_mean (record.mean),
+      .square_eval_done (square_done),
+      .square_eval_value(square)
+  );
 
   // LANE REDUCTION
   // Wide subtractions and compares are split into halves over two stages,
@@ -479,21 +312,27 @@ module bdl_loop_eval
   end
 
   // Step 3: power compares, low halves
-  power_t power_zero;
+  // The gain error compares P_k with P_0, or B_k with B_0 in out-of-band
+  // mode. B is signed, so its sign bit is inverted to compare it unsigned.
+  power_t gain_metric;
+  power_t metric_zero;
   power_t power_max;
   power_t power_min;
   total_t power_total;
   logic total_carry;
   logic [HALF_W:0] below_max_low;  // max P - P
   logic [HALF_W:0] above_min_low;  // P - min P
-  logic [HALF_W:0] versus_zero_low;  // P - P_0
+  logic [HALF_W:0] versus_zero_low;  // P - P_0, or B - B_0
   logic [DRIFT_W-1:0] drift_size;
+
+  assign gain_metric = oob_mode ? {!lane_record.band[POWER_W-1], lane_record.band[POWER_W-2:0]} :
+      power;
 
   always_ff @(posedge clk) begin
     if (step_valid[3]) begin
       below_max_low <= {1'b0, power_max[HALF_W-1:0]} - {1'b0, power[HALF_W-1:0]};
       above_min_low <= {1'b0, power[HALF_W-1:0]} - {1'b0, power_min[HALF_W-1:0]};
-      versus_zero_low <= {1'b0, power[HALF_W-1:0]} - {1'b0, power_zero[HALF_W-1:0]};
+      versus_zero_low <= {1'b0, gain_metric[HALF_W-1:0]} - {1'b0, metric_zero[HALF_W-1:0]};
       {total_carry, power_total[TOTAL_HALF_W-1:0]} <=
           (lane_first ? '0 : {1'b0, power_total[TOTAL_HALF_W-1:0]}) +
           {1'b0, power[TOTAL_HALF_W-1:0]};
@@ -514,8 +353,8 @@ module bdl_loop_eval
           (HALF_W + 1)'(below_max_low[HALF_W]);
       above_min_high <= {1'b0, power[POWER_W-1:HALF_W]} - {1'b0, power_min[POWER_W-1:HALF_W]} -
           (HALF_W + 1)'(above_min_low[HALF_W]);
-      versus_zero_high <= {1'b0, power[POWER_W-1:HALF_W]} -
-          {1'b0, power_zero[POWER_W-1:HALF_W]} - (HALF_W + 1)'(versus_zero_low[HALF_W]);
+      versus_zero_high <= {1'b0, gain_metric[POWER_W-1:HALF_W]} -
+          {1'b0, metric_zero[POWER_W-1:HALF_W]} - (HALF_W + 1)'(versus_zero_low[HALF_W]);
       versus_zero_equal_low <= versus_zero_low[HALF_W-1:0] == '0;
       power_total[TOTAL_POWER_W-1:TOTAL_HALF_W] <=
           (lane_first ? '0 : power_total[TOTAL_POWER_W-1:TOTAL_HALF_W]) +
@@ -544,7 +383,7 @@ module bdl_loop_eval
       if (!lane_record.ovr && (lane_first || !power_seen || above_min_high[HALF_W])) begin
         power_min <= power;
       end
-      if (lane_first) power_zero <= power;
+      if (lane_first) metric_zero <= gain_metric;
       gain_up[lane_record.lane] <= !lane_first && versus_zero_high[HALF_W];
       gain_down[lane_record.lane] <= !lane_first && !versus_zero_high[HALF_W] &&
           !(versus_zero_high[HALF_W-1:0] == '0 && versus_zero_equal_low);
@@ -670,8 +509,6 @@ module bdl_loop_eval
       eval_int_lane_ovr <= lane_ovr;
       eval_int_sat_sum <= sat_sum;
       eval_int_sat_power <= sat_power;
-      eval_int_skew_up <= {skew_up, 1'b0};
-      eval_int_skew_down <= {skew_down, 1'b0};
     end
   end
 

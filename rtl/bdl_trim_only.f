@@ -6,9 +6,11 @@ bdl_egress.sv
 bdl_stats_acc.sv
 bdl_stats_lane.sv
 bdl_stats.sv
+bdl_loop_square.sv
 bdl_loop_eval.sv
 bdl_loop_integrator.sv
 bdl_loop_seq.sv
+bdl_loop_skew.sv
 bdl_loop.sv
 bdl_trim.sv
 bdl_regs_cfg.sv

@@ -41,11 +41,14 @@ module bdl_loop_chk
     input logic                      skew_idle,
     input logic                      skew_owed,
     input logic                      cmd_valid,
-    // The error and sensitivity of a command are not checked
-    /* verilator lint_off UNUSEDSIGNAL */
     input bdl_skew_cmd_t             cmd,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input logic          [LANES-1:0] strobe_next
+    input logic          [LANES-1:0] strobe_next,
+
+    input logic eval_read,
+    input logic skew_read,
+    input logic msd_valid,
+    input logic msd_first,
+    input logic oob_mode
 );
 
   localparam int SINCE_W = WIN_LOG2_MAX + 2;
@@ -293,11 +296,38 @@ module bdl_loop_chk
       cmd.delta == -{1'b0, {(TOTAL_W + SKEW_FRAC_W - 1) {1'b1}}});
 
   a_strobe_after_decision :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      strobe_next == (decide_delay[2] && !TRIM_ONLY ? '1 : '0));
+  assert property (@(posedge clk) disable iff (!rst_n) strobe_next == (decide_delay[2] ? '1 : '0));
 
-  a_no_skew_in_trim_only :
-  assert property (@(posedge clk) disable iff (!rst_n) TRIM_ONLY |-> !cmd_valid);
+  // The step has the sign of the error it was formed from.
+  a_command_sign :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_valid && !cmd.recentre |->
+      (cmd.delta == '0) == (cmd.err == '0) && (cmd.delta < 0) == (cmd.err < 0));
+
+  // SKEW PASS
+  // Every D of a window is summed before the skew pass reads any lane, and
+  // the two read passes never meet on the statistics port.
+  logic [LANES:0] msd_count;  // one bit per D summed in this window
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      msd_count <= '0;
+    end else if (window_done) begin
+      msd_count <= '0;
+    end else if (msd_valid) begin
+      msd_count <= msd_first ? (LANES + 1)'(1) : {msd_count[LANES-1:0], 1'b1};
+    end
+  end
+
+  a_read_port_shared :
+  assert property (@(posedge clk) disable iff (!rst_n) !(eval_read && skew_read));
+
+  a_mean_before_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      skew_read && !oob_mode |-> msd_count[LANES-1]);
+
+  a_no_skew_in_trim_only_oob :
+  assert property (@(posedge clk) disable iff (!rst_n) TRIM_ONLY |-> !oob_mode);
 
   // COVERAGE
   c_abort :
@@ -349,9 +379,14 @@ bind bdl_loop bdl_loop_chk #(
     .gain_sum       (u_integrator.gain_sum_s3),
     .gain_new       (u_integrator.gain_new),
     .eval_done      (eval_int_done),
-    .skew_idle      (skew_state == SKEW_IDLE),
+    .skew_idle      (skew_idle),
     .skew_owed      (skew_owed),
     .cmd_valid      (loop_trim_cmd_valid),
     .cmd            (loop_trim_cmd),
-    .strobe_next    (loop_trim_strobe_next)
+    .strobe_next    (loop_trim_strobe_next),
+    .eval_read      (eval_stats_rd_en),
+    .skew_read      (skew_stats_rd_en),
+    .msd_valid      (eval_skew_msd_valid),
+    .msd_first      (eval_skew_msd_first),
+    .oob_mode       (eval_oob_mode)
 );

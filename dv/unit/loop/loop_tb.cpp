@@ -107,10 +107,21 @@ struct Command {
   bool recentre;
   int lane;
   i64 delta;
+  i64 err;
+  u64 sens;
   bool operator==(const Command& o) const {
-    return recentre == o.recentre && lane == o.lane && delta == o.delta;
+    return recentre == o.recentre && lane == o.lane && delta == o.delta && err == o.err &&
+           sens == o.sens;
   }
 };
+
+// The error field is 57 bits wide and saturates.
+constexpr i64 kErrMax = (1LL << 56) - 1;
+i64 saturate_err(i128 v, bool& hit) {
+  if (v > kErrMax) return hit = true, kErrMax;
+  if (v < -kErrMax - 1) return hit = true, -kErrMax - 1;
+  return i64(v);
+}
 
 // Skew step of sign x 2^e in a 32-bit command, 2^31 cut to 2^31 - 1
 i64 skew_delta(int sign, unsigned exp) {
@@ -125,6 +136,7 @@ struct Loops {
   bool delta_held;
   std::vector<Command> commands;
   i128 delta_prev[kLanes];
+  unsigned err_saturations = 0;
 
   void reset(const Config& c) {
     for (int k = 0; k < kLanes; k++) ofs[k] = gain[k] = ofs_committed[k] = gain_committed[k] = 0;
@@ -233,19 +245,27 @@ struct Loops {
       for (int k = 0; k < kLanes; k++) gain[k] = clamp(i128(gain[k]) - mid, kGainMax, limit);
       advance(gain_gear, c.gain);
     }
-    // Skew commands, one per qualified lane, then the re-centering
+    // Skew commands, one per qualified lane, then the re-centering. Lane k's
+    // error is the running sum of D_i - Dm over lanes 1 to k.
     const bool skew_frozen =
         frz_power || frz_sens || frz_spread || frz_mean || any_sat || !skew_after_gain;
+    i128 sum_d = 0;
+    for (int k = 0; k < kLanes; k++) sum_d += b.msd[k];
+    const i128 mean_d = sum_d >> 4;
+    i128 running = 0;
     for (int k = 1; k < kLanes; k++) {
       const int next = (k + 1) % kLanes;
+      running += i128(b.msd[k]) - mean_d;
       const bool qual = c.skew_en && !skew_frozen && !b.ovr[k - 1] && !b.ovr[k] && !b.ovr[next];
       if (qual) {
-        const int s = sgn(i128(b.msd[k]) - i128(b.msd[next]));
-        commands.push_back({false, k, skew_delta(s, skew_gear.exp)});
+        bool over = false;
+        const i64 err = saturate_err(running, over);
+        err_saturations += over;
+        commands.push_back({false, k, skew_delta(sgn(running), skew_gear.exp), err, b.sens[k]});
       }
     }
     if (!commands.empty()) {
-      commands.push_back({true, 0, 0});
+      commands.push_back({true, 0, 0, 0, 0});
       advance(skew_gear, c.skew);
     }
     if (ofs_adv) {
@@ -282,6 +302,12 @@ struct Generator {
     const double spread = chance(0.2) ? 0.4 : 0.05;
     const bool huge = chance(0.05);
     const double sens = chance(0.15) ? 0.002 : 0.5;
+    // A bowed profile of D with noise, and rarely D near full scale on
+    // half the lanes, which drives the running sum past the error field.
+    const double curve = uniform(-0.05, 0.05);
+    const bool full = chance(0.03);
+    const bool flat = chance(0.05);
+    auto bow = [&](int k) { return 1.0 + curve * std::sin(3.14159 * k / 16) + uniform(-0.05, 0.05); };
     for (int k = 0; k < kLanes; k++) {
       // A huge mean keeps SUM^2 / W below 2^54, which leaves POWER in range.
       const double mu = huge ? uniform(-1.0, 1.0) * std::ldexp(1.0, (54 - int(w)) / 2)
@@ -291,7 +317,8 @@ struct Generator {
       const u64 ac = u64(level * (1.0 + uniform(-spread, spread)) * n);
       b.power[k] = u64(((m * m) >> w) + ac);
       b.sens[k] = u64(ac * uniform(0.0, sens));
-      b.msd[k] = chance(0.1) && k > 0 ? b.msd[k - 1] : u64(ac * uniform(0.9, 1.1));
+      b.msd[k] = (flat || chance(0.1)) && k > 0 ? b.msd[k - 1] : u64(ac * bow(k));
+      if (full && k >= 1 && k <= 8) b.msd[k] = (1ULL << 55) - 1 - (rng() % 1000);
       b.ovr[k] = chance(0.01) ? rng() % 100 + 1 : 0;
       b.sat[k] = chance(0.01) ? 1u << (rng() % 4) : 0;
     }
@@ -326,6 +353,7 @@ struct Coverage {
   unsigned frz = 0, windows = 0, limits = 0, drops = 0, restarts = 0, commits = 0, aborts = 0;
   unsigned gear_moves = 0, leaks = 0, kept = 0, start_aborts = 0;
   unsigned skew_commands = 0, skew_zero = 0, recentres = 0, skew_gear_moves = 0, handovers = 0;
+  unsigned err_saturations = 0;
 };
 
 int errors = 0;
@@ -561,8 +589,10 @@ void run_phase(Vbdl_loop& dut, u64 seed, Coverage& cov) {
     if (want_decide) decisions.push_back(c);
     if (dut.loop_trim_cmd_valid) {
       const u64 lane = get(dut.loop_trim_cmd, 145, 4);
-      seen_commands.push_back(
-          {get(dut.loop_trim_cmd, 149, 1) != 0, int(lane), sign_extend(get(dut.loop_trim_cmd, 113, 32), 32)});
+      seen_commands.push_back({get(dut.loop_trim_cmd, 149, 1) != 0, int(lane),
+                               sign_extend(get(dut.loop_trim_cmd, 113, 32), 32),
+                               sign_extend(get(dut.loop_trim_cmd, 56, 57), 57),
+                               get(dut.loop_trim_cmd, 0, 56)});
       expect(check_at >= 0 && c < check_at, c, "command outside an evaluation");
     }
     cov.aborts += want_abort;
@@ -612,11 +642,14 @@ void run_phase(Vbdl_loop& dut, u64 seed, Coverage& cov) {
       if (!(seen_commands == ref.commands) && errors < 20) {
         std::printf("  %zu commands, want %zu\n", seen_commands.size(), ref.commands.size());
         for (size_t i = 0; i < std::max(seen_commands.size(), ref.commands.size()); i++) {
-          const Command none{false, -1, 0};
+          const Command none{false, -1, 0, 0, 0};
           const Command& a = i < seen_commands.size() ? seen_commands[i] : none;
           const Command& b = i < ref.commands.size() ? ref.commands[i] : none;
-          std::printf("  %d lane %d delta %lld, want %d lane %d delta %lld\n", a.recentre, a.lane,
-                      (long long)a.delta, b.recentre, b.lane, (long long)b.delta);
+          std::printf("  %d lane %d delta %lld err %lld sens %llu, want %d lane %d delta %lld err %lld "
+                      "sens %llu\n",
+                      a.recentre, a.lane, (long long)a.delta, (long long)a.err,
+                      (unsigned long long)a.sens, b.recentre, b.lane, (long long)b.delta,
+                      (long long)b.err, (unsigned long long)b.sens);
         }
       }
       for (const Command& m : ref.commands) {
@@ -689,6 +722,7 @@ void run_phase(Vbdl_loop& dut, u64 seed, Coverage& cov) {
     rd_data = next_data;
   }
   expect(evaluated == windows, -1, "phase ended early");
+  cov.err_saturations += ref.err_saturations;
 }
 
 }  // namespace
@@ -707,13 +741,15 @@ int main(int argc, char** argv) {
       cov.windows, cov.restarts, cov.commits, cov.aborts, cov.start_aborts, cov.drops, cov.kept,
       cov.limits, cov.gear_moves, cov.leaks, cov.frz);
   std::printf(
-      "skew commands %u (%u with sign 0), re-centerings %u, skew gear moves %u, handover strobes "
-      "%u\n",
-      cov.skew_commands, cov.skew_zero, cov.recentres, cov.skew_gear_moves, cov.handovers);
+      "skew commands %u (%u with sign 0, %u saturated), re-centerings %u, skew gear moves %u, "
+      "handover strobes %u\n",
+      cov.skew_commands, cov.skew_zero, cov.err_saturations, cov.recentres, cov.skew_gear_moves,
+      cov.handovers);
   const bool covered = cov.frz == 0x7F && cov.limits > 0 && cov.gear_moves > 0 && cov.leaks > 0 &&
                        cov.restarts > 0 && cov.commits > 0 && cov.drops > 0 && cov.aborts > 0 &&
                        cov.kept > 0 && cov.start_aborts > 0 && cov.skew_commands > 0 &&
-                       cov.skew_zero > 0 && cov.recentres > 0 && cov.skew_gear_moves > 0 &&
+                       cov.skew_zero > 0 && cov.err_saturations > 0 && cov.recentres > 0 &&
+                       cov.skew_gear_moves > 0 &&
                        cov.handovers > 0;
   if (!covered) std::printf("coverage goal missed\n");
   std::printf("%s\n", errors == 0 && covered ? "PASS" : "FAIL");

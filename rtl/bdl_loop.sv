@@ -123,11 +123,11 @@ module bdl_loop
       .stats_loop_rd_data    (stats_loop_rd_data),
       .eval_int_done         (eval_int_done),
       .eval_int_frz          (eval_int_frz),
+      .eval_int_lane_ovr     (eval_int_lane_ovr),
       .eval_int_ofs_up       (eval_int_ofs_up),
       .eval_int_ofs_down     (eval_int_ofs_down),
       .eval_int_gain_up      (eval_int_gain_up),
       .eval_int_gain_down    (eval_int_gain_down),
-      .eval_int_lane_ovr     (eval_int_lane_ovr),
       .eval_int_sat_sum      (eval_int_sat_sum),
       .eval_int_sat_power    (eval_int_sat_power),
       .eval_oob_mode         (eval_oob_mode),
@@ -213,10 +213,13 @@ module bdl_loop
   logic skew_idle;
   logic skew_owed;
 
-  bdl_loop_skew u_skew (
+  bdl_loop_skew #(
+      .TRIM_ONLY(TRIM_ONLY)
+  ) u_skew (
       .clk(clk),
       .rst_n(rst_n),
       .regs_skew_en(regs_cal_cfg.skew_en),
+      .regs_trim_en(regs_cal_cfg.trim_en),
       .regs_gain_en(regs_cal_cfg.gain_en),
       .regs_skew_start_exp(regs_cal_cfg.skew_step.start_exp),
       .regs_skew_final_exp(regs_cal_cfg.skew_step.final_exp),
@@ -232,9 +235,8 @@ module bdl_loop
       .eval_skew_msd_first(eval_skew_msd_first),
       .eval_skew_msd(eval_skew_msd),
       .eval_int_done(eval_int_done),
-      .eval_int_skew_frozen(eval_int_frz.power || eval_int_frz.sens || eval_int_frz.pwr_spread ||
-                            eval_int_frz.mean_spread || eval_int_frz.sat),
-      .eval_int_lane_ovr(eval_int_lane_ovr),
+      .eval_int_skew_frozen(eval_int_frz.ovr || eval_int_frz.sat || eval_int_frz.power ||
+                            eval_int_frz.sens || eval_int_frz.pwr_spread || eval_int_frz.mean_spread),
       .skew_stats_rd_en(skew_stats_rd_en),
       .skew_stats_rd_lane(skew_stats_rd_lane),
       .skew_stats_rd_field(skew_stats_rd_field),

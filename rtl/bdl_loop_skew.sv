@@ -1,11 +1,14 @@
 // Skew loop: running-sum error, qualification, gear and the commands to the trim.
 module bdl_loop_skew
   import bdl_pkg::*;
-(
+#(
+    parameter bit TRIM_ONLY = 1'b0
+) (
     input logic clk,
     input logic rst_n,
 
     input logic                regs_skew_en,
+    input logic                regs_trim_en,
     input logic                regs_gain_en,
     input logic [   EXP_W-1:0] regs_skew_start_exp,
     input logic [   EXP_W-1:0] regs_skew_final_exp,
@@ -24,7 +27,6 @@ module bdl_loop_skew
     input logic [ACC_W-1:0] eval_skew_msd,
     input logic             eval_int_done,
     input logic             eval_int_skew_frozen,
-    input logic [LANES-1:0] eval_int_lane_ovr,
 
     output logic                         skew_stats_rd_en,
     output logic            [LANE_W-1:0] skew_stats_rd_lane,
@@ -42,13 +44,11 @@ module bdl_loop_skew
   localparam int DELTA_W = TOTAL_W + SKEW_FRAC_W;
   localparam int SUM_W = ACC_W + LANE_W;  // sum of the sixteen D
   localparam int SUM_LOW_W = SUM_W / 2;
-  localparam int RUN_W = ACC_W + LANE_W + 1;  // running sum of fifteen signed terms
+  localparam int RUN_W = SKEW_ERR_W;
   localparam int RUN_LOW_W = RUN_W / 2;
   localparam int RUN_HIGH_W = RUN_W - RUN_LOW_W;
-  localparam int ERR_W = ACC_W + 1;
 
   typedef logic signed [DELTA_W-1:0] delta_t;
-  typedef logic signed [ERR_W-1:0] err_t;
 
   typedef enum logic [2:0] {
     SKEW_IDLE,
@@ -98,29 +98,20 @@ module bdl_loop_skew
   assign msd_mean = ACC_W'({sum_high, sum_low} >> LANE_W);
 
   // QUALIFICATION
-  // Skew waits for the gain loop, because a gain error reads as a false skew
-  // in the MSD detector and the early coarse steps would run away with it.
+  // Lanes 1 to 15 qualify together, because Dm takes every lane. Skew waits
+  // for the gain loop, because a gain error reads as a false skew in the MSD
+  // detector and the early coarse steps would run away with it.
   logic skew_enable;
-  logic skew_frozen;
-  logic [LANES-1:0] skew_qual_now;
-  logic [LANES-1:0] skew_qual;
+  logic skew_qual;
 
-  assign skew_enable = regs_skew_en && (int_skew_gain_final || !regs_gain_en);
-  assign skew_frozen = eval_int_skew_frozen;
-
-  always_comb begin
-    skew_qual_now[0] = 1'b0;
-    for (int k = 1; k < LANES; k++) begin
-      skew_qual_now[k] = skew_enable && !skew_frozen && !eval_int_lane_ovr[k-1] &&
-          !eval_int_lane_ovr[k] && !eval_int_lane_ovr[(k+1)%LANES];
-    end
-  end
+  assign skew_enable = regs_skew_en && (regs_trim_en || !TRIM_ONLY) &&
+      (int_skew_gain_final || !regs_gain_en);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      skew_qual <= '0;
+      skew_qual <= 1'b0;
     end else if (eval_int_done) begin
-      skew_qual <= skew_qual_now;
+      skew_qual <= skew_enable && !eval_int_skew_frozen;
     end
   end
 
@@ -244,18 +235,14 @@ module bdl_loop_skew
   assign pass_last = pass_valid[4] && pass_lane[4] == LANE_W'(LANES - 1);
 
   // ERROR AND SIGN
-  logic signed [RUN_W-1:0] run_sum;
-  logic run_over;
-  err_t err;
+  // E_k is exact in 60 bits, because every D stays below 2^55.
+  logic signed [SKEW_ERR_W-1:0] err;
+  logic err_up;
+  logic err_down;
 
-  assign run_sum  = {run_high, run_low};
-  assign run_over = run_sum[RUN_W-1:ERR_W-1] != '0 && run_sum[RUN_W-1:ERR_W-1] != '1;
-
-  always_comb begin
-    if (!run_over) err = ERR_W'(run_sum);
-    else if (run_sum[RUN_W-1]) err = {1'b1, {(ERR_W - 1) {1'b0}}};
-    else err = {1'b0, {(ERR_W - 1) {1'b1}}};
-  end
+  assign err = {run_high, run_low};
+  assign err_down = err[SKEW_ERR_W-1];
+  assign err_up = !err[SKEW_ERR_W-1] && err != '0;
 
   // GEAR
   skew_gear_t gear;
@@ -281,7 +268,7 @@ module bdl_loop_skew
       gear <= '0;
     end else if (gear_reload) begin
       gear <= '{exponent: regs_skew_start_exp, count: '0};
-    end else if (state == SKEW_FINISH && !discard && |skew_qual &&
+    end else if (state == SKEW_FINISH && !discard && skew_qual &&
                  regs_skew_gear_windows != '0) begin
       if (gear.count + 1'b1 >= regs_skew_gear_windows) begin
         gear.count <= '0;
@@ -304,19 +291,13 @@ module bdl_loop_skew
     return '0;
   endfunction
 
-  logic err_up;
-  logic err_down;
-
-  assign err_down = err[ERR_W-1];
-  assign err_up   = !err[ERR_W-1] && err != '0;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       skew_trim_cmd_valid <= 1'b0;
       skew_trim_cmd <= '0;
     end else begin
       skew_trim_cmd_valid <= 1'b0;
-      if (pass_valid[4] && issue && skew_qual[pass_lane[4]]) begin
+      if (pass_valid[4] && issue && skew_qual) begin
         skew_trim_cmd_valid <= 1'b1;
         skew_trim_cmd <= '{
             recentre: 1'b0,
@@ -325,7 +306,7 @@ module bdl_loop_skew
             err: err,
             sens: lane_sens
         };
-      end else if (state == SKEW_RECENTRE && issue && |skew_qual) begin
+      end else if (state == SKEW_RECENTRE && issue && skew_qual) begin
         skew_trim_cmd_valid <= 1'b1;
         skew_trim_cmd <= '{recentre: 1'b1, lane: '0, delta: '0, err: '0, sens: '0};
       end

@@ -152,11 +152,13 @@ package bdl_pkg;
   } bdl_cal_cfg_t;
 
   // Skew command from the loop to the trim, one lane per command
+  localparam int SKEW_ERR_W = ACC_W + LANE_W;  // running-sum error E_k
+
   typedef struct packed {
     logic recentre;  // after the lane commands of a window that advanced
     logic [LANE_W-1:0] lane;
     logic signed [TOTAL_W+SKEW_FRAC_W-1:0] delta;
-    logic signed [ACC_W:0] err;
+    logic signed [SKEW_ERR_W-1:0] err;
     logic [ACC_W-1:0] sens;
   } bdl_skew_cmd_t;
 

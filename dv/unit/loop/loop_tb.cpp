@@ -27,7 +27,7 @@ struct Step {
 };
 
 struct Config {
-  bool ofs_en, gain_en, skew_en, dc_remove;
+  bool ofs_en, gain_en, skew_en, trim_en, dc_remove;
   unsigned win_log2;
   Step ofs, gain, skew;
   u64 pwr_floor;
@@ -75,6 +75,7 @@ void drive_config(Vbdl_loop& dut, const Config& c) {
   put(w, 174, 31, pack_step(c.ofs));
   put(w, 205, 5, c.win_log2);
   put(w, 211, 1, c.dc_remove);
+  put(w, 212, 1, c.trim_en);
   put(w, 213, 1, c.skew_en);
   put(w, 214, 1, c.gain_en);
   put(w, 215, 1, c.ofs_en);
@@ -115,13 +116,10 @@ struct Command {
   }
 };
 
-// The error field is 57 bits wide and saturates.
-constexpr i64 kErrMax = (1LL << 56) - 1;
-i64 saturate_err(i128 v, bool& hit) {
-  if (v > kErrMax) return hit = true, kErrMax;
-  if (v < -kErrMax - 1) return hit = true, -kErrMax - 1;
-  return i64(v);
-}
+#ifndef UNIT_TRIM_ONLY
+#define UNIT_TRIM_ONLY 0
+#endif
+constexpr bool kTrimOnly = UNIT_TRIM_ONLY != 0;
 
 // Skew step of sign x 2^e in a 32-bit command, 2^31 cut to 2^31 - 1
 i64 skew_delta(int sign, unsigned exp) {
@@ -136,7 +134,7 @@ struct Loops {
   bool delta_held;
   std::vector<Command> commands;
   i128 delta_prev[kLanes];
-  unsigned err_saturations = 0;
+  unsigned wide_errors = 0;  // errors past 57 bits
 
   void reset(const Config& c) {
     for (int k = 0; k < kLanes; k++) ofs[k] = gain[k] = ofs_committed[k] = gain_committed[k] = 0;
@@ -245,24 +243,21 @@ struct Loops {
       for (int k = 0; k < kLanes; k++) gain[k] = clamp(i128(gain[k]) - mid, kGainMax, limit);
       advance(gain_gear, c.gain);
     }
-    // Skew commands, one per qualified lane, then the re-centering. Lane k's
-    // error is the running sum of D_i - Dm over lanes 1 to k.
-    const bool skew_frozen =
-        frz_power || frz_sens || frz_spread || frz_mean || any_sat || !skew_after_gain;
+    // On a qualified window every lane 1 to 15 gets a command, then the
+    // re-centering. Lane k's error is the running sum of D_i - Dm over lanes
+    // 1 to k.
+    const bool skew_qual = c.skew_en && (c.trim_en || !kTrimOnly) && skew_after_gain &&
+                           !any_ovr && !any_sat && !frz_power && !frz_sens && !frz_spread &&
+                           !frz_mean;
     i128 sum_d = 0;
     for (int k = 0; k < kLanes; k++) sum_d += b.msd[k];
     const i128 mean_d = sum_d >> 4;
     i128 running = 0;
-    for (int k = 1; k < kLanes; k++) {
-      const int next = (k + 1) % kLanes;
+    for (int k = 1; k < kLanes && skew_qual; k++) {
       running += i128(b.msd[k]) - mean_d;
-      const bool qual = c.skew_en && !skew_frozen && !b.ovr[k - 1] && !b.ovr[k] && !b.ovr[next];
-      if (qual) {
-        bool over = false;
-        const i64 err = saturate_err(running, over);
-        err_saturations += over;
-        commands.push_back({false, k, skew_delta(sgn(running), skew_gear.exp), err, b.sens[k]});
-      }
+      wide_errors += running >= (i128(1) << 56) || running < -(i128(1) << 56);
+      commands.push_back(
+          {false, k, skew_delta(sgn(running), skew_gear.exp), i64(running), b.sens[k]});
     }
     if (!commands.empty()) {
       commands.push_back({true, 0, 0, 0, 0});
@@ -353,7 +348,7 @@ struct Coverage {
   unsigned frz = 0, windows = 0, limits = 0, drops = 0, restarts = 0, commits = 0, aborts = 0;
   unsigned gear_moves = 0, leaks = 0, kept = 0, start_aborts = 0;
   unsigned skew_commands = 0, skew_zero = 0, recentres = 0, skew_gear_moves = 0, handovers = 0;
-  unsigned err_saturations = 0;
+  unsigned wide_errors = 0;
 };
 
 int errors = 0;
@@ -394,6 +389,7 @@ void run_phase(Vbdl_loop& dut, u64 seed, Coverage& cov) {
   cfg.ofs_en = rng() % 8 != 0;
   cfg.gain_en = rng() % 8 != 0;
   cfg.skew_en = rng() % 8 != 0;
+  cfg.trim_en = seed % 10 != 9;
   cfg.dc_remove = rng() % 2;
   cfg.win_log2 = seed % 7 == 3 ? 16 : 12 + rng() % 2;
   cfg.ofs = step(rng() % 4 == 0);
@@ -588,10 +584,10 @@ void run_phase(Vbdl_loop& dut, u64 seed, Coverage& cov) {
     cov.handovers += want_strobe;
     if (want_decide) decisions.push_back(c);
     if (dut.loop_trim_cmd_valid) {
-      const u64 lane = get(dut.loop_trim_cmd, 145, 4);
-      seen_commands.push_back({get(dut.loop_trim_cmd, 149, 1) != 0, int(lane),
-                               sign_extend(get(dut.loop_trim_cmd, 113, 32), 32),
-                               sign_extend(get(dut.loop_trim_cmd, 56, 57), 57),
+      const u64 lane = get(dut.loop_trim_cmd, 148, 4);
+      seen_commands.push_back({get(dut.loop_trim_cmd, 152, 1) != 0, int(lane),
+                               sign_extend(get(dut.loop_trim_cmd, 116, 32), 32),
+                               sign_extend(get(dut.loop_trim_cmd, 56, 60), 60),
                                get(dut.loop_trim_cmd, 0, 56)});
       expect(check_at >= 0 && c < check_at, c, "command outside an evaluation");
     }
@@ -722,7 +718,7 @@ void run_phase(Vbdl_loop& dut, u64 seed, Coverage& cov) {
     rd_data = next_data;
   }
   expect(evaluated == windows, -1, "phase ended early");
-  cov.err_saturations += ref.err_saturations;
+  cov.wide_errors += ref.wide_errors;
 }
 
 }  // namespace
@@ -741,14 +737,14 @@ int main(int argc, char** argv) {
       cov.windows, cov.restarts, cov.commits, cov.aborts, cov.start_aborts, cov.drops, cov.kept,
       cov.limits, cov.gear_moves, cov.leaks, cov.frz);
   std::printf(
-      "skew commands %u (%u with sign 0, %u saturated), re-centerings %u, skew gear moves %u, "
+      "skew commands %u (%u with sign 0, %u past 57 bits), re-centerings %u, skew gear moves %u, "
       "handover strobes %u\n",
-      cov.skew_commands, cov.skew_zero, cov.err_saturations, cov.recentres, cov.skew_gear_moves,
+      cov.skew_commands, cov.skew_zero, cov.wide_errors, cov.recentres, cov.skew_gear_moves,
       cov.handovers);
   const bool covered = cov.frz == 0x7F && cov.limits > 0 && cov.gear_moves > 0 && cov.leaks > 0 &&
                        cov.restarts > 0 && cov.commits > 0 && cov.drops > 0 && cov.aborts > 0 &&
                        cov.kept > 0 && cov.start_aborts > 0 && cov.skew_commands > 0 &&
-                       cov.skew_zero > 0 && cov.err_saturations > 0 && cov.recentres > 0 &&
+                       cov.skew_zero > 0 && cov.wide_errors > 0 && cov.recentres > 0 &&
                        cov.skew_gear_moves > 0 &&
                        cov.handovers > 0;
   if (!covered) std::printf("coverage goal missed\n");

@@ -3,18 +3,29 @@ UNIT_LOOP_PHASES ?= 12
 VERILATOR ?= verilator
 
 UNIT_LOOP_RTL := rtl/bdl_pkg.sv rtl/bdl_loop_seq.sv rtl/bdl_loop_square.sv \
-	rtl/bdl_loop_eval.sv rtl/bdl_loop_skew.sv rtl/bdl_loop_integrator.sv rtl/bdl_loop.sv dv/checkers/bdl_loop_chk.sv
+	rtl/bdl_loop_eval.sv rtl/bdl_loop_skew.sv rtl/bdl_loop_integrator.sv rtl/bdl_loop.sv \
+	dv/checkers/bdl_loop_chk.sv
 UNIT_LOOP_SRC := dv/unit/loop/loop_tb.cpp
 UNIT_LOOP_BIN := $(UNIT_LOOP_DIR)/Vbdl_loop
+UNIT_LOOP_TRIM_BIN := $(UNIT_LOOP_DIR)_trim_only/Vbdl_loop
+
+# Arguments are the build folder and the TRIM_ONLY value.
+define unit_loop_build
+	@mkdir -p $(1)
+	$(VERILATOR) --cc --exe --build -O2 --assert --top-module bdl_loop -GTRIM_ONLY=$(2) \
+		--x-assign unique --x-initial unique \
+		--Mdir $(1) -CFLAGS "-O2 -std=c++17 -DUNIT_TRIM_ONLY=$(2)" \
+		$(UNIT_LOOP_RTL) $(abspath $(UNIT_LOOP_SRC))
+endef
 
 $(UNIT_LOOP_BIN): $(UNIT_LOOP_RTL) $(UNIT_LOOP_SRC) dv/unit/loop/unit.mk
-	@mkdir -p $(UNIT_LOOP_DIR)
-	$(VERILATOR) --cc --exe --build -O2 --assert --top-module bdl_loop \
-		--x-assign unique --x-initial unique \
-		--Mdir $(UNIT_LOOP_DIR) -CFLAGS "-O2 -std=c++17" \
-		$(UNIT_LOOP_RTL) $(abspath $(UNIT_LOOP_SRC))
+	$(call unit_loop_build,$(UNIT_LOOP_DIR),0)
+
+$(UNIT_LOOP_TRIM_BIN): $(UNIT_LOOP_RTL) $(UNIT_LOOP_SRC) dv/unit/loop/unit.mk
+	$(call unit_loop_build,$(UNIT_LOOP_DIR)_trim_only,1)
 
 .PHONY: unit-loop
 
-unit-loop: $(UNIT_LOOP_BIN)
+unit-loop: $(UNIT_LOOP_BIN) $(UNIT_LOOP_TRIM_BIN)
 	$(UNIT_LOOP_BIN) $(UNIT_LOOP_PHASES) +verilator+rand+reset+2
+	$(UNIT_LOOP_TRIM_BIN) $(UNIT_LOOP_PHASES) +verilator+rand+reset+2

@@ -149,7 +149,8 @@ class Driver {
 // MISMATCH
 // As the skew tests of the testbench: offsets to 20 LSB, gains to 2 % with
 // lane 0 at +2 % and lane 9 at -2 %, skews to 2 ps with lane 0 at +2 ps and
-// lane 6 at -2 ps, DTC steps off by up to 3 %
+// lane 6 at -2 ps, DTC steps off by up to 3 %. The bowed profile has skews
+// only.
 void inject(tb::AdcBank& adc, const Options& options) {
   tb::Random random(options.seed * 7919 + 17);
   auto draw = [&](double limit) {
@@ -164,9 +165,11 @@ void inject(tb::AdcBank& adc, const Options& options) {
     lane.dtc_step_error = random.uniform(-0.03, 0.03);
     lane.noise_rms = 0.3;
   }
-  adc.lane[0].gain = 0.02;
-  adc.lane[9].gain = -0.02;
-  if (!options.bowed) {
+  if (options.bowed) {
+    for (tb::LaneErrors& lane : adc.lane) lane.offset_lsb = lane.gain = 0.0;
+  } else {
+    adc.lane[0].gain = 0.02;
+    adc.lane[9].gain = -0.02;
     adc.lane[0].skew_fs = 2000.0;
     adc.lane[6].skew_fs = -2000.0;
   }

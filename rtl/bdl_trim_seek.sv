@@ -61,6 +61,10 @@ module bdl_trim_seek
     run_t run;
   } lane_state_t;
 
+  if (MAG_W > PAD_W || SENS_W > PAD_W) begin : g_width_check
+    $error("bdl_trim_seek: the error and SENS must fit in %0d bits", PAD_W);
+  end
+
   logic drop;  // the pending window is given up
 
   // ERROR MAGNITUDE
@@ -131,9 +135,11 @@ module bdl_trim_seek
   // COMPARISON
   // The window is compared with the record as abs(e) s_r against
   // abs(e_r) s. Both products are split into 16-bit digits, and each cycle
-  // forms one column of digit products of their difference, so a lane takes
-  // one cycle per column. The fifteen lanes need about a hundred cycles,
-  // well inside the gap between the error pass and the decision.
+  // forms one column of digit products of their difference, seven cycles a
+  // lane. That is enough because the errors arrive once a window: the
+  // fifteen lanes are settled about 120 cycles after the first error, and
+  // with the shortest gap the decision comes about 390 cycles after it,
+  // less L_apply.
   logic select_ready;
   logic select_found;
   logic [LANE_W-1:0] select_lane;

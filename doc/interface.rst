@@ -17,8 +17,8 @@ Two variants are built from one source tree with the top-level parameter
 * trim-only (``TRIM_ONLY = 1``) has no skew filter, corrects skew through the
   DTCs alone, and has a latency of 6 cycles
 
-In this release the skew loop runs in statistics mode in the corrector, with
-automatic trim handovers. The out-of-band statistics and mode, the skew loop
+In this release the skew loop runs in the corrector, in out-of-band mode by
+default or in statistics mode, with automatic trim handovers. The skew loop
 of trim-only and the snapshot buffer are not built. Their registers and fields
 are listed where they exist and their behaviour in this release is stated.
 
@@ -393,13 +393,94 @@ m+1, whether or not those beats belong to the window):
    * - OVR_k
      - number of samples with their own overrange flag
      - 25-bit
+   * - OOB_B_k
+     - sum of r[n] y[n] over the counted beats (corrector)
+     - 56-bit signed
+   * - OOB_C_k
+     - sum of r[n] d[n] over the counted beats (corrector)
+     - 56-bit signed
    * - SAT_k
      - one sticky saturation flag per accumulator
      - 6 flags
 
-Each accumulator saturates at 2^55 - 1 (SUM also at -2^55) and sets its flag
-instead of wrapping. The out-of-band correlations are not built in this
-release and read as zero.
+Each accumulator saturates at 2^55 - 1 (SUM, OOB_B and OOB_C also at -2^55)
+and sets its flag instead of wrapping. In trim-only OOB_B and OOB_C are not
+built and read as zero, and so do their flags.
+
+Out-of-band correlations
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The residual r is the corrected output y through the symmetric residual
+filter H, with the taps h[j] = h[-j] of the table below:
+
+* u = h[0] y[n] + sum over j = 1..20 of h[j] (y[n-j] + y[n+j])
+* r = sat16((u + 2^13) >>> 14), clamped to [-32768, 32767]
+
+.. list-table::
+   :header-rows: 1
+
+   * - j
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+     - 8
+     - 9
+     - 10
+   * - h[j]
+     - 891
+     - -880
+     - 850
+     - -804
+     - 745
+     - -676
+     - 600
+     - -520
+     - 439
+     - -360
+     - 286
+   * - j
+     - 11
+     - 12
+     - 13
+     - 14
+     - 15
+     - 16
+     - 17
+     - 18
+     - 19
+     - 20
+     -
+   * - h[j]
+     - -220
+     - 165
+     - -120
+     - 84
+     - -56
+     - 35
+     - -20
+     - 10
+     - -4
+     - 1
+     -
+
+The taps are (-1)^j times the fourth convolution power of eleven ones, so
+the response of H is never negative, has four-fold zeros at
+(1/2 - m/11) fs and is 0.894 at Nyquist. Here d[n] is the 18-bit derivative
+estimate of the skew filter, after its clamp (see Skew correction), and
+y[n-j] and y[n+j] are output samples of the neighbouring beats, inside the
+window or not, with samples before input cycle 0 taken as zero. A clamp of r
+sets no flag.
+
+Only every fourth beat of a window is counted: the beats X_j + 2, X_j + 6,
+..., X_j + W - 2, which hold W/4 samples of each lane. The first counted
+beat is two beats into the window, so r and d never reach a beat taken with
+the coefficients of the previous update. OOB_B_k and OOB_C_k add r[n] y[n]
+and r[n] d[n] over the samples of lane k of the counted beats.
 
 When a window completes, its values are copied into a readout bank that the
 loops and the APB read until the next window completes. The copy happens no
@@ -477,6 +558,9 @@ sixteen lanes is subtracted from all sixteen gain integrators (saturating).
 A common gain is not an interleaving error, and re-centering leaves each lane
 about half the coefficient range.
 
+In out-of-band mode lanes 1 to 15 use sign = -sgn(B_k - B_0) instead, where
+B_k is OOB_B_k, with the same update and re-centering.
+
 Qualification
 ~~~~~~~~~~~~~
 
@@ -532,7 +616,8 @@ conditions hold:
      - FRZ_MEAN_SPREAD, FRZ_OFS_DELTA, OVR_0 > 0, SUM flag of lane 0
    * - gain, lane k >= 1
      - FRZ_POWER, FRZ_PWR_SPREAD, FRZ_MEAN_SPREAD, OVR_k or OVR_0 > 0, SUM or
-       POWER flag of lane k or 0
+       POWER flag of lane k or 0, and in out-of-band mode the OOB_B flag of
+       lane k or 0
 
 A tone at a multiple of fs/32 folds onto DC or onto Nyquist in every lane, so
 each lane sees a different constant or alternating value, and the spread rules
@@ -550,7 +635,7 @@ G_k >>> 12, and the skew coefficient c_k held by the trim.
 Skew loop
 ~~~~~~~~~
 
-The skew loop runs in the corrector, in statistics mode. Its integrators are
+The skew loop runs in the corrector. Its integrators are
 the total skews T_k = q_k Q + c_k held by the trim, with the 12 fraction bits of
 c as the integrator fraction, so one integrator LSB is 2^-12 of a skew
 coefficient LSB.
@@ -568,19 +653,38 @@ holds, and lanes k-1, k and k+1 (lane 16 is lane 0) have OVR = 0. A gain error
 reads as a false skew in the MSD detector, so the skew loop waits for the gain
 loop to settle instead of running away with its coarse steps.
 
+In out-of-band mode the error of lane k = 1 to 15 is C_k = OOB_C_k. A lane
+that samples late leaves a residual image that correlates positively with its
+own derivative estimate, so sign = sgn(C_k), with the same update. A lane
+k = 1 to 15 is qualified when SKEW_EN is set, none of FRZ_POWER, FRZ_SENS,
+FRZ_PWR_SPREAD, FRZ_MEAN_SPREAD, FRZ_SAT and FRZ_OVR holds (r reaches twenty
+samples either side, so an overrange anywhere freezes every lane). The skew
+loop does not wait for the gain gear in this mode, because B_k and C_k are the
+gradients of one convex quadratic, the residual energy, and the two loops
+descend it together.
+
 After the lane updates of a window in which the skew loop advanced, the
 midrange m = (max T + min T) >>> 1 over all sixteen lanes, in integrator
 units, is subtracted from every T_k. Then each lane's c is clamped to
 [-32768, 32767] around its present code, which sets INT_LIMIT when it acts.
 
-OOB_MODE has no effect in this release, and the loop always runs in
-statistics mode. In trim-only, SKEW_EN and TRIM_EN have no effect.
+In trim-only, OOB_MODE, SKEW_EN and TRIM_EN have no effect, and the loops
+run in statistics mode.
 
-Two rules are fixed for the parts still to be built:
+Calibration mode
+~~~~~~~~~~~~~~~~
 
-* In the corrector, out-of-band mode becomes the reset default of CAL_CTRL
-  once the out-of-band statistics exist, because statistics mode on broadband
-  noise leaves about 70 fs per lane after 2^21 samples.
+CAL_CTRL.OOB_MODE selects out-of-band mode (1) or statistics mode (0) in the
+corrector, as it stands in the configuration in effect when the loops run on
+a completed window. The offset loop is the same in both modes. Out-of-band
+mode is the reset default of the corrector, because statistics mode on
+broadband noise leaves about 70 fs per lane after 2^21 samples. It needs the
+input to stay below 3.2 GHz: a signal between 3.2 GHz and Nyquist passes H
+and is taken for a mismatch image. Statistics mode remains for tones, whose
+images fall into the band above 3.2 GHz only for a few lane patterns.
+
+One rule is fixed for the part still to be built:
+
 * In trim-only, the skew error of lane k is the running sum over i = 1 to k of
   (D_i - Dm), with Dm = (sum of D_0 to D_15) >> 4. It is proportional to the
   lane's skew against lane 0, whereas D_k - D_{k+1} only compares a lane with
@@ -853,7 +957,7 @@ HI word of those returns the latch.
    * - 0x080
      - CAL_CTRL
      - shadow
-     - 0x0C0F
+     - 0x0C2F (corrector), 0x0C0F (trim-only)
      - [0] OFS_EN, [1] GAIN_EN, [2] SKEW_EN, [3] TRIM_EN, [4] DC_REMOVE, [5]
        OOB_MODE, [12:8] WIN_LOG2
    * - 0x084

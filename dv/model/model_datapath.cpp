@@ -14,6 +14,16 @@ constexpr int64_t kDerivMin = -131072;
 constexpr int64_t kAccMax = (int64_t{1} << 55) - 1;
 constexpr int64_t kAccMin = -(int64_t{1} << 55);
 
+// Residual filter, as in rtl/bdl_oob_taps_pkg.sv
+constexpr int kOobHalf = 20;
+constexpr std::array<int64_t, kOobHalf + 1> kOobTap = {
+    891, -880, 850, -804, 745, -676, 600, -520, 439, -360, 286,
+    -220, 165, -120, 84, -56, 35, -20, 10, -4, 1};
+constexpr int kOobShift = 14;
+constexpr uint64_t kOobDecimation = 4;
+constexpr uint64_t kOobPhase = 2;
+constexpr int kOobReach = 2;  // beats either side that r reaches
+
 int64_t clamp(int64_t value, int64_t low, int64_t high, bool* clamped) {
   if (value > high) {
     *clamped = true;
@@ -24,6 +34,17 @@ int64_t clamp(int64_t value, int64_t low, int64_t high, bool* clamped) {
     return low;
   }
   return value;
+}
+
+void add_signed(int64_t& acc, int64_t value, uint8_t flag, uint8_t& sat) {
+  acc += value;
+  if (acc > kAccMax) {
+    acc = kAccMax;
+    sat |= flag;
+  } else if (acc < kAccMin) {
+    acc = kAccMin;
+    sat |= flag;
+  }
 }
 
 void add_unsigned(int64_t& acc, int64_t value, uint8_t flag, uint8_t& sat) {
@@ -72,7 +93,7 @@ void ModelState::front_stage(const InBeat& in, FrontBeat& beat) const {
 
 void ModelState::correct_beat(uint64_t index, OutBeat* out) {
   const FrontBeat& beat = front_[index & 3];
-  CorrectedBeat& result = corrected_[index & 3];
+  CorrectedBeat& result = corrected_[index & 7];
   result.window = beat.window;
   result.window_first = beat.window_first;
   result.window_last = beat.window_last;
@@ -108,6 +129,7 @@ void ModelState::correct_beat(uint64_t index, OutBeat* out) {
       const int64_t value =
           clamp(y[n] - ((c * d + (int64_t{1} << 21)) >> 22), kSampleMin, kSampleMax, &out_clamped);
       result.out[k] = static_cast<int32_t>(value);
+      result.deriv[k] = static_cast<int32_t>(d);
 
       const bool own_flag = ((beat.flag >> k) & 1u) || out_clamped || (d_clamped && c != 0);
       const bool neighbour_flag = ((flags >> (n - kTaps)) & 0x7FFFu) != 0;
@@ -124,16 +146,17 @@ void ModelState::correct_beat(uint64_t index, OutBeat* out) {
 // STATISTICS
 
 void ModelState::accumulate(uint64_t index) {
-  const CorrectedBeat& beat = corrected_[index & 3];
+  const CorrectedBeat& beat = corrected_[index & 7];
   if (beat.window == 0) return;
   if (beat.window_first) {
     accumulator_ = StatsBank{};
     accumulator_window_ = beat.window;
+    accumulator_first_ = index;
   }
   if (beat.window != accumulator_window_) return;
 
-  const CorrectedBeat& before = index == 0 ? kQuietCorrected : corrected_[(index - 1) & 3];
-  const CorrectedBeat& after = corrected_[(index + 1) & 3];
+  const CorrectedBeat& before = index == 0 ? kQuietCorrected : corrected_[(index - 1) & 7];
+  const CorrectedBeat& after = corrected_[(index + 1) & 7];
   for (int k = 0; k < kLanes; ++k) {
     LaneStats& lane = accumulator_[k];
     const int64_t y = beat.out[k];
@@ -154,7 +177,35 @@ void ModelState::accumulate(uint64_t index) {
     lane.ovr += (beat.own >> k) & 1u;
   }
 
+  // The last counted out-of-band beat is two beats before the window's end,
+  // so B and C are complete here
   if (beat.window_last && completing_.valid && completing_.seq == beat.window) post_window();
+}
+
+// Out-of-band correlations of one beat, once the beats that r reaches exist
+void ModelState::accumulate_out_of_band(uint64_t index) {
+  const CorrectedBeat& beat = corrected_[index & 7];
+  if (trim_only || beat.window == 0 || beat.window != accumulator_window_) return;
+  if ((index - accumulator_first_) % kOobDecimation != kOobPhase) return;
+
+  std::array<int64_t, (2 * kOobReach + 1) * kLanes> y{};
+  for (int b = -kOobReach; b <= kOobReach; ++b) {
+    if (static_cast<int64_t>(index) + b < 0) continue;
+    const CorrectedBeat& other = corrected_[(index + b) & 7];
+    for (int k = 0; k < kLanes; ++k) y[(b + kOobReach) * kLanes + k] = other.out[k];
+  }
+
+  for (int k = 0; k < kLanes; ++k) {
+    const int n = kOobReach * kLanes + k;
+    int64_t sum = kOobTap[0] * y[n];
+    for (int j = 1; j <= kOobHalf; ++j) sum += kOobTap[j] * (y[n - j] + y[n + j]);
+    bool clamped = false;
+    const int64_t r =
+        clamp((sum + (int64_t{1} << (kOobShift - 1))) >> kOobShift, kSampleMin, kSampleMax, &clamped);
+    LaneStats& lane = accumulator_[k];
+    add_signed(lane.oob_b, r * beat.out[k], kSatOobB, lane.sat);
+    add_signed(lane.oob_c, r * beat.deriv[k], kSatOobC, lane.sat);
+  }
 }
 
 }  // namespace bdl

@@ -175,6 +175,12 @@ uint32_t ModelState::stat_word(const StatsBank& bank, int lane, int field, bool 
     case 3:
       value = stats.sens;
       break;
+    case 4:
+      value = stats.oob_b;
+      break;
+    case 5:
+      value = stats.oob_c;
+      break;
     case 6:
       value = stats.ovr;
       break;

@@ -316,19 +316,21 @@ void ModelState::run_loops(const CompletingWindow& window, uint64_t first, uint6
     }
   }
 
-  // Gain loop. The skew loop waits until the gain gear is final, as it stood
-  // before this window's gain update.
+  // Gain loop. In statistics mode the skew loop waits until the gain gear is
+  // final, as it stood before this window's gain update.
+  const bool oob = out_of_band();
   const bool gain_enable = (cal_ctrl & 2u) != 0;
   const bool skew_after_gain =
-      !gain_enable || gain_gear_.exp <= static_cast<int>(config_field(kGainStep, 8, 5));
+      oob || !gain_enable || gain_gear_.exp <= static_cast<int>(config_field(kGainStep, 8, 5));
   const int gain_leak = static_cast<int>(config_field(kGainStep, 16, 5));
-  const uint8_t gain_sat = kSatSum | kSatPower;
+  const uint8_t gain_sat = kSatSum | kSatPower | (oob ? kSatOobB : 0);
   bool gain_advanced = false;
   if (gain_enable && !frz_power && !frz_pwr_spread && !frz_mean_spread && lane0_clean &&
       (bank_[0].sat & gain_sat) == 0) {
     for (int k = 1; k < kLanes; ++k) {
       if (bank_[k].ovr != 0 || (bank_[k].sat & gain_sat) != 0) continue;
-      const int sign = -sign_of(power[k] - power[0]);
+      const int sign = oob ? -sign_of(bank_[k].oob_b - bank_[0].oob_b)
+                           : -sign_of(power[k] - power[0]);
       int64_t& integrator = gain_integrator_[k];
       const int64_t leak = gain_leak == 0 ? 0 : integrator >> gain_leak;
       integrator = saturate(integrator - leak + sign * (int64_t{1} << gain_gear_.exp),
@@ -352,7 +354,7 @@ void ModelState::run_loops(const CompletingWindow& window, uint64_t first, uint6
 
   // Skew loop
   const bool skew_frozen = frz_power || frz_sens || frz_pwr_spread || frz_mean_spread || frz_sat ||
-                           !skew_after_gain;
+                           !skew_after_gain || (oob && frz_ovr);
   limit |= run_skew_loop(skew_frozen, window.last_beat + kTrimSettle, window.next_start);
   for (int i = 0; i < update_count_; ++i) {
     if (updates_[i].land == window.next_start && !updates_[i].decided) hand_over(updates_[i], false);
@@ -360,6 +362,8 @@ void ModelState::run_loops(const CompletingWindow& window, uint64_t first, uint6
 
   if (limit) status_.set_within(kStIntLimit, first, deadline, true, true);
 }
+
+bool ModelState::out_of_band() const { return !trim_only && (config_[kCalCtrl] & 0x20u) != 0; }
 
 bool ModelState::run_skew_loop(bool frozen, uint64_t first, uint64_t land) {
   if (trim_only || (config_[kCalCtrl] & 4u) == 0 || frozen) return false;
@@ -373,8 +377,13 @@ bool ModelState::run_skew_loop(bool frozen, uint64_t first, uint64_t land) {
   bool advanced = false;
   for (int k = 1; k < kLanes; ++k) {
     const int next = (k + 1) % kLanes;
-    if (bank_[k - 1].ovr != 0 || bank_[k].ovr != 0 || bank_[next].ovr != 0) continue;
-    const int sign = sign_of(bank_[k].msd - bank_[next].msd);
+    int sign = 0;
+    if (out_of_band()) {
+      sign = sign_of(bank_[k].oob_c);
+    } else {
+      if (bank_[k - 1].ovr != 0 || bank_[k].ovr != 0 || bank_[next].ovr != 0) continue;
+      sign = sign_of(bank_[k].msd - bank_[next].msd);
+    }
     const int64_t leak = leak_shift == 0 ? 0 : total[k] >> leak_shift;
     total[k] = saturate(total[k] - leak + sign * (int64_t{1} << skew_gear_.exp),
                         kSkewIntegratorWidth, &limit);

@@ -83,7 +83,14 @@ enum TuserBit : uint32_t {
   kTuWinStart = 1u << 20
 };
 
-enum SatFlag : uint8_t { kSatSum = 1, kSatPower = 2, kSatMsd = 4, kSatSens = 8 };
+enum SatFlag : uint8_t {
+  kSatSum = 1,
+  kSatPower = 2,
+  kSatMsd = 4,
+  kSatSens = 8,
+  kSatOobB = 16,
+  kSatOobC = 32
+};
 
 // STATUS
 // Sticky bits whose hardware set can fall anywhere in a range of cycles. A
@@ -138,6 +145,8 @@ struct LaneStats {
   int64_t power = 0;
   int64_t msd = 0;
   int64_t sens = 0;
+  int64_t oob_b = 0;
+  int64_t oob_c = 0;
   uint32_t ovr = 0;
   uint8_t sat = 0;
 };
@@ -157,6 +166,7 @@ struct FrontBeat {
 
 struct CorrectedBeat {
   LaneValues out{};
+  LaneValues deriv{};  // d of the skew filter, corrector only
   uint16_t own = 0;
   uint32_t window = 0;
   bool window_first = false;
@@ -239,6 +249,7 @@ class ModelState {
   bool land_updates(bool commit_lands);
   void run_loops(const CompletingWindow& window, uint64_t first, uint64_t deadline);
   bool run_skew_loop(bool frozen, uint64_t first, uint64_t land);
+  bool out_of_band() const;
   void hand_over(PendingUpdate& update, bool apply);
   void restart_gear(Gear& gear, ConfigReg step_reg);
   void count_event(int counter, uint32_t status_bit);
@@ -256,6 +267,7 @@ class ModelState {
   void front_stage(const InBeat& in, FrontBeat& beat) const;
   void correct_beat(uint64_t beat, OutBeat* out);
   void accumulate(uint64_t beat);
+  void accumulate_out_of_band(uint64_t beat);
   void post_window();
   void set_active(int lane, int ofs, int gain, int skew);
 
@@ -351,6 +363,7 @@ class ModelState {
   // Statistics
   StatsBank accumulator_{};
   uint32_t accumulator_window_ = 0;
+  uint64_t accumulator_first_ = 0;
   StatsBank bank_{};
   StatsBank old_bank_{};
   uint64_t bank_first_ = 0;
@@ -358,7 +371,7 @@ class ModelState {
 
   // Beat rings
   std::array<FrontBeat, 4> front_{};
-  std::array<CorrectedBeat, 4> corrected_{};
+  std::array<CorrectedBeat, 8> corrected_{};
 };
 
 }  // namespace bdl

@@ -2,6 +2,7 @@
 // this test is only built when model.mk defines BDL_MODEL_TEST.
 #ifdef BDL_MODEL_TEST
 
+#include <algorithm>
 #include <cstdio>
 #include <functional>
 #include <string>
@@ -354,7 +355,7 @@ void test_refusals(bool trim_only) {
   expect(!bench.write(0x000, 1), name + " write to ID");
   expect(!bench.write(kCalCtrl, 0x0B03), name + " WIN_LOG2 of 11");
   expect(!bench.write(kMarkerShift, 3), name + " MARKER_SHIFT of 3");
-  expect_eq(bench.read(kCalCtrl), 0x0C0F, name + " CAL_CTRL unchanged");
+  expect_eq(bench.read(kCalCtrl), trim_only ? 0x0C0F : 0x0C2F, name + " CAL_CTRL unchanged");
   expect_eq(bench.read(0x070), 0, name + " no dirty bit from a refused write");
   expect_eq(bench.read(kStatus), kApbErr, name + " APB_ERR again");
   bench.write(kStatus, ~0u);
@@ -461,6 +462,77 @@ void test_gain_window(bool trim_only) {
   expect_eq(bench.beat(6084).sample[0], even ? 1603 : -1603, name + " lane 0 output");
   expect_eq(bench.beat(6084).sample[5], even ? 1661 : -1661, name + " lane 5 output");
   expect_eq(bench.beat(6085).sample[5], even ? -1661 : 1661, name + " lane 5 next output");
+}
+
+// OUT-OF-BAND STATISTICS
+// B and C of the first window against a calculation from the output beats,
+// then the first gain update from the signs of B
+constexpr long long kOobTap[21] = {891, -880, 850, -804, 745, -676, 600, -520, 439, -360, 286,
+                                   -220, 165, -120, 84,   -56,  35,  -20,  10,   -4,   1};
+constexpr long long kDiffTap[8] = {0, 32210, -15289, 9333, -6174, 4228, -3383, 1648};
+
+long long clamp_to(long long value, long long low, long long high) {
+  return value < low ? low : (value > high ? high : value);
+}
+
+void test_oob_window(bool trim_only) {
+  Bench bench(trim_only);
+  const std::string name = variant(bench) + " out-of-band window";
+  uint32_t state = 12345;
+  bench.source = [&](uint64_t, bdl::InBeat& in) {
+    for (int k = 0; k < 16; ++k) {
+      state = state * 1664525u + 1013904223u;
+      const int value = static_cast<int>((state >> 16) % 1601) - 800;
+      in.code[k] = static_cast<int16_t>(value);
+    }
+  };
+  bench.run_past(5125);
+
+  // Window 0 covers cycles 1024 to 5119, counted beats 1026, 1030, ..., 5118
+  auto y = [&](long long n) -> long long {
+    if (n < 0) return 0;
+    return bench.beat(static_cast<uint64_t>(n / 16)).sample[n % 16];
+  };
+  long long b[16] = {}, c[16] = {};
+  for (long long m = 1026; m <= 5118; m += 4) {
+    for (int k = 0; k < 16; ++k) {
+      const long long n = 16 * m + k;
+      long long u = kOobTap[0] * y(n);
+      for (int j = 1; j <= 20; ++j) u += kOobTap[j] * (y(n - j) + y(n + j));
+      const long long r = clamp_to((u + 8192) >> 14, -32768, 32767);
+      long long a = 0;
+      for (int i = 1; i <= 7; ++i) a += kDiffTap[i] * (y(n + i) - y(n - i));
+      const long long d = clamp_to((a + 16384) >> 15, -131072, 131071);
+      b[k] += r * y(n);
+      c[k] += r * d;
+    }
+  }
+
+  bench.run_to(6100);
+  for (int k = 0; k < 16; ++k) {
+    const long long want_b = trim_only ? 0 : b[k];
+    const long long want_c = trim_only ? 0 : c[k];
+    expect_eq(static_cast<long long>(bench.read64(stat_reg(k, 4))), want_b,
+              name + " OOB_B lane " + std::to_string(k));
+    expect_eq(static_cast<long long>(bench.read64(stat_reg(k, 5))), want_c,
+              name + " OOB_C lane " + std::to_string(k));
+  }
+  if (trim_only) return;
+
+  // G_k = -sgn(B_k - B_0) 2^24, then the midrange is taken from all lanes
+  long long gain[16] = {};
+  long long low = 0, high = 0;
+  for (int k = 1; k < 16; ++k) {
+    const long long diff = b[k] - b[0];
+    gain[k] = diff > 0 ? -(1ll << 24) : (diff < 0 ? (1ll << 24) : 0);
+    low = std::min(low, gain[k]);
+    high = std::max(high, gain[k]);
+  }
+  const long long midrange = (low + high) >> 1;
+  for (int k = 0; k < 16; ++k) {
+    expect_eq(static_cast<int32_t>(bench.read(act_reg(k, 1))), (gain[k] - midrange) >> 12,
+              name + " ACT_GAIN lane " + std::to_string(k));
+  }
 }
 
 // TIMEBASE
@@ -872,7 +944,7 @@ int main() {
     test_commit_split(trim_only);
     test_refusals(trim_only);
     test_offset_window(trim_only);
-    test_gain_window(trim_only);
+    test_oob_window(trim_only);
     test_timebase(trim_only);
     test_restart(trim_only);
     test_offset_gear(trim_only);
@@ -885,6 +957,7 @@ int main() {
     test_handover(trim_only);
     test_handover_refused(trim_only);
   }
+  test_gain_window(true);
   test_skew_recentre();
   test_skew_clamp_limit();
   test_skew_filter();

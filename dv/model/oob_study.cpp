@@ -1,4 +1,8 @@
-// Residual-skew runs of the transaction model alone on band-limited noise
+// Residual-skew runs of the transaction model alone on band-limited noise.
+// The testbench build compiles every source in this folder, so this main is
+// only built when model.mk defines BDL_MODEL_STUDY.
+#ifdef BDL_MODEL_STUDY
+
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
@@ -223,3 +227,5 @@ int main(int argc, char** argv) {
   }
   return 0;
 }
+
+#endif

@@ -19,7 +19,7 @@ Two variants are built from one source tree with the top-level parameter
 
 In this release the skew loop runs in both variants, with automatic trim
 handovers in the corrector and the DTC codes alone in trim-only. The corrector
-runs it in out-of-band mode by default or in statistics mode, and trim-only
+runs it in statistics mode by default or in out-of-band mode, and trim-only
 in statistics mode. The snapshot buffer is not built. Its registers and fields
 are listed and their behaviour in this release is stated.
 
@@ -502,12 +502,11 @@ Calibration mode
 CAL_CTRL.OOB_MODE selects out-of-band mode (1) or statistics mode (0) in the
 corrector, as it stands in the configuration in effect when the loops run on
 a completed window. The offset loop is the same in both modes. Out-of-band
-mode is the reset default of the corrector, because statistics mode on
-broadband noise leaves about 70 fs per lane after 2^21 samples. It needs the
-input to stay below 3.2 GHz: a signal between 3.2 GHz and Nyquist passes H
-and is taken for a mismatch image. Statistics mode remains for tones, whose
-images fall into the band above 3.2 GHz only for a few lane patterns. In
-trim-only OOB_MODE has no effect, and the loops run in statistics mode.
+mode needs the input to stay below 3.2 GHz, because a signal between 3.2 GHz
+and Nyquist passes H and is taken for a mismatch image. A single tone puts
+images above 3.2 GHz for only a few lane patterns, so statistics mode is the
+reset default in both variants. In trim-only OOB_MODE has no effect, and the
+loops run in statistics mode.
 
 Integrators
 ~~~~~~~~~~~
@@ -1109,7 +1108,7 @@ HI word of those returns the latch.
    * - 0x080
      - CAL_CTRL
      - shadow
-     - 0x0C2F (corrector), 0x0C0F (trim-only)
+     - 0x0C0F
      - [0] OFS_EN, [1] GAIN_EN, [2] SKEW_EN, [3] TRIM_EN, [4] DC_REMOVE, [5]
        OOB_MODE, [12:8] WIN_LOG2
    * - 0x084

@@ -9,10 +9,6 @@ namespace {
 constexpr std::array<uint32_t, kConfigRegs> kConfigReset = {
     0x0C0F, 0x0812, 8, 0x0C18, 8, 0x0C18, 16, 65536, 0x0306, 1024, 3, 1000, 1510, 4};
 
-// The corrector starts in out-of-band mode with its own skew gears
-constexpr std::array<uint32_t, kConfigRegs> kCorrectorReset = {
-    0x0C2F, 0x0812, 8, 0x0C18, 8, 0x0C18, 16, 65536, 0x0306, 1024, 3, 1000, 1510, 4};
-
 }  // namespace
 
 // MODEL API
@@ -34,8 +30,8 @@ uint64_t Model::cycle_count() const { return state_->cycle; }
 // RESET
 
 ModelState::ModelState(bool trim_only_variant) : trim_only(trim_only_variant) {
-  shadow_config_ = trim_only ? kConfigReset : kCorrectorReset;
-  config_ = shadow_config_;
+  shadow_config_ = kConfigReset;
+  config_ = kConfigReset;
   restart_gear(ofs_gear_, kOfsStep);
   restart_gear(gain_gear_, kGainStep);
   restart_gear(skew_gear_, kSkewStep);

@@ -357,7 +357,7 @@ void test_refusals(bool trim_only) {
   expect(!bench.write(0x000, 1), name + " write to ID");
   expect(!bench.write(kCalCtrl, 0x0B03), name + " WIN_LOG2 of 11");
   expect(!bench.write(kMarkerShift, 3), name + " MARKER_SHIFT of 3");
-  expect_eq(bench.read(kCalCtrl), trim_only ? 0x0C0F : 0x0C2F, name + " CAL_CTRL unchanged");
+  expect_eq(bench.read(kCalCtrl), 0x0C0F, name + " CAL_CTRL unchanged");
   expect_eq(bench.read(0x070), 0, name + " no dirty bit from a refused write");
   expect_eq(bench.read(kStatus), kApbErr, name + " APB_ERR again");
   bench.write(kStatus, ~0u);
@@ -484,19 +484,22 @@ void test_oob_window(bool trim_only) {
   bench.source = [&](uint64_t, bdl::InBeat& in) {
     for (int k = 0; k < 16; ++k) {
       state = state * 1664525u + 1013904223u;
-      const int value = static_cast<int>((state >> 16) % 1601) - 800;
-      in.code[k] = static_cast<int16_t>(value);
+      in.code[k] = static_cast<int16_t>(static_cast<int>((state >> 16) % 1601) - 800);
     }
   };
-  bench.run_past(5125);
+  bench.write(kCalCtrl, 0x0C2F);
+  const uint64_t start = commit_now(bench, 0) + 1;
+  bench.run_past(start + 4100);
+  expect((bench.beat(start).tuser & kTuWinStart) != 0, name + " window after the commit");
 
-  // Window 0 covers cycles 1024 to 5119, counted beats 1026, 1030, ..., 5118
+  // Counted beats are start + 2, start + 6, ..., start + 4094
   auto y = [&](long long n) -> long long {
     if (n < 0) return 0;
     return bench.beat(static_cast<uint64_t>(n / 16)).sample[n % 16];
   };
   long long b[16] = {}, c[16] = {};
-  for (long long m = 1026; m <= 5118; m += 4) {
+  for (long long m = static_cast<long long>(start) + 2; m < static_cast<long long>(start) + 4096;
+       m += 4) {
     for (int k = 0; k < 16; ++k) {
       const long long n = 16 * m + k;
       long long u = kOobTap[0] * y(n);
@@ -510,7 +513,7 @@ void test_oob_window(bool trim_only) {
     }
   }
 
-  bench.run_to(6100);
+  bench.run_to(start + 4200);
   for (int k = 0; k < 16; ++k) {
     const long long want_b = trim_only ? 0 : b[k];
     const long long want_c = trim_only ? 0 : c[k];
@@ -531,6 +534,7 @@ void test_oob_window(bool trim_only) {
     high = std::max(high, gain[k]);
   }
   const long long midrange = (low + high) >> 1;
+  bench.run_to(start + 4096 + 1040);
   for (int k = 0; k < 16; ++k) {
     expect_eq(static_cast<int32_t>(bench.read(act_reg(k, 1))), (gain[k] - midrange) >> 12,
               name + " ACT_GAIN lane " + std::to_string(k));
@@ -1126,6 +1130,7 @@ int main() {
     test_commit_split(trim_only);
     test_refusals(trim_only);
     test_offset_window(trim_only);
+    test_gain_window(trim_only);
     test_oob_window(trim_only);
     test_timebase(trim_only);
     test_restart(trim_only);
@@ -1140,7 +1145,6 @@ int main() {
     test_handover(trim_only);
     test_handover_refused(trim_only);
   }
-  test_gain_window(true);
   test_skew_recentre();
   test_trim_bracket();
   test_trim_limits();

@@ -35,6 +35,7 @@ struct Options {
   uint32_t skew_gear = ~0u;
   uint32_t gain_step = 0;
   uint32_t gain_gear = ~0u;
+  double tone_hz = 0.0;  // a -1 dBFS tone instead of noise
 };
 
 struct Run {
@@ -101,6 +102,22 @@ struct Run {
     return std::sqrt(sum / tb::kLanes);
   }
 
+  // Spreads as in the offset and gain acquisition test
+  void spreads(double* offset_spread, double* gain_spread) {
+    double offset[tb::kLanes], gain[tb::kLanes];
+    for (int k = 0; k < tb::kLanes; ++k) {
+      const int o = static_cast<int32_t>(apb(static_cast<uint16_t>(0x200 + 16 * k)));
+      const int g = static_cast<int32_t>(apb(static_cast<uint16_t>(0x204 + 16 * k)));
+      const double corrected = 1.0 + g * 0x1.0p-20;
+      offset[k] = (adc.lane[k].offset_lsb - o / 16.0) * corrected;
+      gain[k] = (1.0 + adc.lane[k].gain) * corrected;
+    }
+    *offset_spread = *std::max_element(offset, offset + tb::kLanes) -
+                     *std::min_element(offset, offset + tb::kLanes);
+    *gain_spread = (*std::max_element(gain, gain + tb::kLanes) -
+                    *std::min_element(gain, gain + tb::kLanes)) / gain[0];
+  }
+
   double gain_rms() {
     double gain[tb::kLanes];
     double mean = 0.0;
@@ -152,6 +169,7 @@ Options parse(int argc, char** argv) {
     if (const char* v = value("--skew-gear=")) options.skew_gear = static_cast<uint32_t>(std::strtoul(v, nullptr, 0));
     if (const char* v = value("--gain-step=")) options.gain_step = static_cast<uint32_t>(std::strtoul(v, nullptr, 0));
     if (const char* v = value("--gain-gear=")) options.gain_gear = static_cast<uint32_t>(std::strtoul(v, nullptr, 0));
+    if (const char* v = value("--tone=")) options.tone_hz = std::atof(v);
     if (std::strcmp(arg, "--statistics") == 0) options.statistics = true;
   }
   return options;
@@ -164,7 +182,12 @@ int main(int argc, char** argv) {
   tb::Random random(options.seed * 7919 + 13);
   Run run(options.seed);
   inject(run, random, options);
-  run.adc.set_noise(options.noise_rms, options.seed * 31 + 5);
+  if (options.tone_hz > 0.0) {
+    run.adc.tones = {{options.tone_hz, -1.0, 0.0}};
+    run.adc.prepare();
+  } else {
+    run.adc.set_noise(options.noise_rms, options.seed * 31 + 5);
+  }
   run.dtc.reset(random);
   run.model.reset();
 
@@ -192,7 +215,9 @@ int main(int argc, char** argv) {
       std::printf("window %4d cycle %8llu residual %8.2f fs rms %8.2f fs peak gain %.2e rms  m:",
                   run.windows, static_cast<unsigned long long>(run.cycle), rms, peak, run.gain_rms());
       for (int m = 1; m <= 8; ++m) std::printf(" %.0f", run.pattern[m]);
-      std::printf("\n");
+      double offset_spread = 0.0, gain_spread = 0.0;
+      run.spreads(&offset_spread, &gain_spread);
+      std::printf("  spread %.3f LSB %.2e\n", offset_spread, gain_spread);
     }
   }
   const double rms = run.residual_rms(&peak);

@@ -203,7 +203,7 @@ int main(int argc, char** argv) {
   if (options.gain_gear != ~0u) run.apb(0x090, true, options.gain_gear), commit = true;
   if (commit) run.apb(kCommitCtrl, true, 2);
 
-  std::printf("mode %s seed %llu noise %.0f LSB rms\n", options.statistics ? "statistics" : "out-of-band",
+  std::printf("mode %s seed %llu noise %.0f LSB rms\n", options.cal_ctrl & 0x20u ? "out-of-band" : "statistics",
               static_cast<unsigned long long>(options.seed), options.noise_rms);
   double peak = 0.0;
   int last_report = 0;

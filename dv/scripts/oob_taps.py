@@ -60,14 +60,98 @@ def report(h):
     print("  minimum over 0 to 3.6 GHz: %.3e" % response(h, grid).min())
 
 
+# NOISE STUDY
+# White noise band-limited to 3.2 GHz at 350 LSB rms, each lane delayed
+# exactly in the frequency domain, quantized with 0.3 LSB of thermal noise
+
+
+def lanes_sampled(rng, count, skews_fs):
+    total = count + 512
+    freq = np.fft.rfftfreq(total)
+    spectrum = rng.standard_normal(len(freq)) + 1j * rng.standard_normal(len(freq))
+    edge = np.clip((3.2e9 - freq * SAMPLE_RATE) / 0.2e9, 0.0, 1.0)
+    spectrum *= np.sin(edge * np.pi / 2) ** 2
+    lane = np.arange(total) % 16
+    x = np.zeros(total)
+    for k in range(16):
+        delay = skews_fs[k] * 1e-15 * SAMPLE_RATE
+        x[lane == k] = np.fft.irfft(spectrum * np.exp(2j * np.pi * freq * delay), total)[lane == k]
+    x *= 350.0 / np.std(x)
+    x += 0.3 * rng.standard_normal(total)
+    return 16 * np.clip(np.floor(x + 0.5), -2048, 2047)[256:256 + count]
+
+
+def correlations(y, h, shift, decimation):
+    diff = np.array([32210, -15289, 9333, -6174, 4228, -3383, 1648]) / 32768.0
+    d = np.zeros_like(y)
+    for i, tap in enumerate(diff, 1):
+        d[i:-i] += tap * (y[2 * i:] - y[:-2 * i])
+    full = np.concatenate([np.array(h[:0:-1]), np.array(h)]) / 2.0**shift
+    r = np.convolve(y, full, mode="same")
+    beat = np.arange(len(y)) // 16
+    keep = (beat >= 4) & (beat < beat[-1] - 4) & (beat % decimation == 2 % decimation)
+    lane = np.arange(len(y)) % 16
+    return np.array([np.sum((r * d)[keep & (lane == k)]) for k in range(16)])
+
+
+def box_taps(box, order):
+    p = np.array([1], dtype=np.int64)
+    for _ in range(order):
+        p = np.convolve(p, np.ones(box, dtype=np.int64))
+    half = (len(p) - 1) // 2
+    return [int(p[half + j]) * (-1) ** j for j in range(half + 1)], int(np.ceil(np.log2(p.sum())))
+
+
+def noise_study(windows):
+    count = 4096 * 16
+    designs = [(9, 4, 4), (11, 4, 1), (11, 4, 4), (13, 4, 4), (17, 4, 1)]
+    print("equivalent skew noise of C per 4096-beat window, lane 5 stepped by 200 fs")
+    for box, order, decimation in designs:
+        h, shift = box_taps(box, order)
+        rng = np.random.default_rng(1)
+        quiet, slope = [], []
+        for _ in range(windows):
+            seed = int(rng.integers(1 << 30))
+            skews = np.zeros(16)
+            base = correlations(lanes_sampled(np.random.default_rng(seed), count, skews), h,
+                                shift, decimation)
+            skews[5] = 200.0
+            moved = correlations(lanes_sampled(np.random.default_rng(seed), count, skews), h,
+                                 shift, decimation)
+            quiet.append(base)
+            slope.append((moved[5] - base[5]) / 200.0)
+        sigma = np.std(quiet) / abs(np.mean(slope))
+        print("  box %2d^%d, span %2d, decimation %d: %6.1f fs" %
+              (box, order, len(h) - 1, decimation, sigma))
+
+    h, shift = taps(), SHIFT
+    print("response of C to a lane pattern cos(2 pi m k / 16) of 200 fs, per fs")
+    rng = np.random.default_rng(3)
+    for m in range(1, 9):
+        pattern = 200.0 * np.cos(2 * np.pi * m * np.arange(16) / 16)
+        gains = []
+        for _ in range(windows):
+            seed = int(rng.integers(1 << 30))
+            base = correlations(lanes_sampled(np.random.default_rng(seed), count, np.zeros(16)),
+                                h, shift, DECIMATION)
+            moved = correlations(lanes_sampled(np.random.default_rng(seed), count, pattern), h,
+                                 shift, DECIMATION)
+            gains.append((moved - base) @ pattern / (pattern @ pattern))
+        print("  m = %d: %9.3e" % (m, np.mean(gains)))
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", default="rtl/bdl_oob_taps_pkg.sv")
     parser.add_argument("--report", action="store_true")
+    parser.add_argument("--noise", type=int, default=0, metavar="WINDOWS")
     args = parser.parse_args()
     h = taps()
     if args.report:
         report(h)
+        return 0
+    if args.noise:
+        noise_study(args.noise)
         return 0
     with open(args.out, "w") as handle:
         handle.write(package(h))

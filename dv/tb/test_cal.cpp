@@ -120,12 +120,12 @@ SpurReport measure_tone(Bench& bench, double freq_hz, const std::string& tag) {
 
 }  // namespace
 
-// Offset and gain loops from the injected mismatch to their final gear
+// Offset and gain loops from the injected mismatch to their final gear, from
+// the reset configuration with no register write
 TB_TEST(cal_converge) {
   inject_mismatch(bench);
   bench.adc.tones = {{coherent(1.3e9), -1.0, 0.0}};
   bench.hardware_reset();
-  acquisition_gears(bench);
   converge(bench, static_cast<int>(bench.options().integer("windows", 160)));
 
   // Hold for a while on the final gears, then check the residual

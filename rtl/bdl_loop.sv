@@ -85,7 +85,7 @@ module bdl_loop
   logic [LANES-1:0] eval_int_gain_down;
   logic [LANES-1:0] eval_int_lane_ovr;
   logic [LANES-1:0] eval_int_sat_sum;
-  logic [LANES-1:0] eval_int_sat_power;
+  logic [LANES-1:0] eval_int_sat_gain;
   logic eval_oob_mode;
   logic eval_skew_msd_valid;
   logic eval_skew_msd_first;
@@ -129,7 +129,7 @@ module bdl_loop
       .eval_int_gain_up      (eval_int_gain_up),
       .eval_int_gain_down    (eval_int_gain_down),
       .eval_int_sat_sum      (eval_int_sat_sum),
-      .eval_int_sat_power    (eval_int_sat_power),
+      .eval_int_sat_gain     (eval_int_sat_gain),
       .eval_oob_mode         (eval_oob_mode),
       .eval_skew_msd_valid   (eval_skew_msd_valid),
       .eval_skew_msd_first   (eval_skew_msd_first),
@@ -163,7 +163,7 @@ module bdl_loop
       .eval_int_gain_down(eval_int_gain_down),
       .eval_int_lane_ovr(eval_int_lane_ovr),
       .eval_int_sat_sum(eval_int_sat_sum),
-      .eval_int_sat_power(eval_int_sat_power),
+      .eval_int_sat_gain(eval_int_sat_gain),
       .seq_window_complete(seq_window_complete),
       .seq_restart(seq_restart),
       .tb_fire(tb_fire),

@@ -30,7 +30,7 @@ module bdl_loop_eval
     output logic     [LANES-1:0] eval_int_gain_down,   // gain sign -1
     output logic     [LANES-1:0] eval_int_lane_ovr,    // OVR_k > 0
     output logic     [LANES-1:0] eval_int_sat_sum,
-    output logic     [LANES-1:0] eval_int_sat_power,
+    output logic     [LANES-1:0] eval_int_sat_gain,
     output logic                 eval_oob_mode,
     output logic                 eval_skew_msd_valid,
     output logic                 eval_skew_msd_first,  // D_0, the first of a window
@@ -372,7 +372,7 @@ module bdl_loop_eval
   logic [LANES-1:0] lane_ovr;
   logic [LANES-1:0] lane_sat;
   logic [LANES-1:0] sat_sum;
-  logic [LANES-1:0] sat_power;
+  logic [LANES-1:0] sat_gain;  // POWER, or POWER and OOB_B
   logic lanes_done;
 
   always_ff @(posedge clk) begin
@@ -390,7 +390,8 @@ module bdl_loop_eval
       lane_ovr[lane_record.lane] <= lane_record.ovr;
       lane_sat[lane_record.lane] <= |lane_record.sat;
       sat_sum[lane_record.lane] <= lane_record.sat[SAT_SUM];
-      sat_power[lane_record.lane] <= lane_record.sat[SAT_POWER];
+      sat_gain[lane_record.lane] <= lane_record.sat[SAT_POWER] ||
+          (oob_mode && lane_record.sat[SAT_OOB_B]);
     end
   end
 
@@ -508,7 +509,7 @@ module bdl_loop_eval
       eval_int_gain_down <= gain_down;
       eval_int_lane_ovr <= lane_ovr;
       eval_int_sat_sum <= sat_sum;
-      eval_int_sat_power <= sat_power;
+      eval_int_sat_gain <= sat_gain;
     end
   end
 

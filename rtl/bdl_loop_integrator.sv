@@ -20,7 +20,7 @@ module bdl_loop_integrator
     input logic [LANES-1:0] eval_int_gain_down,
     input logic [LANES-1:0] eval_int_lane_ovr,
     input logic [LANES-1:0] eval_int_sat_sum,
-    input logic [LANES-1:0] eval_int_sat_power,
+    input logic [LANES-1:0] eval_int_sat_gain,
 
     input logic seq_window_complete,
     input logic seq_restart,
@@ -107,7 +107,7 @@ module bdl_loop_integrator
           !eval_int_lane_ovr[0] && !eval_int_sat_sum[k] && !eval_int_sat_sum[0];
       gain_qual_now[k] = regs_gain_en && !gain_frozen && !eval_int_lane_ovr[k] &&
           !eval_int_lane_ovr[0] && !eval_int_sat_sum[k] && !eval_int_sat_sum[0] &&
-          !eval_int_sat_power[k] && !eval_int_sat_power[0];
+          !eval_int_sat_gain[k] && !eval_int_sat_gain[0];
     end
   end
 

@@ -98,14 +98,15 @@ module bdl_loop_skew
   assign msd_mean = ACC_W'({sum_high, sum_low} >> LANE_W);
 
   // QUALIFICATION
-  // Lanes 1 to 15 qualify together, because Dm takes every lane. Skew waits
-  // for the gain loop, because a gain error reads as a false skew in the MSD
-  // detector and the early coarse steps would run away with it.
+  // Lanes 1 to 15 qualify together, because Dm, and in out-of-band mode the
+  // residual, take every lane. In statistics mode skew waits for the gain
+  // loop, because a gain error reads as a false skew in the MSD detector and
+  // the early coarse steps would run away with it.
   logic skew_enable;
   logic skew_qual;
 
   assign skew_enable = regs_skew_en && (regs_trim_en || !TRIM_ONLY) &&
-      (int_skew_gain_final || !regs_gain_en);
+      (eval_oob_mode || int_skew_gain_final || !regs_gain_en);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

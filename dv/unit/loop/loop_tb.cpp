@@ -27,7 +27,7 @@ struct Step {
 };
 
 struct Config {
-  bool ofs_en, gain_en, skew_en, trim_en, dc_remove;
+  bool ofs_en, gain_en, skew_en, trim_en, dc_remove, oob_mode;
   unsigned win_log2;
   Step ofs, gain, skew;
   u64 pwr_floor;
@@ -76,6 +76,7 @@ void drive_config(Vbdl_loop& dut, const Config& c) {
   put(w, 205, 5, c.win_log2);
   put(w, 211, 1, c.dc_remove);
   put(w, 212, 1, c.trim_en);
+  put(w, 210, 1, c.oob_mode);
   put(w, 213, 1, c.skew_en);
   put(w, 214, 1, c.gain_en);
   put(w, 215, 1, c.ofs_en);
@@ -91,6 +92,7 @@ int sgn(i128 v) { return v > 0 ? 1 : (v < 0 ? -1 : 0); }
 struct Bank {
   i64 sum[kLanes];
   u64 power[kLanes], msd[kLanes], sens[kLanes], ovr[kLanes], sat[kLanes];
+  i64 oob_b[kLanes], oob_c[kLanes];
 };
 
 // LOOP REFERENCE
@@ -135,6 +137,7 @@ struct Loops {
   std::vector<Command> commands;
   i128 delta_prev[kLanes];
   unsigned wide_errors = 0;  // errors past 57 bits
+  unsigned oob_commands = 0;
 
   void reset(const Config& c) {
     for (int k = 0; k < kLanes; k++) ofs[k] = gain[k] = ofs_committed[k] = gain_committed[k] = 0;
@@ -213,7 +216,9 @@ struct Loops {
     if (!apply) return {frz, false};
 
     bool limit = false, ofs_adv = false, gain_adv = false;
-    const bool skew_after_gain = !c.gain_en || gain_gear.exp <= c.gain.final_exp;
+    const bool oob = c.oob_mode && !kTrimOnly;
+    const bool skew_after_gain = oob || !c.gain_en || gain_gear.exp <= c.gain.final_exp;
+    const u64 gain_flags = oob ? 0x13 : 0x3;
     const bool bad0 = b.ovr[0] != 0 || (b.sat[0] & 1);
     for (int k = 0; k < kLanes; k++) {
       bool qual = c.ofs_en && !frz_mean && !frz_delta && !bad0 && !b.ovr[k] && !(b.sat[k] & 1);
@@ -226,10 +231,10 @@ struct Loops {
       }
     }
     for (int k = 1; k < kLanes; k++) {
-      const bool qual = c.gain_en && !frz_power && !frz_spread && !frz_mean && !bad0 && !(b.sat[0] & 2) &&
-                        !b.ovr[k] && !(b.sat[k] & 3);
+      const bool qual = c.gain_en && !frz_power && !frz_spread && !frz_mean && !bad0 &&
+                        !(b.sat[0] & gain_flags) && !b.ovr[k] && !(b.sat[k] & gain_flags);
       if (qual) {
-        const int s = -sgn(p[k] - p[0]);
+        const int s = oob ? -sgn(i128(b.oob_b[k]) - b.oob_b[0]) : -sgn(p[k] - p[0]);
         const i64 leak = c.gain.leak_shift ? gain[k] >> c.gain.leak_shift : 0;
         gain[k] =
             clamp(i128(gain[k]) - leak + i128(s) * (i128(1) << gain_gear.exp), kGainMax, limit);
@@ -256,8 +261,9 @@ struct Loops {
     for (int k = 1; k < kLanes && skew_qual; k++) {
       running += i128(b.msd[k]) - mean_d;
       wide_errors += running >= (i128(1) << 56) || running < -(i128(1) << 56);
-      commands.push_back(
-          {false, k, skew_delta(sgn(running), skew_gear.exp), i64(running), b.sens[k]});
+      const i64 err = oob ? b.oob_c[k] : i64(running);
+      oob_commands += oob;
+      commands.push_back({false, k, skew_delta(sgn(err), skew_gear.exp), err, b.sens[k]});
     }
     if (!commands.empty()) {
       commands.push_back({true, 0, 0, 0, 0});
@@ -300,7 +306,7 @@ struct Generator {
     // A bowed profile of D with noise, and rarely D near full scale on
     // half the lanes, which drives the running sum past the error field.
     const double curve = uniform(-0.05, 0.05);
-    const bool full = chance(0.03);
+    const bool full = chance(0.06);
     const bool flat = chance(0.05);
     auto bow = [&](int k) { return 1.0 + curve * std::sin(3.14159 * k / 16) + uniform(-0.05, 0.05); };
     for (int k = 0; k < kLanes; k++) {
@@ -315,7 +321,10 @@ struct Generator {
       b.msd[k] = (flat || chance(0.1)) && k > 0 ? b.msd[k - 1] : u64(ac * bow(k));
       if (full && k >= 1 && k <= 8) b.msd[k] = (1ULL << 55) - 1 - (rng() % 1000);
       b.ovr[k] = chance(0.01) ? rng() % 100 + 1 : 0;
-      b.sat[k] = chance(0.01) ? 1u << (rng() % 4) : 0;
+      b.sat[k] = chance(0.01) ? 1u << (rng() % 6) : 0;
+      // Out-of-band correlations, signed, sometimes equal to lane 0 or zero
+      b.oob_b[k] = chance(0.1) && k > 0 ? b.oob_b[0] : sign_extend(rng(), 56) >> int(rng() % 40);
+      b.oob_c[k] = chance(0.05) ? 0 : sign_extend(rng(), 56) >> int(rng() % 40);
     }
     return b;
   }
@@ -328,6 +337,8 @@ u64 read_field(const Bank& b, int lane, int field) {
     case 1: return b.power[lane];
     case 2: return b.msd[lane];
     case 3: return b.sens[lane];
+    case 4: return u64(b.oob_b[lane]) & mask;
+    case 5: return u64(b.oob_c[lane]) & mask;
     case 6: return b.ovr[lane];
     case 7: return b.sat[lane];
     default: return 0;
@@ -348,7 +359,8 @@ struct Coverage {
   unsigned frz = 0, windows = 0, limits = 0, drops = 0, restarts = 0, commits = 0, aborts = 0;
   unsigned gear_moves = 0, leaks = 0, kept = 0, start_aborts = 0;
   unsigned skew_commands = 0, skew_zero = 0, recentres = 0, skew_gear_moves = 0, handovers = 0;
-  unsigned wide_errors = 0;
+  unsigned wide_errors = 0, oob_commands = 0;
+  unsigned command_span = 0;  // most cycles from the bank copy to a command
 };
 
 int errors = 0;
@@ -391,6 +403,7 @@ void run_phase(Vbdl_loop& dut, u64 seed, Coverage& cov) {
   cfg.skew_en = rng() % 8 != 0;
   cfg.trim_en = seed % 10 != 9;
   cfg.dc_remove = rng() % 2;
+  cfg.oob_mode = seed % 3 == 1;
   cfg.win_log2 = seed % 7 == 3 ? 16 : 12 + rng() % 2;
   cfg.ofs = step(rng() % 4 == 0);
   cfg.gain = step(rng() % 4 == 0);
@@ -408,6 +421,7 @@ void run_phase(Vbdl_loop& dut, u64 seed, Coverage& cov) {
   landed.skew.final_exp = landed.skew.start_exp - 3;
   landed.skew.gear_windows = pick(1, 2);
   landed.win_log2 = 12;
+  landed.oob_mode = seed % 4 == 0 ? !cfg.oob_mode : cfg.oob_mode;
   const unsigned l_apply = std::vector<unsigned>{0, 1, 127, pick(2, 126)}[rng() % 4];
   const int windows = cfg.win_log2 == 16 ? 6 : 40;
   const i64 span = i64(windows) * ((1LL << cfg.win_log2) + 768);
@@ -590,6 +604,7 @@ void run_phase(Vbdl_loop& dut, u64 seed, Coverage& cov) {
                                sign_extend(get(dut.loop_trim_cmd, 56, 60), 60),
                                get(dut.loop_trim_cmd, 0, 56)});
       expect(check_at >= 0 && c < check_at, c, "command outside an evaluation");
+      cov.command_span = std::max(cov.command_span, unsigned(c - done_at));
     }
     cov.aborts += want_abort;
     cov.kept += want_land && next_start < 0;
@@ -719,6 +734,7 @@ void run_phase(Vbdl_loop& dut, u64 seed, Coverage& cov) {
   }
   expect(evaluated == windows, -1, "phase ended early");
   cov.wide_errors += ref.wide_errors;
+  cov.oob_commands += ref.oob_commands;
 }
 
 }  // namespace
@@ -737,14 +753,16 @@ int main(int argc, char** argv) {
       cov.windows, cov.restarts, cov.commits, cov.aborts, cov.start_aborts, cov.drops, cov.kept,
       cov.limits, cov.gear_moves, cov.leaks, cov.frz);
   std::printf(
-      "skew commands %u (%u with sign 0, %u past 57 bits), re-centerings %u, skew gear moves %u, "
-      "handover strobes %u\n",
-      cov.skew_commands, cov.skew_zero, cov.wide_errors, cov.recentres, cov.skew_gear_moves,
-      cov.handovers);
+      "skew commands %u (%u with sign 0, %u past 57 bits, %u out-of-band), re-centerings %u, skew "
+      "gear moves %u, handover strobes %u, last command %u cycles after the copy\n",
+      cov.skew_commands, cov.skew_zero, cov.wide_errors, cov.oob_commands, cov.recentres,
+      cov.skew_gear_moves,
+      cov.handovers, cov.command_span);
   const bool covered = cov.frz == 0x7F && cov.limits > 0 && cov.gear_moves > 0 && cov.leaks > 0 &&
                        cov.restarts > 0 && cov.commits > 0 && cov.drops > 0 && cov.aborts > 0 &&
                        cov.kept > 0 && cov.start_aborts > 0 && cov.skew_commands > 0 &&
-                       cov.skew_zero > 0 && cov.wide_errors > 0 && cov.recentres > 0 &&
+                       cov.skew_zero > 0 && cov.wide_errors > 0 &&
+                       (cov.oob_commands > 0) != kTrimOnly && cov.recentres > 0 &&
                        cov.skew_gear_moves > 0 &&
                        cov.handovers > 0;
   if (!covered) std::printf("coverage goal missed\n");

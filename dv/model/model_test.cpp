@@ -2,6 +2,7 @@
 // this test is only built when model.mk defines BDL_MODEL_TEST.
 #ifdef BDL_MODEL_TEST
 
+#include <algorithm>
 #include <array>
 #include <cmath>
 #include <cstdio>
@@ -463,6 +464,81 @@ void test_gain_window(bool trim_only) {
   expect_eq(bench.beat(6084).sample[0], even ? 1603 : -1603, name + " lane 0 output");
   expect_eq(bench.beat(6084).sample[5], even ? 1661 : -1661, name + " lane 5 output");
   expect_eq(bench.beat(6085).sample[5], even ? -1661 : 1661, name + " lane 5 next output");
+}
+
+// OUT-OF-BAND STATISTICS
+// B and C of the first window against a calculation from the output beats,
+// then the first gain update from the signs of B
+constexpr long long kOobTap[21] = {891, -880, 850, -804, 745, -676, 600, -520, 439, -360, 286,
+                                   -220, 165, -120, 84,   -56,  35,  -20,  10,   -4,   1};
+constexpr long long kDiffTap[8] = {0, 32210, -15289, 9333, -6174, 4228, -3383, 1648};
+
+long long clamp_to(long long value, long long low, long long high) {
+  return value < low ? low : (value > high ? high : value);
+}
+
+void test_oob_window(bool trim_only) {
+  Bench bench(trim_only);
+  const std::string name = variant(bench) + " out-of-band window";
+  uint32_t state = 12345;
+  bench.source = [&](uint64_t, bdl::InBeat& in) {
+    for (int k = 0; k < 16; ++k) {
+      state = state * 1664525u + 1013904223u;
+      in.code[k] = static_cast<int16_t>(static_cast<int>((state >> 16) % 1601) - 800);
+    }
+  };
+  bench.write(kCalCtrl, 0x0C2F);
+  const uint64_t start = commit_now(bench, 0) + 1;
+  bench.run_past(start + 4100);
+  expect((bench.beat(start).tuser & kTuWinStart) != 0, name + " window after the commit");
+
+  // Counted beats are start + 2, start + 6, ..., start + 4094
+  auto y = [&](long long n) -> long long {
+    if (n < 0) return 0;
+    return bench.beat(static_cast<uint64_t>(n / 16)).sample[n % 16];
+  };
+  long long b[16] = {}, c[16] = {};
+  for (long long m = static_cast<long long>(start) + 2; m < static_cast<long long>(start) + 4096;
+       m += 4) {
+    for (int k = 0; k < 16; ++k) {
+      const long long n = 16 * m + k;
+      long long u = kOobTap[0] * y(n);
+      for (int j = 1; j <= 20; ++j) u += kOobTap[j] * (y(n - j) + y(n + j));
+      const long long r = clamp_to((u + 8192) >> 14, -32768, 32767);
+      long long a = 0;
+      for (int i = 1; i <= 7; ++i) a += kDiffTap[i] * (y(n + i) - y(n - i));
+      const long long d = clamp_to((a + 16384) >> 15, -131072, 131071);
+      b[k] += r * y(n);
+      c[k] += r * d;
+    }
+  }
+
+  bench.run_to(start + 4200);
+  for (int k = 0; k < 16; ++k) {
+    const long long want_b = trim_only ? 0 : b[k];
+    const long long want_c = trim_only ? 0 : c[k];
+    expect_eq(static_cast<long long>(bench.read64(stat_reg(k, 4))), want_b,
+              name + " OOB_B lane " + std::to_string(k));
+    expect_eq(static_cast<long long>(bench.read64(stat_reg(k, 5))), want_c,
+              name + " OOB_C lane " + std::to_string(k));
+  }
+  if (trim_only) return;
+
+  // G_k = -sgn(B_k - B_0) 2^24, then the midrange is taken from all lanes
+  long long gain[16] = {};
+  long long low = 0, high = 0;
+  for (int k = 1; k < 16; ++k) {
+    const long long diff = b[k] - b[0];
+    gain[k] = diff > 0 ? -(1ll << 24) : (diff < 0 ? (1ll << 24) : 0);
+    low = std::min(low, gain[k]);
+    high = std::max(high, gain[k]);
+  }
+  const long long midrange = (low + high) >> 1;
+  bench.run_to(start + 4096 + 1040);
+  for (int k = 0; k < 16; ++k) {
+    expect_eq(static_cast<int32_t>(bench.read(act_reg(k, 1))), (gain[k] - midrange) >> 12,
+              name + " ACT_GAIN lane " + std::to_string(k));
+  }
 }
 
 // TIMEBASE
@@ -1055,6 +1131,7 @@ int main() {
     test_refusals(trim_only);
     test_offset_window(trim_only);
     test_gain_window(trim_only);
+    test_oob_window(trim_only);
     test_timebase(trim_only);
     test_restart(trim_only);
     test_offset_gear(trim_only);

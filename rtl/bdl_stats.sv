@@ -1,10 +1,9 @@
 // Per-lane window statistics of the output beat with a double-buffered readout bank.
 module bdl_stats
   import bdl_pkg::*;
+  import bdl_stats_oob_pkg::*;
 #(
-    /* verilator lint_off UNUSEDPARAM */
     parameter bit TRIM_ONLY = 1'b0
-    /* verilator lint_on UNUSEDPARAM */
 ) (
     input  logic                         clk,
     input  logic                         rst_n,
@@ -47,26 +46,32 @@ module bdl_stats
     logic [OVR_CNT_W-1:0] ovr;
     logic [SAT_FLAGS-1:0] sat;
     logic                 sum_negative;
+    logic                 oob_b_negative;
+    logic                 oob_c_negative;
   } bank_entry_t;
 
+  localparam int OOB_SLICE_LANES = OOB_DECIM < LANES ? OOB_DECIM : LANES;
+  localparam int OOB_SLICES = LANES / OOB_SLICE_LANES;
+  localparam int B_TERM_W = OOB_RESID_W + SAMPLE_W;
+  localparam int C_TERM_W = OOB_RESID_W + DERIV_W;
+
   // UNUSED INPUTS
-  // The derivative and the variant only matter to the out-of-band
-  // correlations, which are not built in this release. Of the sideband only
-  // the window flags are used here.
+  // Of the sideband only the window flags are used here.
   /* verilator lint_off UNUSEDSIGNAL */
-  deriv_t [LANES-1:0] unused_deriv;
   bdl_side_t unused_side;
-  assign unused_deriv = egress_stats_deriv;
-  assign unused_side  = egress_stats_side;
+  assign unused_side = egress_stats_side;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // BEAT HOLD
   // Every term of a beat waits here for the next beat, which brings y[n+1]
   // of lane 15, so that all terms of a beat enter the accumulators together.
+  // The samples are reset because the out-of-band line takes them as the
+  // zero beats before the first one.
   logic beat_valid_s1;
   logic prev_valid_s1;  // a beat preceded the held one since reset
   window_side_t side_s1;
-  bdl_beat_t beat_s1;
+  sample_t [LANES-1:0] sample_s1;
+  logic [LANES-1:0] ovr_s1;
   sample_t prev_last_s1;  // lane 15 of the beat before the held one
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -74,19 +79,21 @@ module bdl_stats
       beat_valid_s1 <= 1'b0;
       prev_valid_s1 <= 1'b0;
       side_s1       <= '0;
+      sample_s1     <= '0;
     end else if (egress_stats_valid) begin
       beat_valid_s1 <= 1'b1;
       prev_valid_s1 <= beat_valid_s1;
       side_s1.win_start <= egress_stats_side.win_start;
       side_s1.win_last <= egress_stats_side.win_last;
       side_s1.win_abort <= egress_stats_side.win_abort;
+      sample_s1 <= egress_stats_beat.sample;
     end
   end
 
   always_ff @(posedge clk) begin
     if (egress_stats_valid) begin
-      beat_s1      <= egress_stats_beat;
-      prev_last_s1 <= beat_s1.sample[LANES-1];
+      ovr_s1       <= egress_stats_beat.ovr;
+      prev_last_s1 <= sample_s1[LANES-1];
     end
   end
 
@@ -103,12 +110,12 @@ module bdl_stats
       if (lane == 0) begin
         sample_prev_s1[lane] = prev_valid_s1 ? prev_last_s1 : '0;
       end else begin
-        sample_prev_s1[lane] = beat_s1.sample[lane-1];
+        sample_prev_s1[lane] = sample_s1[lane-1];
       end
       if (lane == LANES - 1) begin
         sample_next_s1[lane] = egress_stats_beat.sample[0];
       end else begin
-        sample_next_s1[lane] = beat_s1.sample[lane+1];
+        sample_next_s1[lane] = sample_s1[lane+1];
       end
     end
   end
@@ -155,7 +162,7 @@ module bdl_stats
     end
   end
 
-  // LANES
+  // REGULAR TERMS
   logic term_valid_s3;
   logic term_load_s3;
   logic term_add_s3;
@@ -165,87 +172,164 @@ module bdl_stats
   logic [LANES-1:0][ACC_W-1:0] msd_s4;
   logic [LANES-1:0][ACC_W-1:0] sens_s4;
   logic [LANES-1:0][OVR_CNT_W-1:0] ovr_count_s4;
-  logic [LANES-1:0][SAT_FLAGS-1:0] sat_s4;
+  logic [LANES-1:0][SAT_SENS:SAT_SUM] sat_s4;
 
   assign term_valid_s3 = ctrl_s3.valid;
   assign term_load_s3  = ctrl_s3.load;
   assign term_add_s3   = ctrl_s3.add;
 
+  // OUT-OF-BAND TERMS
+  logic [LANES-1:0] oob_term_valid_s8;
+  logic oob_term_load_s8;
+  logic oob_term_add_s8;
+  logic signed [OOB_SLICES-1:0][B_TERM_W-1:0] oob_b_term_s8;
+  logic signed [OOB_SLICES-1:0][C_TERM_W-1:0] oob_c_term_s8;
+  logic oob_window_end_s9;
+  logic [LANES-1:0][ACC_W-1:0] oob_b_s9;
+  logic [LANES-1:0][ACC_W-1:0] oob_c_s9;
+  logic [LANES-1:0][SAT_OOB_C:SAT_OOB_B] oob_sat_s9;
+  logic [LANES-1:0][SAT_OOB_C:SAT_OOB_B] oob_negative_s9;
+
+  if (TRIM_ONLY) begin : g_no_oob
+    // The derivative is zero in trim-only and has no reader.
+    /* verilator lint_off UNUSEDSIGNAL */
+    deriv_t [LANES-1:0] unused_deriv;
+    assign unused_deriv      = egress_stats_deriv;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign oob_term_valid_s8 = '0;
+    assign oob_term_load_s8  = 1'b0;
+    assign oob_term_add_s8   = 1'b0;
+    assign oob_b_term_s8     = '0;
+    assign oob_c_term_s8     = '0;
+    assign oob_window_end_s9 = 1'b0;
+  end else begin : g_oob
+    bdl_stats_oob u_oob (
+        .clk                (clk),
+        .rst_n              (rst_n),
+        .egress_stats_valid (egress_stats_valid),
+        .egress_stats_sample(egress_stats_beat.sample),
+        .egress_stats_start (egress_stats_side.win_start),
+        .egress_stats_deriv (egress_stats_deriv),
+        .sample_s1          (sample_s1),
+        .term_valid_s2      (ctrl_s2.valid),
+        .term_load_s2       (ctrl_s2.load),
+        .term_add_s2        (ctrl_s2.add),
+        .term_last_s2       (ctrl_s2.last),
+        .oob_term_valid_s8  (oob_term_valid_s8),
+        .oob_term_load_s8   (oob_term_load_s8),
+        .oob_term_add_s8    (oob_term_add_s8),
+        .oob_b_term_s8      (oob_b_term_s8),
+        .oob_c_term_s8      (oob_c_term_s8),
+        .oob_window_end_s9  (oob_window_end_s9)
+    );
+  end
+
+  // LANES
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    bdl_stats_lane u_lane (
-        .clk            (clk),
-        .term_valid_s1  (term_valid_s1),
-        .sample_s1      (beat_s1.sample[lane]),
-        .sample_prev_s1 (sample_prev_s1[lane]),
-        .sample_next_s1 (sample_next_s1[lane]),
-        .ovr_s1         (beat_s1.ovr[lane]),
-        .term_valid_s2  (ctrl_s2.valid),
-        .term_valid_s3  (term_valid_s3),
-        .term_load_s3   (term_load_s3),
-        .term_add_s3    (term_add_s3),
-        .sum_s4         (sum_s4[lane]),
-        .sum_negative_s4(sum_negative_s4[lane]),
-        .power_s4       (power_s4[lane]),
-        .msd_s4         (msd_s4[lane]),
-        .sens_s4        (sens_s4[lane]),
-        .ovr_count_s4   (ovr_count_s4[lane]),
-        .sat_s4         (sat_s4[lane])
+    bdl_stats_lane #(
+        .OOB(!TRIM_ONLY)
+    ) u_lane (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .term_valid_s1    (term_valid_s1),
+        .sample_s1        (sample_s1[lane]),
+        .sample_prev_s1   (sample_prev_s1[lane]),
+        .sample_next_s1   (sample_next_s1[lane]),
+        .ovr_s1           (ovr_s1[lane]),
+        .term_valid_s2    (ctrl_s2.valid),
+        .term_valid_s3    (term_valid_s3),
+        .term_load_s3     (term_load_s3),
+        .term_add_s3      (term_add_s3),
+        .sum_s4           (sum_s4[lane]),
+        .sum_negative_s4  (sum_negative_s4[lane]),
+        .power_s4         (power_s4[lane]),
+        .msd_s4           (msd_s4[lane]),
+        .sens_s4          (sens_s4[lane]),
+        .ovr_count_s4     (ovr_count_s4[lane]),
+        .sat_s4           (sat_s4[lane]),
+        .oob_term_valid_s8(oob_term_valid_s8[lane]),
+        .oob_term_load_s8 (oob_term_load_s8),
+        .oob_term_add_s8  (oob_term_add_s8),
+        .oob_b_term_s8    (oob_b_term_s8[lane/OOB_SLICE_LANES]),
+        .oob_c_term_s8    (oob_c_term_s8[lane/OOB_SLICE_LANES]),
+        .oob_b_s9         (oob_b_s9[lane]),
+        .oob_c_s9         (oob_c_s9[lane]),
+        .oob_sat_s9       (oob_sat_s9[lane]),
+        .oob_negative_s9  (oob_negative_s9[lane])
     );
   end
 
   // READOUT BANK
   // The bank is not reset. Reads return zero until the first window has
-  // been copied, which is what a cleared bank would give.
-  logic done_s4;
-  logic bank_valid_s5;
-  logic window_done_s5;
-  logic acc_sat_s5;
-  bank_entry_t [LANES-1:0] bank_s5;
+  // been copied, which is what a cleared bank would give. In the corrector
+  // the copy waits for the out-of-band terms of the last beat, by which time
+  // the other accumulators have long been still. The schedule keeps at least
+  // 512 beats between windows, so no new window has loaded them yet.
+  logic window_end_s4;
+  logic bank_copy;
+  logic bank_valid;
+  logic window_done;
+  logic acc_sat;
+  logic [LANES-1:0][SAT_FLAGS-1:0] sat_all;
+  bank_entry_t [LANES-1:0] bank;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      done_s4 <= 1'b0;
-    end else if (ctrl_s3.valid || done_s4) begin
-      done_s4 <= ctrl_s3.valid && ctrl_s3.last;
+      window_end_s4 <= 1'b0;
+    end else if (ctrl_s3.valid || window_end_s4) begin
+      window_end_s4 <= ctrl_s3.valid && ctrl_s3.last;
+    end
+  end
+
+  assign bank_copy = TRIM_ONLY ? window_end_s4 : oob_window_end_s9;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      sat_all[lane] = '0;
+      sat_all[lane][SAT_SENS:SAT_SUM] = sat_s4[lane];
+      sat_all[lane][SAT_OOB_C:SAT_OOB_B] = oob_sat_s9[lane];
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bank_valid_s5 <= 1'b0;
-    end else if (done_s4) begin
-      bank_valid_s5 <= 1'b1;
+      bank_valid <= 1'b0;
+    end else if (bank_copy) begin
+      bank_valid <= 1'b1;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      window_done_s5 <= 1'b0;
-      acc_sat_s5     <= 1'b0;
-    end else if (done_s4 || window_done_s5) begin
-      window_done_s5 <= done_s4;
-      acc_sat_s5     <= done_s4 && |sat_s4;
+      window_done <= 1'b0;
+      acc_sat     <= 1'b0;
+    end else if (bank_copy || window_done) begin
+      window_done <= bank_copy;
+      acc_sat     <= bank_copy && |sat_all;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (done_s4) begin
+    if (bank_copy) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        bank_s5[lane].total        <= sum_s4[lane];
-        bank_s5[lane].power        <= power_s4[lane];
-        bank_s5[lane].msd          <= msd_s4[lane];
-        bank_s5[lane].sens         <= sens_s4[lane];
-        bank_s5[lane].oob_b        <= '0;
-        bank_s5[lane].oob_c        <= '0;
-        bank_s5[lane].ovr          <= ovr_count_s4[lane];
-        bank_s5[lane].sat          <= sat_s4[lane];
-        bank_s5[lane].sum_negative <= sum_negative_s4[lane];
+        bank[lane].total          <= sum_s4[lane];
+        bank[lane].power          <= power_s4[lane];
+        bank[lane].msd            <= msd_s4[lane];
+        bank[lane].sens           <= sens_s4[lane];
+        bank[lane].oob_b          <= oob_b_s9[lane];
+        bank[lane].oob_c          <= oob_c_s9[lane];
+        bank[lane].ovr            <= ovr_count_s4[lane];
+        bank[lane].sat            <= sat_all[lane];
+        bank[lane].sum_negative   <= sum_negative_s4[lane];
+        bank[lane].oob_b_negative <= oob_negative_s9[lane][SAT_OOB_B];
+        bank[lane].oob_c_negative <= oob_negative_s9[lane][SAT_OOB_C];
       end
     end
   end
 
-  assign stats_loop_window_done = window_done_s5;
-  assign stats_regs_acc_sat = acc_sat_s5;
+  assign stats_loop_window_done = window_done;
+  assign stats_regs_acc_sat = acc_sat;
 
   // READ PORTS
   // The bank holds unclamped sums with their flags, and the clamp to the
@@ -265,8 +349,8 @@ module bdl_stats
       STAT_POWER: return clamp(entry.power, entry.sat[SAT_POWER], 1'b0);
       STAT_MSD:   return clamp(entry.msd, entry.sat[SAT_MSD], 1'b0);
       STAT_SENS:  return clamp(entry.sens, entry.sat[SAT_SENS], 1'b0);
-      STAT_OOB_B: return clamp(entry.oob_b, entry.sat[SAT_OOB_B], 1'b0);
-      STAT_OOB_C: return clamp(entry.oob_c, entry.sat[SAT_OOB_C], 1'b0);
+      STAT_OOB_B: return clamp(entry.oob_b, entry.sat[SAT_OOB_B], entry.oob_b_negative);
+      STAT_OOB_C: return clamp(entry.oob_c, entry.sat[SAT_OOB_C], entry.oob_c_negative);
       STAT_OVR:   return ACC_W'(entry.ovr);
       default:    return ACC_W'(entry.sat);
     endcase
@@ -274,15 +358,15 @@ module bdl_stats
 
   always_ff @(posedge clk) begin
     if (loop_stats_rd_en) begin
-      stats_loop_rd_data <= bank_valid_s5 ?
-          read_field(bank_s5[loop_stats_rd_lane], loop_stats_rd_field) : '0;
+      stats_loop_rd_data <= bank_valid ? read_field(bank[loop_stats_rd_lane], loop_stats_rd_field) :
+          '0;
     end
   end
 
   always_ff @(posedge clk) begin
     if (regs_stats_rd_en) begin
-      stats_regs_rd_data <= bank_valid_s5 ?
-          read_field(bank_s5[regs_stats_rd_lane], regs_stats_rd_field) : '0;
+      stats_regs_rd_data <= bank_valid ? read_field(bank[regs_stats_rd_lane], regs_stats_rd_field) :
+          '0;
     end
   end
 

@@ -6,6 +6,7 @@ module bdl_stats_acc
     parameter int LOW_W = 32
 ) (
     input  logic             clk,
+    input  logic             rst_n,
     input  logic             term_valid_s3,
     input  logic             term_load_s3,       // first term of a window
     input  logic             term_add_s3,        // term belongs to the open window
@@ -59,12 +60,20 @@ module bdl_stats_acc
   // Accumulation stops once the sum has left the range, so the words never wrap.
   assign update_s3 = term_valid_s3 && (term_load_s3 || (term_add_s3 && !sticky_s4));
 
-  always_ff @(posedge clk) begin
-    if (update_s3) begin
-      low_s4    <= low_sum_s3[LOW_W-1:0];
-      high_s4   <= high_next_s3;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      carry_s4  <= '0;
+      sticky_s4 <= 1'b0;
+    end else if (update_s3) begin
       carry_s4  <= carry_next_s3;
       sticky_s4 <= sticky_next_s3;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (update_s3) begin
+      low_s4  <= low_sum_s3[LOW_W-1:0];
+      high_s4 <= high_next_s3;
     end
   end
 

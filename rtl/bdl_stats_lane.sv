@@ -1,24 +1,39 @@
 // Statistics of one lane: differences, squares and the window accumulators.
 module bdl_stats_lane
   import bdl_pkg::*;
-(
-    input  logic                    clk,
-    input  logic                    term_valid_s1,
-    input  sample_t                 sample_s1,
-    input  sample_t                 sample_prev_s1,   // y[n-1]
-    input  sample_t                 sample_next_s1,   // y[n+1]
-    input  logic                    ovr_s1,
-    input  logic                    term_valid_s2,
-    input  logic                    term_valid_s3,
-    input  logic                    term_load_s3,
-    input  logic                    term_add_s3,
-    output logic    [    ACC_W-1:0] sum_s4,
-    output logic                    sum_negative_s4,
-    output logic    [    ACC_W-1:0] power_s4,
-    output logic    [    ACC_W-1:0] msd_s4,
-    output logic    [    ACC_W-1:0] sens_s4,
-    output logic    [OVR_CNT_W-1:0] ovr_count_s4,
-    output logic    [SAT_FLAGS-1:0] sat_s4
+  import bdl_stats_oob_pkg::*;
+#(
+    parameter bit OOB = 1'b1,  // out-of-band correlations present
+    localparam int B_TERM_W = OOB_RESID_W + SAMPLE_W,
+    localparam int C_TERM_W = OOB_RESID_W + DERIV_W
+) (
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              term_valid_s1,
+    input  sample_t                           sample_s1,
+    input  sample_t                           sample_prev_s1,     // y[n-1]
+    input  sample_t                           sample_next_s1,     // y[n+1]
+    input  logic                              ovr_s1,
+    input  logic                              term_valid_s2,
+    input  logic                              term_valid_s3,
+    input  logic                              term_load_s3,
+    input  logic                              term_add_s3,
+    output logic        [          ACC_W-1:0] sum_s4,
+    output logic                              sum_negative_s4,
+    output logic        [          ACC_W-1:0] power_s4,
+    output logic        [          ACC_W-1:0] msd_s4,
+    output logic        [          ACC_W-1:0] sens_s4,
+    output logic        [      OVR_CNT_W-1:0] ovr_count_s4,
+    output logic        [   SAT_SENS:SAT_SUM] sat_s4,
+    input  logic                              oob_term_valid_s8,
+    input  logic                              oob_term_load_s8,
+    input  logic                              oob_term_add_s8,
+    input  logic signed [       B_TERM_W-1:0] oob_b_term_s8,      // r[n] y[n]
+    input  logic signed [       C_TERM_W-1:0] oob_c_term_s8,      // r[n] d[n]
+    output logic        [          ACC_W-1:0] oob_b_s9,
+    output logic        [          ACC_W-1:0] oob_c_s9,
+    output logic        [SAT_OOB_C:SAT_OOB_B] oob_sat_s9,
+    output logic        [SAT_OOB_C:SAT_OOB_B] oob_negative_s9
 );
 
   localparam int MAG_W = SAMPLE_W;  // |y| and |17-bit difference| both fit
@@ -120,6 +135,7 @@ module bdl_stats_lane
       .LOW_W      (SQUARE_W)
   ) u_sum (
       .clk               (clk),
+      .rst_n             (rst_n),
       .term_valid_s3     (term_valid_s3),
       .term_load_s3      (term_load_s3),
       .term_add_s3       (term_add_s3),
@@ -136,6 +152,7 @@ module bdl_stats_lane
       .LOW_W      (SQUARE_W)
   ) u_power (
       .clk               (clk),
+      .rst_n             (rst_n),
       .term_valid_s3     (term_valid_s3),
       .term_load_s3      (term_load_s3),
       .term_add_s3       (term_add_s3),
@@ -152,6 +169,7 @@ module bdl_stats_lane
       .LOW_W      (SQUARE_W)
   ) u_msd (
       .clk               (clk),
+      .rst_n             (rst_n),
       .term_valid_s3     (term_valid_s3),
       .term_load_s3      (term_load_s3),
       .term_add_s3       (term_add_s3),
@@ -168,6 +186,7 @@ module bdl_stats_lane
       .LOW_W      (SQUARE_W)
   ) u_sens (
       .clk               (clk),
+      .rst_n             (rst_n),
       .term_valid_s3     (term_valid_s3),
       .term_load_s3      (term_load_s3),
       .term_add_s3       (term_add_s3),
@@ -179,11 +198,7 @@ module bdl_stats_lane
       .result_negative_s4(negative_s4[SAT_SENS])
   );
 
-  assign sum_negative_s4   = negative_s4[SAT_SUM];
-
-  // Out-of-band correlations are not built in this release
-  assign sat_s4[SAT_OOB_B] = 1'b0;
-  assign sat_s4[SAT_OOB_C] = 1'b0;
+  assign sum_negative_s4 = negative_s4[SAT_SUM];
 
   // OVERRANGE COUNT
   // The load selects after the increment, because term_load_s3 fans out to
@@ -192,6 +207,56 @@ module bdl_stats_lane
     if (term_valid_s3 && (term_load_s3 || term_add_s3)) begin
       ovr_count_s4 <= term_load_s3 ? OVR_CNT_W'(ovr_s3) : ovr_count_s4 + OVR_CNT_W'(ovr_s3);
     end
+  end
+
+  // OUT-OF-BAND CORRELATIONS
+  if (OOB) begin : g_oob
+    bdl_stats_acc #(
+        .SIGNED_TERM(1'b1),
+        .LOW_W      (B_TERM_W)
+    ) u_oob_b (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .term_valid_s3     (oob_term_valid_s8),
+        .term_load_s3      (oob_term_load_s8),
+        .term_add_s3       (oob_term_add_s8),
+        .term_a_s3         (oob_b_term_s8),
+        .term_b_s3         ('0),
+        .term_neg_s3       (oob_b_term_s8[B_TERM_W-1]),
+        .result_s4         (oob_b_s9),
+        .result_sat_s4     (oob_sat_s9[SAT_OOB_B]),
+        .result_negative_s4(oob_negative_s9[SAT_OOB_B])
+    );
+
+    bdl_stats_acc #(
+        .SIGNED_TERM(1'b1),
+        .LOW_W      (C_TERM_W)
+    ) u_oob_c (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .term_valid_s3     (oob_term_valid_s8),
+        .term_load_s3      (oob_term_load_s8),
+        .term_add_s3       (oob_term_add_s8),
+        .term_a_s3         (oob_c_term_s8),
+        .term_b_s3         ('0),
+        .term_neg_s3       (oob_c_term_s8[C_TERM_W-1]),
+        .result_s4         (oob_c_s9),
+        .result_sat_s4     (oob_sat_s9[SAT_OOB_C]),
+        .result_negative_s4(oob_negative_s9[SAT_OOB_C])
+    );
+  end else begin : g_no_oob
+    // The terms are tied off in trim-only.
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_oob;
+    assign unused_oob = ^{
+      oob_term_valid_s8, oob_term_load_s8, oob_term_add_s8, oob_b_term_s8, oob_c_term_s8
+    };
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign oob_b_s9 = '0;
+    assign oob_c_s9 = '0;
+    assign oob_sat_s9 = '0;
+    assign oob_negative_s9 = '0;
   end
 
 endmodule

@@ -1,9 +1,12 @@
 bdl_pkg.sv
+bdl_stats_oob_pkg.sv
 bdl_reset_sync.sv
 bdl_timebase.sv
 bdl_front.sv
 bdl_egress.sv
 bdl_stats_acc.sv
+bdl_stats_oob_slice.sv
+bdl_stats_oob.sv
 bdl_stats_lane.sv
 bdl_stats.sv
 bdl_loop_eval.sv

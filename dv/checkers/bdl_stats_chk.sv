@@ -1,32 +1,42 @@
 module bdl_stats_chk
   import bdl_pkg::*;
-(
-    input logic                                        clk,
-    input logic                                        rst_n,
-    input logic                                        egress_stats_valid,
+  import bdl_stats_oob_pkg::*;
+#(
+    parameter bit TRIM_ONLY = 1'b0
+) (
+    input logic                                              clk,
+    input logic                                              rst_n,
+    input logic                                              egress_stats_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    input bdl_side_t                                   egress_stats_side,
+    input bdl_side_t                                         egress_stats_side,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                                        loop_stats_rd_en,
-    input logic            [LANE_W-1:0]                loop_stats_rd_lane,
-    input bdl_stat_field_e                             loop_stats_rd_field,
-    input logic            [ ACC_W-1:0]                stats_loop_rd_data,
-    input logic                                        regs_stats_rd_en,
-    input logic            [LANE_W-1:0]                regs_stats_rd_lane,
-    input bdl_stat_field_e                             regs_stats_rd_field,
-    input logic            [ ACC_W-1:0]                stats_regs_rd_data,
-    input logic                                        stats_loop_window_done,
-    input logic                                        stats_regs_acc_sat,
-    input logic                                        term_valid_s3,
-    input logic                                        term_load_s3,
-    input logic                                        term_add_s3,
-    input logic            [ LANES-1:0][    ACC_W-1:0] sum_s4,
-    input logic            [ LANES-1:0]                sum_negative_s4,
-    input logic            [ LANES-1:0][    ACC_W-1:0] power_s4,
-    input logic            [ LANES-1:0][    ACC_W-1:0] msd_s4,
-    input logic            [ LANES-1:0][    ACC_W-1:0] sens_s4,
-    input logic            [ LANES-1:0][OVR_CNT_W-1:0] ovr_count_s4,
-    input logic            [ LANES-1:0][SAT_FLAGS-1:0] sat_s4
+    input logic                                              loop_stats_rd_en,
+    input logic            [LANE_W-1:0]                      loop_stats_rd_lane,
+    input bdl_stat_field_e                                   loop_stats_rd_field,
+    input logic            [ ACC_W-1:0]                      stats_loop_rd_data,
+    input logic                                              regs_stats_rd_en,
+    input logic            [LANE_W-1:0]                      regs_stats_rd_lane,
+    input bdl_stat_field_e                                   regs_stats_rd_field,
+    input logic            [ ACC_W-1:0]                      stats_regs_rd_data,
+    input logic                                              stats_loop_window_done,
+    input logic                                              stats_regs_acc_sat,
+    input logic                                              term_valid_s3,
+    input logic                                              term_load_s3,
+    input logic                                              term_add_s3,
+    input logic            [ LANES-1:0][          ACC_W-1:0] sum_s4,
+    input logic            [ LANES-1:0]                      sum_negative_s4,
+    input logic            [ LANES-1:0][          ACC_W-1:0] power_s4,
+    input logic            [ LANES-1:0][          ACC_W-1:0] msd_s4,
+    input logic            [ LANES-1:0][          ACC_W-1:0] sens_s4,
+    input logic            [ LANES-1:0][      OVR_CNT_W-1:0] ovr_count_s4,
+    input logic            [ LANES-1:0][   SAT_SENS:SAT_SUM] sat_s4,
+    input logic            [ LANES-1:0]                      oob_term_valid_s8,
+    input logic                                              oob_term_load_s8,
+    input logic                                              oob_term_add_s8,
+    input logic            [ LANES-1:0][          ACC_W-1:0] oob_b_s9,
+    input logic            [ LANES-1:0][          ACC_W-1:0] oob_c_s9,
+    input logic            [ LANES-1:0][SAT_OOB_C:SAT_OOB_B] oob_sat_s9,
+    input logic            [ LANES-1:0][SAT_OOB_C:SAT_OOB_B] oob_negative_s9
 );
 
   localparam logic [ACC_W-1:0] ACC_MAX = {1'b0, {(ACC_W - 1) {1'b1}}};
@@ -36,6 +46,11 @@ module bdl_stats_chk
   localparam int WIN_LEN_W = WIN_LOG2_MAX + 2;
   localparam logic [WIN_LEN_W-1:0] WIN_LEN_MIN = WIN_LEN_W'(1) << WIN_LOG2_MIN;
   localparam logic [WIN_LEN_W-1:0] WIN_LEN_MAX = WIN_LEN_W'(1) << WIN_LOG2_MAX;
+  localparam int B_TERM_W = OOB_RESID_W + SAMPLE_W;
+  localparam int C_TERM_W = OOB_RESID_W + DERIV_W;
+  localparam logic signed [ACC_W-1:0] B_STEP_MAX = ACC_W'(1) <<< (B_TERM_W - 1);
+  localparam logic signed [ACC_W-1:0] C_STEP_MAX = ACC_W'(1) <<< (C_TERM_W - 1);
+  localparam logic [5:0] WINDOW_SPACING_MIN = 6'd32;
 
   // INPUT WINDOW TRACKING
   logic beat_start;
@@ -94,6 +109,31 @@ module bdl_stats_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       beat_completes |-> window_length_next >= WIN_LEN_MIN && window_length_next <= WIN_LEN_MAX);
 
+  // WINDOW SPACING
+  // The bank copy waits for the out-of-band terms of the last beat, so a new
+  // window must not load the accumulators before it. The schedule keeps 512
+  // beats between windows.
+  logic [5:0] since_completion;
+  logic completion_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_completion <= '0;
+      completion_seen  <= 1'b0;
+    end else if (egress_stats_valid) begin
+      if (beat_completes) begin
+        since_completion <= '0;
+        completion_seen  <= 1'b1;
+      end else if (since_completion != '1) begin
+        since_completion <= since_completion + 6'd1;
+      end
+    end
+  end
+
+  a_window_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_start && completion_seen |-> since_completion >= WINDOW_SPACING_MIN - 6'd1);
+
   // WINDOW DONE
   // Windows are far longer than the done latency, so at most one completed
   // window waits for its pulse.
@@ -142,6 +182,21 @@ module bdl_stats_chk
   logic [LANES-1:0][ACC_W-1:0] sens_q;
   logic [LANES-1:0][OVR_CNT_W-1:0] ovr_count_q;
   logic [LANES-1:0][SAT_FLAGS-1:0] sat_q;
+  logic [LANES-1:0][SAT_FLAGS-1:0] sat_all;
+  logic [LANES-1:0] oob_accumulates_q;
+  logic [LANES-1:0] oob_loads_q;
+  logic [LANES-1:0][ACC_W-1:0] oob_b_q;
+  logic [LANES-1:0][ACC_W-1:0] oob_c_q;
+  logic [LANES-1:0] oob_b_negative_q;
+  logic [LANES-1:0] oob_c_negative_q;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      sat_all[lane] = '0;
+      sat_all[lane][SAT_SENS:SAT_SUM] = sat_s4[lane];
+      sat_all[lane][SAT_OOB_C:SAT_OOB_B] = oob_sat_s9[lane];
+    end
+  end
 
   assign term_accumulates = term_valid_s3 && term_add_s3 && !term_load_s3;
   assign term_loads = term_valid_s3 && term_load_s3;
@@ -155,7 +210,15 @@ module bdl_stats_chk
     msd_q              <= msd_s4;
     sens_q             <= sens_s4;
     ovr_count_q        <= ovr_count_s4;
-    sat_q              <= sat_s4;
+    sat_q              <= sat_all;
+    oob_b_q            <= oob_b_s9;
+    oob_c_q            <= oob_c_s9;
+    for (int lane = 0; lane < LANES; lane++) begin
+      oob_accumulates_q[lane] <= oob_term_valid_s8[lane] && oob_term_add_s8 && !oob_term_load_s8;
+      oob_loads_q[lane] <= oob_term_valid_s8[lane] && oob_term_load_s8;
+      oob_b_negative_q[lane] <= oob_negative_s9[lane][SAT_OOB_B];
+      oob_c_negative_q[lane] <= oob_negative_s9[lane][SAT_OOB_C];
+    end
   end
 
   // NO WRAP
@@ -190,11 +253,42 @@ module bdl_stats_chk
 
     a_sat_sticky :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !term_loads_q |-> (sat_s4[lane] & sat_q[lane]) == sat_q[lane]);
+        !term_loads_q |-> (sat_s4[lane] & sat_q[lane][SAT_SENS:SAT_SUM]) ==
+        sat_q[lane][SAT_SENS:SAT_SUM]);
 
-    a_oob_flags_clear :
+    // The out-of-band sums move only on their own terms, by at most one term
+    logic signed [ACC_W-1:0] oob_b_step;
+    logic signed [ACC_W-1:0] oob_c_step;
+    assign oob_b_step = oob_b_s9[lane] - oob_b_q[lane];
+    assign oob_c_step = oob_c_s9[lane] - oob_c_q[lane];
+
+    a_oob_hold :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !sat_s4[lane][SAT_OOB_B] && !sat_s4[lane][SAT_OOB_C]);
+        !oob_accumulates_q[lane] && !oob_loads_q[lane] |->
+        oob_b_s9[lane] == oob_b_q[lane] && oob_c_s9[lane] == oob_c_q[lane] &&
+        oob_sat_s9[lane] == sat_q[lane][SAT_OOB_C:SAT_OOB_B]);
+
+    a_oob_b_step :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        oob_accumulates_q[lane] && !sat_q[lane][SAT_OOB_B] && !oob_sat_s9[lane][SAT_OOB_B] |->
+        oob_b_step <= B_STEP_MAX && oob_b_step >= -B_STEP_MAX);
+
+    a_oob_c_step :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        oob_accumulates_q[lane] && !sat_q[lane][SAT_OOB_C] && !oob_sat_s9[lane][SAT_OOB_C] |->
+        oob_c_step <= C_STEP_MAX && oob_c_step >= -C_STEP_MAX);
+
+    a_oob_sat_sticky :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !oob_loads_q[lane] |-> (oob_sat_s9[lane] & sat_q[lane][SAT_OOB_C:SAT_OOB_B]) ==
+        sat_q[lane][SAT_OOB_C:SAT_OOB_B]);
+
+    if (TRIM_ONLY) begin : g_trim_only
+      a_oob_absent :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !oob_term_valid_s8[lane] && oob_b_s9[lane] == '0 && oob_c_s9[lane] == '0 &&
+          oob_sat_s9[lane] == '0);
+    end
   end
 
   // READOUT SHADOW
@@ -207,6 +301,10 @@ module bdl_stats_chk
   logic [LANES-1:0][ACC_W-1:0] shadow_sens;
   logic [LANES-1:0][OVR_CNT_W-1:0] shadow_ovr;
   logic [LANES-1:0][SAT_FLAGS-1:0] shadow_sat;
+  logic [LANES-1:0][ACC_W-1:0] shadow_oob_b;
+  logic [LANES-1:0][ACC_W-1:0] shadow_oob_c;
+  logic [LANES-1:0] shadow_oob_b_negative;
+  logic [LANES-1:0] shadow_oob_c_negative;
   logic acc_sat_expected;
 
   always_comb begin
@@ -226,13 +324,17 @@ module bdl_stats_chk
 
   always_ff @(posedge clk) begin
     if (stats_loop_window_done) begin
-      shadow_sum          <= sum_q;
-      shadow_sum_negative <= sum_negative_q;
-      shadow_power        <= power_q;
-      shadow_msd          <= msd_q;
-      shadow_sens         <= sens_q;
-      shadow_ovr          <= ovr_count_q;
-      shadow_sat          <= sat_q;
+      shadow_sum            <= sum_q;
+      shadow_sum_negative   <= sum_negative_q;
+      shadow_power          <= power_q;
+      shadow_msd            <= msd_q;
+      shadow_sens           <= sens_q;
+      shadow_ovr            <= ovr_count_q;
+      shadow_sat            <= sat_q;
+      shadow_oob_b          <= oob_b_q;
+      shadow_oob_c          <= oob_c_q;
+      shadow_oob_b_negative <= oob_b_negative_q;
+      shadow_oob_c_negative <= oob_c_negative_q;
     end
   end
 
@@ -260,6 +362,20 @@ module bdl_stats_chk
       value = flags[SAT_POWER] ? ACC_MAX : bank_new ? power_q[lane] : shadow_power[lane];
       STAT_MSD: value = flags[SAT_MSD] ? ACC_MAX : bank_new ? msd_q[lane] : shadow_msd[lane];
       STAT_SENS: value = flags[SAT_SENS] ? ACC_MAX : bank_new ? sens_q[lane] : shadow_sens[lane];
+      STAT_OOB_B: begin
+        value = bank_new ? oob_b_q[lane] : shadow_oob_b[lane];
+        if (flags[SAT_OOB_B]) begin
+          value = (bank_new ? oob_b_negative_q[lane] : shadow_oob_b_negative[lane]) ?
+              ACC_MIN : ACC_MAX;
+        end
+      end
+      STAT_OOB_C: begin
+        value = bank_new ? oob_c_q[lane] : shadow_oob_c[lane];
+        if (flags[SAT_OOB_C]) begin
+          value = (bank_new ? oob_c_negative_q[lane] : shadow_oob_c_negative[lane]) ?
+              ACC_MIN : ACC_MAX;
+        end
+      end
       STAT_OVR: value = ACC_W'(bank_new ? ovr_count_q[lane] : shadow_ovr[lane]);
       STAT_SAT: value = ACC_W'(flags);
       default: value = '0;
@@ -302,4 +418,4 @@ module bdl_stats_chk
 
 endmodule
 
-bind bdl_stats bdl_stats_chk u_bdl_stats_chk (.*);
+bind bdl_stats bdl_stats_chk #(.TRIM_ONLY(TRIM_ONLY)) u_bdl_stats_chk (.*);

@@ -2,19 +2,33 @@
 
 #include <array>
 #include <cstdint>
+#include <deque>
 
 namespace stats {
 
 constexpr int kLanes = 16;
 constexpr int kFields = 8;
 constexpr int kAccBits = 56;
+constexpr int kAccumulators = 6;
 constexpr __int128 kAccMax = (__int128(1) << (kAccBits - 1)) - 1;
 constexpr __int128 kAccMin = -(__int128(1) << (kAccBits - 1));
 
 enum Field { kSum, kPower, kMsd, kSens, kOobB, kOobC, kOvr, kSat };
 
+// Residual filter of the out-of-band correlations
+constexpr int kOobHalf = 32;
+constexpr int kOobShift = 10;
+constexpr int kOobResidBits = 18;
+constexpr int kOobDecim = 4;
+
+constexpr int64_t oob_tap(int i) {
+  const int m = i < 0 ? -i : i;
+  return (m & 1) ? -(33 - m) : (33 - m);
+}
+
 struct Beat {
   std::array<int16_t, kLanes> sample{};
+  std::array<int32_t, kLanes> deriv{};  // 18-bit signed
   uint16_t ovr = 0;
   bool win_start = false;
   bool win_last = false;
@@ -40,16 +54,16 @@ struct Accumulator {
 };
 
 struct LaneResult {
-  std::array<Accumulator, 4> acc{};  // sum, power, msd, sens
+  std::array<Accumulator, kAccumulators> acc{};  // sum, power, msd, sens, B, C
   uint32_t ovr = 0;
 
   uint64_t read(int field) const {
     const uint64_t mask = (uint64_t(1) << kAccBits) - 1;
-    if (field <= kSens) return uint64_t(acc[field].value) & mask;
+    if (field <= kOobC) return uint64_t(acc[field].value) & mask;
     if (field == kOvr) return ovr;
     if (field == kSat) {
       uint64_t flags = 0;
-      for (int i = 0; i < 4; i++) flags |= uint64_t(acc[i].sat) << i;
+      for (int i = 0; i < kAccumulators; i++) flags |= uint64_t(acc[i].sat) << i;
       return flags;
     }
     return 0;
@@ -58,45 +72,85 @@ struct LaneResult {
 
 using WindowResult = std::array<LaneResult, kLanes>;
 
-// Sums of one window per lane. A beat is taken in when the next one arrives,
-// because lane 15 needs y[n+1].
+// Sums of one window per lane. A beat is taken in when the second beat after
+// it arrives, because r[n] reaches 32 samples ahead. Beats before the first
+// one after reset count as zero.
 class Model {
  public:
+  explicit Model(bool oob = true) : oob_(oob) {}
+
   void reset() {
-    held_valid_ = false;
-    prev_valid_ = false;
+    history_.clear();
+    for (int i = 0; i < kSide; i++) history_.push_back(Slot{});
     open_ = false;
+    select_count_ = 0;
   }
 
-  // Returns true when the held beat completed a window
-  bool push(const Beat& beat, WindowResult* done) {
-    bool completed = false;
-    if (held_valid_) completed = take(beat.sample[0], done);
-    prev_valid_ = held_valid_;
-    prev_last_ = held_.sample[kLanes - 1];
-    held_ = beat;
-    held_valid_ = true;
+  // Returns true when a beat completed a window, with the arrival number of
+  // its last beat
+  bool push(const Beat& beat, uint64_t arrival, WindowResult* done, uint64_t* last_arrival) {
+    bool start_selects = beat.win_start || select_count_ == kOobDecim - 1;
+    select_count_ = start_selects ? 0 : select_count_ + 1;
+    history_.push_back(Slot{beat, true, start_selects, arrival});
+    if (history_.size() < 2 * kSide + 1) return false;
+    while (history_.size() > 2 * kSide + 1) history_.pop_front();
+    const Slot& centre = history_[kSide];
+    if (!centre.valid) return false;
+    bool completed = take(done);
+    *last_arrival = centre.arrival;
     return completed;
   }
 
  private:
-  bool take(int next_first, WindowResult* done) {
-    const Beat& beat = held_;
+  static constexpr int kSide = 2;
+
+  struct Slot {
+    Beat beat;
+    bool valid = false;
+    bool selected = false;
+    uint64_t arrival = 0;
+  };
+
+  int64_t y_at(int offset) const {
+    // offset in samples from lane 0 of the centre beat
+    int beat = kSide + (offset >= 0 ? offset / kLanes : -((-offset + kLanes - 1) / kLanes));
+    int lane = offset - (beat - kSide) * kLanes;
+    return history_[beat].beat.sample[lane];
+  }
+
+  int64_t resid(int lane) const {
+    int64_t total = 0;
+    for (int j = -kOobHalf; j <= kOobHalf; j++) total += oob_tap(j) * y_at(lane + j);
+    int64_t r = (total + (int64_t(1) << (kOobShift - 1))) >> kOobShift;
+    const int64_t limit = int64_t(1) << (kOobResidBits - 1);
+    if (r > limit - 1) r = limit - 1;
+    if (r < -limit) r = -limit;
+    return r;
+  }
+
+  bool take(WindowResult* done) {
+    const Beat& beat = history_[kSide].beat;
     bool in_window = !beat.win_abort && (beat.win_start || open_);
     open_ = in_window && !beat.win_last;
     if (!in_window) return false;
     if (beat.win_start) work_ = WindowResult{};
 
+    bool selected = oob_ && history_[kSide].selected;
     for (int lane = 0; lane < kLanes; lane++) {
       int64_t y = beat.sample[lane];
-      int64_t before = lane > 0 ? beat.sample[lane - 1] : (prev_valid_ ? prev_last_ : 0);
-      int64_t after = lane < kLanes - 1 ? beat.sample[lane + 1] : next_first;
+      int64_t before = y_at(lane - 1);
+      int64_t after = y_at(lane + 1);
       LaneResult& r = work_[lane];
       r.acc[kSum].add(y);
       r.acc[kPower].add(y * y);
       r.acc[kMsd].add((y - before) * (y - before));
       r.acc[kSens].add((after - before) * (after - before));
       r.ovr += (beat.ovr >> lane) & 1;
+      if (selected) {
+        int64_t residual = resid(lane);
+        r.acc[kOobB].add(residual * y);
+        r.acc[kOobC].add(residual * beat.deriv[lane]);
+      }
     }
 
     if (!beat.win_last) return false;
@@ -104,11 +158,10 @@ class Model {
     return true;
   }
 
-  Beat held_;
-  bool held_valid_ = false;
-  int16_t prev_last_ = 0;
-  bool prev_valid_ = false;
+  bool oob_;
+  std::deque<Slot> history_;
   bool open_ = false;
+  int select_count_ = 0;
   WindowResult work_{};
 };
 

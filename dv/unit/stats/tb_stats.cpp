@@ -2,6 +2,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <deque>
+#include <array>
 #include <memory>
 #include <random>
 #include <string>
@@ -19,6 +20,7 @@ namespace {
 
 constexpr int kWindow = 4096;
 constexpr int kDoneLatencyMax = 64;
+constexpr int kMinGap = 32;
 
 enum DataMode { kUniform, kExtremes, kSmall, kTone, kQuarterRate, kModes };
 
@@ -43,8 +45,8 @@ uint64_t plusarg(const char* name, uint64_t fallback) {
 
 class Bench {
  public:
-  Bench(const std::unique_ptr<VerilatedContext>& context, uint64_t seed)
-      : context_(context.get()), dut_(new Vbdl_stats(context.get())), rng_(seed) {}
+  Bench(const std::unique_ptr<VerilatedContext>& context, uint64_t seed, bool oob)
+      : context_(context.get()), dut_(new Vbdl_stats(context.get())), rng_(seed), model_(oob) {}
   ~Bench() { dut_->final(); }
 
   void reset() {
@@ -59,7 +61,6 @@ class Bench {
     model_.reset();
     expected_.clear();
     bank_valid_ = false;
-    held_cycle_ = 0;
     sweep_ = -1;
     int fill = int(rng_() % 20);
     for (int i = 0; i < fill; i++) cycle(false, Beat{});
@@ -139,10 +140,17 @@ class Bench {
     }
   }
 
+  // The derivative is random, full range or small
+  int32_t deriv() {
+    int32_t value = int32_t(rng_() & 0x3FFFF) - (1 << 17);
+    return rng_() % 4 == 0 ? value >> 10 : value;
+  }
+
   Beat make_beat() {
     Beat b;
     for (int lane = 0; lane < kLanes; lane++) {
       b.sample[lane] = sample(lane);
+      b.deriv[lane] = deriv();
       if (ovr_shift_ > 0 && rng_() % (1u << ovr_shift_) == 0) b.ovr |= 1u << lane;
     }
     index_ += kLanes;
@@ -177,7 +185,15 @@ class Bench {
     dut_->egress_stats_side = (noise & 0x1FFFF) | (uint32_t(b.win_abort) << 17) |
                               (uint32_t(b.win_last) << 18) | (uint32_t(b.win_start) << 19) |
                               ((noise >> 20) & 3u) << 20;
-    for (int word = 0; word < 9; word++) dut_->egress_stats_deriv[word] = uint32_t(rng_());
+    // 18 bits per lane, lane 0 in the low bits
+    std::array<uint32_t, 9> words{};
+    for (int lane = 0; lane < kLanes; lane++) {
+      uint64_t value = uint64_t(uint32_t(valid ? b.deriv[lane] : int32_t(rng_()))) & 0x3FFFF;
+      int bit = 18 * lane;
+      words[bit / 32] |= uint32_t(value << (bit % 32));
+      if (bit % 32 > 32 - 18) words[bit / 32 + 1] |= uint32_t(value >> (32 - bit % 32));
+    }
+    for (int word = 0; word < 9; word++) dut_->egress_stats_deriv[word] = words[word];
     dut_->loop_stats_rd_en = loop.en;
     dut_->loop_stats_rd_lane = loop.lane;
     dut_->loop_stats_rd_field = loop.field;
@@ -209,8 +225,10 @@ class Bench {
 
     if (valid) {
       WindowResult result;
-      if (model_.push(b, &result)) expected_.push_back({result, held_cycle_});
-      held_cycle_ = arrival;
+      uint64_t last_arrival = 0;
+      if (model_.push(b, arrival, &result, &last_arrival)) {
+        expected_.push_back({result, last_arrival});
+      }
     }
 
     if (dut_->stats_loop_window_done) {
@@ -242,7 +260,6 @@ class Bench {
   WindowResult bank_{};
   bool bank_valid_ = false;
   uint64_t cycle_ = 0;
-  uint64_t held_cycle_ = 0;
   uint64_t index_ = 0;
   int sweep_ = -1;
   DataMode mode_ = kUniform;
@@ -261,10 +278,12 @@ void random_windows(Bench& bench, int windows) {
   int expected_done = 0;
   for (int w = 0; w < windows; w++) {
     bench.set_mode(DataMode(bench.random(kModes)), int(bench.random(3)) * 3);
+    // The schedule keeps 512 beats between windows. The statistics need
+    // kMinGap of them, so shorter gaps are tried down to that.
     bool first_beat = w == 0 || w == windows / 2 + 1;
     if (!first_beat) {
-      static const int gaps[] = {0, 1, 2, 7, 512};
-      bench.gap(gaps[bench.random(5)]);
+      static const int gaps[] = {kMinGap, kMinGap + 1, kMinGap + 15, 512};
+      bench.gap(gaps[bench.random(4)]);
     }
 
     if (w == windows / 2) {
@@ -327,8 +346,9 @@ int main(int argc, char** argv) {
   uint64_t seed = plusarg("seed", 1);
   int windows = int(plusarg("windows", 40));
   bool sat = plusarg("sat", 0) != 0;
+  bool oob = plusarg("oob", 1) != 0;
 
-  Bench bench(context, seed);
+  Bench bench(context, seed, oob);
   random_windows(bench, windows);
   if (sat) saturation(bench);
   bench.report();

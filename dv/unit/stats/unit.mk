@@ -5,7 +5,10 @@ UNIT_STATS_SEEDS ?= 1 2 3
 
 UNIT_STATS_RTL := \
 	$(UNIT_STATS_ROOT)/rtl/bdl_pkg.sv \
+	$(UNIT_STATS_ROOT)/rtl/bdl_stats_oob_pkg.sv \
 	$(UNIT_STATS_ROOT)/rtl/bdl_stats_acc.sv \
+	$(UNIT_STATS_ROOT)/rtl/bdl_stats_oob_slice.sv \
+	$(UNIT_STATS_ROOT)/rtl/bdl_stats_oob.sv \
 	$(UNIT_STATS_ROOT)/rtl/bdl_stats_lane.sv \
 	$(UNIT_STATS_ROOT)/rtl/bdl_stats.sv \
 	$(UNIT_STATS_ROOT)/dv/checkers/bdl_stats_chk.sv
@@ -18,15 +21,23 @@ UNIT_STATS_VFLAGS := --cc --exe --build -j 0 --assert -O3 \
 	--top-module bdl_stats --Mdir $(UNIT_STATS_BUILD) -o Vtb_stats \
 	-CFLAGS "-O2 -std=c++17"
 
+# Trim-only has no out-of-band correlations, which must read zero.
+UNIT_STATS_TRIM_VFLAGS = $(subst $(UNIT_STATS_BUILD),$(UNIT_STATS_BUILD)/trim_only,$(UNIT_STATS_VFLAGS)) \
+	-GTRIM_ONLY=1
+
 .PHONY: unit-stats unit-stats-sat
 
 $(UNIT_STATS_BUILD)/Vtb_stats: $(UNIT_STATS_RTL) $(UNIT_STATS_DIR)tb_stats.cpp $(UNIT_STATS_DIR)stats_model.h
 	verilator $(UNIT_STATS_VFLAGS) $(UNIT_STATS_RTL) $(abspath $(UNIT_STATS_DIR)tb_stats.cpp)
 
-unit-stats: $(UNIT_STATS_BUILD)/Vtb_stats
+$(UNIT_STATS_BUILD)/trim_only/Vtb_stats: $(UNIT_STATS_RTL) $(UNIT_STATS_DIR)tb_stats.cpp $(UNIT_STATS_DIR)stats_model.h
+	verilator $(UNIT_STATS_TRIM_VFLAGS) $(UNIT_STATS_RTL) $(abspath $(UNIT_STATS_DIR)tb_stats.cpp)
+
+unit-stats: $(UNIT_STATS_BUILD)/Vtb_stats $(UNIT_STATS_BUILD)/trim_only/Vtb_stats
 	@for seed in $(UNIT_STATS_SEEDS); do \
 	  $< +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed || exit 1; \
 	done
+	$(UNIT_STATS_BUILD)/trim_only/Vtb_stats +verilator+rand+reset+2 +verilator+seed+1 +seed=1 +oob=0
 
 # Two windows of about 2^23 beats at full scale, about 75 s
 unit-stats-sat: $(UNIT_STATS_BUILD)/Vtb_stats

@@ -1,9 +1,7 @@
 // Calibration configuration shadows, their commit payload and the active copy.
 module bdl_regs_cfg
   import bdl_pkg::*;
-#(
-    parameter bit TRIM_ONLY = 1'b0
-) (
+(
     input logic clk,
     input logic rst_n,
 
@@ -58,10 +56,9 @@ module bdl_regs_cfg
     return mask;
   endfunction
 
-  // The corrector starts in out-of-band mode, which trim-only does not have.
   function automatic cfg_words_t reset_words();
     cfg_words_t value;
-    value[CAL_CTRL] = TRIM_ONLY ? 32'h0000_0C0F : 32'h0000_0C2F;
+    value[CAL_CTRL] = 32'h0000_0C0F;
     value[OFS_STEP] = 32'h0000_0812;
     value[OFS_GEAR] = 32'd8;
     value[GAIN_STEP] = 32'h0000_0C18;

@@ -605,13 +605,15 @@ the loop does.
 Corrector
 ^^^^^^^^^
 
-On a qualified window every lane k = 1 to 15 is updated as
-T_k <- T_k - leak(T_k) + sgn(E_k) x 2^e, with the step, gear and leak of
-SKEW_STEP and SKEW_GEAR, and the loop advances its gear. Lane 0 is never
-driven by its own error.
+In integrator units T_k is 32-bit signed, the 20 integer bits of the SKEW
+register and the 12 fraction bits of c. On a qualified window every lane
+k = 1 to 15 is updated as T_k <- sat32(T_k - leak(T_k) + sgn(E_k) x 2^e),
+with the step, gear and leak of SKEW_STEP and SKEW_GEAR, and the loop
+advances its gear. Lane 0 is never driven by its own error.
 
 After the lane updates the midrange m = (max T + min T) >>> 1 over all
-sixteen lanes, in integrator units, is subtracted from every T_k. Then each
+sixteen lanes, taken on the saturated values, is subtracted from every T_k,
+again saturating at 32 bits. Then each
 lane's c is clamped to [-32768, 32767] around its present code, which sets
 INT_LIMIT when it acts.
 

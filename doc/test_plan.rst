@@ -67,12 +67,21 @@ Tests in the suite
    * - ``acc_saturation`` (long)
      - MSD saturation at 2^24-beat windows, with its flag and freeze
    * - ``skew_converge``
-     - statistics-mode skew acquisition on a -1 dBFS tone from 2 ps (lane 0
-       at +2 ps, lane 6 at -2 ps) with offsets, gains and DTC step errors,
-       to under 10 fs rms
+     - statistics-mode skew acquisition from reset values on a -1 dBFS tone
+       from 2 ps (lane 0 at +2 ps, lane 6 at -2 ps) with offsets, gains and
+       DTC step errors, to under 10 fs rms
    * - ``spur_sweep_skew``
-     - spurs on -1 dBFS tones from 100 MHz to 3.2 GHz after convergence, with
-       offsets, gains and skews at their limits
+     - spurs on -1 dBFS tones from 100 MHz to 3.2 GHz after convergence from
+       reset values, with offsets, gains and skews at their limits
+   * - ``skew_bowed``
+     - the bowed profile t_k = 20 k (16 - k) fs, to under 10 fs rms in the
+       corrector and every lane within one DTC step of lane 0 in trim-only
+   * - ``skew_large_step`` (corrector)
+     - acquisition from 2 ps with a start exponent of 31, with every update
+       checked against the harness
+   * - ``trim_settle`` (trim-only)
+     - a stationary tone with every lane between two codes, where each code
+       settles on the nearer one and then stays
    * - ``handover_drift``
      - handovers on a 3.2 GHz tone under skew drift, each with q Q + c held
        and no output step
@@ -96,15 +105,16 @@ Tests in the suite
 Skew loop and handover
 ----------------------
 
-The skew tests run on the corrector only and compare every beat, strobe and
-APB response with the model, as every other test does. On top of that they
+The skew tests compare every beat, strobe and APB response with the model,
+as every other test does. On top of that they
 check the trim against the harness after every update, because the harness
 knows the injected skews, the DTC codes in effect and their step errors:
 
 - the code read back in ACT_TRIM is the code the DTC model holds, and
   ACT_SKEW reads q Q + c
 - the residual of lane k is its injected skew, less its DTC code times the
-  actual step, less c x 33.1 as, with the mean over the lanes removed
+  actual step, less c x 33.1 as in the corrector, with the mean over the
+  lanes removed
 
 At every handover we check that the code moved by one, that the strobe came
 exactly L_apply cycles ahead of the update beat, and that q Q + c moved by no
@@ -134,11 +144,14 @@ lanes near a threshold hand over back and forth on most updates.
    * - test
      - skew gears (WIN_LOG2, START/FINAL_EXP, GEAR_WINDOWS)
      - figures
-   * - ``skew_converge``, ``spur_sweep_skew``
-     - 12, 24/12, 40
+   * - ``skew_converge``, ``spur_sweep_skew``, ``skew_bowed``
+     - reset values (12, 24/12, 16), ``skew_bowed`` with GAIN_EN clear
      - ``skew_rms_fs``, ``skew_peak_fs``, ``skew_windows`` (first update
        after which the residual stayed under 10 fs), ``worst_spur_dbfs``,
-       ``target_miss``
+       ``target_miss``, ``worst_against_lane0_fs``
+   * - ``skew_large_step``
+     - 12, 31/12, 8
+     - ``handovers``, ``worst_abs_c``, ``skew_rms_fs``
    * - ``handover_drift``, ``handover_lapply127``
      - 12, 22/18, 8
      - ``handovers``, ``handover_jump_lsb``, ``handover_total_units``,
@@ -150,34 +163,92 @@ lanes near a threshold hand over back and forth on most updates.
    * - ``commit_skew_far``
      - reset values
      - ``far_handovers``, ``q_commit_jump_lsb``
+   * - ``trim_settle``
+     - reset values, GAIN_EN clear
+     - ``last_move_window``, ``worst_against_lane0_fs``, ``held_windows``
 
-A spur above -78 dBFS is counted and printed, and a spur above its analytic
-bound fails the test.
+A spur above its analytic bound fails the test, and so does a spur above
+-78 dBFS in ``spur_sweep_skew``.
 
-The skew error of a lane is D_k - D_{k+1}, so only lanes at a bend of the
-residual profile see an error, and the bends must work their way along the
-lanes. A 2 ps error on lane 0 takes several hundred windows to remove on a
-1.3 GHz tone. With the reset gear of 16 windows the step runs out first, and
-with the skew loop starting at once we measured 340 fs rms left after 208
-windows. The acquisition tests therefore hold each skew gear for 40 windows
-and run 600, which leaves the residual close to the 10 fs target (see
-``dv/known_failures.txt``).
+The skew error of lane k is the running sum of the MSD deviations from
+lane 1 to lane k, which is proportional to the skew of lane k against
+lane 0. Every lane therefore sees its own error, and a 2 ps acquisition
+from reset values ends well inside 10 fs. The skew loop waits for the final
+gain gear, which the reset gears reach after 96 windows. The acquisition
+tests write no configuration register and run 240 windows.
 
-The skew loop waits for the final gain gear, which the acquisition gears
-reach after 72 windows. The handover tests start from 300 fs and check
-handovers only after 112 windows, when the skew gear is final too, because a
-coarse skew step lands on the same beat as a handover. They do not wait for
-full convergence, because their checks do not depend on it.
+In ``skew_large_step`` the step of 2^31 integrator LSBs pushes c against its
+clamp on every update until the gear brings it inside the digital range,
+and the trim then hands over one code an update. Every update is checked
+as a handover (one code, strobed L_apply ahead, read back as the DTC holds
+it), INT_LIMIT must be set, and the residual must end under 10 fs rms.
+
+The handover tests start from 300 fs and check handovers only after 112
+windows, when the skew gear is final too, because a coarse skew step lands
+on the same beat as a handover. They do not wait for full convergence,
+because their checks do not depend on it.
+
+Reset gears
+-----------
+
+We chose the reset values of WIN_LOG2 and the step and gear registers with
+the transaction model alone, driven by the sub-ADC and DTC models of the
+testbench (``make model-acquire``, options in ``ACQUIRE_ARGS``). The runs
+inject the mismatch of ``skew_converge`` on a 1.3 GHz tone at -1 dBFS and
+write no register. The reset values of 0x0C0F, 0x0812, 8, 0x0C18, 8, 0x0C18
+and 16 meet the targets in both variants, so the two variants share them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - run (seeds 1 to 4, 300 windows)
+     - offset within 0.25 LSB, gain within 2e-4
+     - skew under 10 fs rms from
+     - final skew
+   * - corrector
+     - 41 to 42 windows, 42 to 49 windows
+     - window 154 to 160
+     - 0.47 to 0.88 fs rms
+   * - corrector, ``limits``
+     - 26 windows, 26 windows
+     - window 156 to 161
+     - 0.48 to 0.62 fs rms
+   * - trim-only
+     - as the corrector
+     - never
+     - 14.0 to 19.1 fs rms
+   * - trim-only, ``limits``
+     - as the corrector
+     - never
+     - 12.1 to 16.6 fs rms
+
+Window 160 is about 780,000 cycles from reset, inside 2^21. Trim-only
+settles after about 180 windows and cannot reach 10 fs, because one DTC
+step of 50 fs leaves 14.4 fs rms at best.
+
+Trim-only skew loop
+-------------------
+
+The trim-only tests check the same trim state against the harness after
+every update, with c left at 0, and compute the residual without the
+digital part. In ``trim_settle`` every lane sits 0.3 to 0.4 of a step from
+its nearer code, on alternate sides. After 24 updates every lane must be
+within half a step of lane 0, and over the next 40 updates no code may move
+and no DTC may be strobed. ``skew_bowed`` needs every lane within one step
+of lane 0.
+
+``skew_converge`` and ``spur_sweep_skew`` run on trim-only as well and
+print their figures. Their 10 fs and -78 dBFS targets are expected to miss,
+and the misses are listed in ``dv/known_failures.txt`` with the figures.
+The latency of 6 cycles after every reset and realignment is covered by
+``passthrough``.
 
 Planned with the skew loop and the handover
 -------------------------------------------
 
 - residual skew on noise band-limited to 3.2 GHz from reset defaults, with no
   mode writes, with injected gains and offsets as well as skews
-- trim-only with a bowed skew profile (lane k late by 20 k (16 - k) fs), where
-  the running-sum error must bring every lane within one step
-- trim-only on a stationary tone between two codes, where the code settles
-- acquisition from 2 ps with the largest start step
 - the proof that every commit and handover lands on its sample in all lanes
 
 Planned with the snapshot buffer

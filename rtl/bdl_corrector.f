@@ -1,16 +1,22 @@
 bdl_pkg.sv
+bdl_stats_oob_pkg.sv
 bdl_reset_sync.sv
 bdl_timebase.sv
 bdl_front.sv
 bdl_skewfir.sv
 bdl_egress.sv
 bdl_stats_acc.sv
+bdl_stats_oob_slice.sv
+bdl_stats_oob.sv
 bdl_stats_lane.sv
 bdl_stats.sv
+bdl_loop_square.sv
 bdl_loop_eval.sv
 bdl_loop_integrator.sv
 bdl_loop_seq.sv
+bdl_loop_skew.sv
 bdl_loop.sv
+bdl_trim_seek.sv
 bdl_trim.sv
 bdl_regs_cfg.sv
 bdl_regs_status.sv

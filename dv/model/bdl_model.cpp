@@ -114,6 +114,7 @@ OutBeat ModelState::step(const InBeat& in, DtcDrive* dtc) {
     if (c >= 1) accumulate(c - 1);
   } else if (c >= 1) {
     correct_beat(c - 1, &out);
+    if (c >= 3) accumulate_out_of_band(c - 3);
     if (c >= 2) accumulate(c - 2);
   }
 

@@ -28,3 +28,14 @@ $(MODEL_ACQUIRE): $(MODEL_SRC) $(MODEL_HDR) dv/tb/adc.cpp dv/tb/adc.h dv/model/m
 .PHONY: model-acquire
 model-acquire: $(MODEL_ACQUIRE)
 	$(MODEL_ACQUIRE) $(ACQUIRE_ARGS)
+
+# Residual-skew runs of the model alone on band-limited noise (outside CI)
+MODEL_STUDY := $(MODEL_DIR)/oob_study
+
+$(MODEL_STUDY): $(MODEL_SRC) $(MODEL_HDR) dv/tb/adc.cpp dv/tb/adc.h dv/model/model.mk
+	@mkdir -p $(MODEL_DIR)
+	$(MODEL_CXX) $(MODEL_CXXFLAGS) -DBDL_MODEL_STUDY -Idv/model -Idv/tb -o $@ $(MODEL_SRC) dv/tb/adc.cpp
+
+.PHONY: model-study
+model-study: $(MODEL_STUDY)
+	$(MODEL_STUDY) $(MODEL_STUDY_ARGS)

@@ -60,13 +60,16 @@ module bdl_trim
   localparam int PRODUCT_W = DTC_W + Q_W + 1;
   localparam int DIFF_W = TOTAL_W + 1;
   localparam int FINE_W = SKEW_W + SKEW_FRAC_W;  // c with its fraction
-  localparam int DELTA_W = TOTAL_W + SKEW_FRAC_W;
-  localparam int WIDE_W = DELTA_W + 4;  // a moved T and the sum of two of them
+  localparam int INTEGRATOR_W = TOTAL_W + SKEW_FRAC_W;  // T in integrator units
+  localparam int DELTA_W = $bits(loop_trim_cmd.delta);
+  localparam int WIDE_W = INTEGRATOR_W + 4;  // T before saturation and the sum of two of them
 
   localparam logic signed [DIFF_W-1:0] C_MAX = DIFF_W'((1 << (SKEW_W - 1)) - 1);
   localparam logic signed [DIFF_W-1:0] C_MIN = -DIFF_W'(1 << (SKEW_W - 1));
   localparam logic signed [WIDE_W-1:0] FINE_MAX = WIDE_W'((1 << (FINE_W - 1)) - 1);
   localparam logic signed [WIDE_W-1:0] FINE_MIN = -WIDE_W'(1 << (FINE_W - 1));
+  localparam logic signed [WIDE_W-1:0] T_MAX = WIDE_W'((64'd1 << (INTEGRATOR_W - 1)) - 1);
+  localparam logic signed [WIDE_W-1:0] T_MIN = -WIDE_W'(64'd1 << (INTEGRATOR_W - 1));
 
   typedef logic signed [DTC_W-1:0] code_t;
   typedef logic signed [SKEW_W-1:0] coef_t;
@@ -124,15 +127,15 @@ module bdl_trim
   delta_t [4:1] command_delta;
   fine_t [LANES-1:0] fine;
   fine_t command_fine_s2;
-  fine_t command_fine_s3;
   product_t command_product_s2;
   wide_t command_total_s3;
   wide_t command_reduced_s4;
   wide_t command_sum;
+  wide_t command_result;
+  logic command_saturated;
   logic command_write;
-  wide_t [LANES-1:0] moved;  // c with its fraction after a command, not clamped
+  wide_t [LANES-1:0] moved;  // T after a command, saturated, c not yet clamped
   logic [LANES-1:0] moved_valid;
-  wide_t [LANES-1:0] base;  // the value the re-centering starts from
 
   // RECENTRE
   recentre_state_e recentre_state;
@@ -140,16 +143,30 @@ module bdl_trim
   logic scan_issue;
   logic scan_issue_first;
   product_t scan_product;
-  wide_t scan_base;
+  fine_t scan_fine;
+  wide_t scan_moved;
+  logic scan_moved_valid;
   logic scan_valid;
   logic scan_first;
   wide_t scan_total;
   wide_t total_max;
   wide_t total_min;
   wide_t midpoint;
+  logic [3:1] apply_stage;
+  logic [3:1][LANE_W-1:0] apply_stage_lane;
+  product_t apply_product;
+  fine_t apply_fine;
+  wide_t apply_moved;
+  logic apply_moved_valid;
+  wide_t apply_code_part;
+  wide_t apply_total;
+  wide_t apply_code_part_s3;
+  wide_t apply_wanted;
+  logic apply_wanted_saturated;
   logic apply_valid;
   logic [LANE_W-1:0] apply_lane;
   wide_t apply_diff;
+  logic apply_saturated;
   fine_t apply_result;
   logic apply_clamp;
   // Read only by the bound checker
@@ -264,8 +281,9 @@ module bdl_trim
   // SKEW COMMAND PIPELINE
   // A lane command forms T = q Q + c in integrator units, takes its leak and
   // adds the step. Stage 2 reads the lane, stage 3 forms T, stage 4
-  // subtracts the leak, and the sum is held for the re-centering. A commit or
-  // a restart drops every command in flight, because it rewrites c.
+  // subtracts the leak, and the sum, saturated to 32 bits, is held for the
+  // re-centering. A commit or a restart drops every command in flight,
+  // because it rewrites c.
   assign skew_active  = !TRIM_ONLY;
   assign command_kill = tb_fire || loop_trim_restart;
 
@@ -276,6 +294,12 @@ module bdl_trim
   function automatic wide_t leak_of(wide_t value, logic [EXP_W-1:0] shift);
     if (shift == '0) return '0;
     return value >>> shift;
+  endfunction
+
+  function automatic wide_t saturate_total(wide_t value);
+    if (value > T_MAX) return T_MAX;
+    if (value < T_MIN) return T_MIN;
+    return value;
   endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -302,16 +326,17 @@ module bdl_trim
       command_product_s2 <= product[command_lane[1]];
     end
     if (command_valid[2]) begin
-      command_fine_s3  <= command_fine_s2;
       command_total_s3 <= (wide_t'(command_product_s2) <<< SKEW_FRAC_W) + wide_t'(command_fine_s2);
     end
     if (command_valid[3]) begin
-      command_reduced_s4 <= wide_t'(command_fine_s3) -
+      command_reduced_s4 <= command_total_s3 -
           leak_of(command_total_s3, regs_cal_cfg.skew_step.leak_shift);
     end
   end
 
-  assign command_sum   = command_reduced_s4 + wide_t'(command_delta[4]);
+  assign command_sum = command_reduced_s4 + wide_t'(command_delta[4]);
+  assign command_result = saturate_total(command_sum);
+  assign command_saturated = command_result != command_sum;
   assign command_write = command_valid[4] && !command_kill;
 
   // The clamp of c waits for the re-centering, so a moved lane is held wide
@@ -331,19 +356,15 @@ module bdl_trim
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < LANES; k++) begin
-      if (command_write && command_lane[4] == LANE_W'(k)) moved[k] <= command_sum;
+      if (command_write && command_lane[4] == LANE_W'(k)) moved[k] <= command_result;
     end
   end
 
-  always_comb begin
-    for (int k = 0; k < LANES; k++) base[k] = moved_valid[k] ? moved[k] : wide_t'(fine[k]);
-  end
-
   // RECENTRE
-  // The scan waits for the lane commands to drain, keeps the extremes of T
-  // over the sixteen lanes, and then subtracts the midrange from c and
-  // clamps it, one lane per cycle. Subtracting from c moves T by the same
-  // amount, because q stays.
+  // The scan waits for the lane commands to drain and keeps the extremes of
+  // T over the sixteen lanes. The apply pipeline then subtracts the midrange
+  // from T, saturates it, takes q Q off and clamps the rest into c, one lane
+  // per cycle. q stays, so T moves with c.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       recentre_state <= RC_IDLE;
@@ -381,29 +402,57 @@ module bdl_trim
     if (!rst_n) begin
       scan_issue  <= 1'b0;
       scan_valid  <= 1'b0;
+      apply_stage <= '0;
       apply_valid <= 1'b0;
     end else begin
       scan_issue  <= recentre_state == RC_SCAN && !command_kill;
       scan_valid  <= scan_issue && !command_kill;
-      apply_valid <= recentre_state == RC_APPLY && !command_kill;
+      apply_stage <= command_kill ? '0 : {apply_stage[2:1], recentre_state == RC_APPLY};
+      apply_valid <= apply_stage[3] && !command_kill;
     end
   end
 
   always_ff @(posedge clk) begin
     scan_issue_first <= recentre_lane == '0;
     scan_first <= scan_issue_first;
-    apply_lane <= recentre_lane;
+    apply_stage_lane <= {apply_stage_lane[2:1], recentre_lane};
+    apply_lane <= apply_stage_lane[3];
     if (recentre_state == RC_SCAN) begin
       scan_product <= product[recentre_lane];
-      scan_base <= base[recentre_lane];
+      scan_fine <= fine[recentre_lane];
+      scan_moved <= moved[recentre_lane];
+      scan_moved_valid <= moved_valid[recentre_lane];
     end
-    if (scan_issue) scan_total <= (wide_t'(scan_product) <<< SKEW_FRAC_W) + scan_base;
+    if (scan_issue) begin
+      scan_total <= scan_moved_valid ? scan_moved :
+          (wide_t'(scan_product) <<< SKEW_FRAC_W) + wide_t'(scan_fine);
+    end
     if (scan_valid) begin
       if (scan_first || scan_total > total_max) total_max <= scan_total;
       if (scan_first || scan_total < total_min) total_min <= scan_total;
     end
     if (recentre_state == RC_MIDPOINT) midpoint <= (total_max + total_min) >>> 1;
-    if (recentre_state == RC_APPLY) apply_diff <= base[recentre_lane] - midpoint;
+
+    if (recentre_state == RC_APPLY) begin
+      apply_product <= product[recentre_lane];
+      apply_fine <= fine[recentre_lane];
+      apply_moved <= moved[recentre_lane];
+      apply_moved_valid <= moved_valid[recentre_lane];
+    end
+    if (apply_stage[1]) begin
+      apply_code_part <= wide_t'(apply_product) <<< SKEW_FRAC_W;
+      apply_total <= apply_moved_valid ? apply_moved :
+          (wide_t'(apply_product) <<< SKEW_FRAC_W) + wide_t'(apply_fine);
+    end
+    if (apply_stage[2]) begin
+      apply_wanted <= saturate_total(apply_total - midpoint);
+      apply_wanted_saturated <= saturate_total(apply_total - midpoint) != apply_total - midpoint;
+      apply_code_part_s3 <= apply_code_part;
+    end
+    if (apply_stage[3]) begin
+      apply_diff <= apply_wanted - apply_code_part_s3;
+      apply_saturated <= apply_wanted_saturated;
+    end
   end
 
   always_comb begin
@@ -416,7 +465,8 @@ module bdl_trim
     end
   end
 
-  assign trim_busy = command_valid != '0 || recentre_state != RC_IDLE || apply_valid;
+  assign trim_busy = command_valid != '0 || recentre_state != RC_IDLE || apply_stage != '0 ||
+      apply_valid;
 
   // HANDOVER
   // On the decision cycle every lane with abs(c) above TRIM_WIN steps its
@@ -512,7 +562,9 @@ module bdl_trim
       trim_regs_trim_limit <= 1'b0;
     end else begin
       trim_skewfir_c_wr <= loop_trim_decide ? '1 : (calc_s3 && calc_commit) ? commit_lanes : '0;
-      trim_regs_int_limit <= |(clamp_s3 & write_lanes_s3) || (apply_valid && apply_clamp);
+      trim_regs_int_limit <= |(clamp_s3 & write_lanes_s3) ||
+          (apply_valid && (apply_clamp || apply_saturated)) ||
+          (command_write && command_saturated);
       trim_regs_trim_limit <= |handover_refuse || seek_refuse;
     end
   end

@@ -74,6 +74,15 @@ module bdl_trim_chk
     return value;
   endfunction
 
+  localparam longint T_MAX = (longint'(1) << (TOTAL_W + SKEW_FRAC_W - 1)) - 1;
+  localparam longint T_MIN = -(longint'(1) << (TOTAL_W + SKEW_FRAC_W - 1));
+
+  function automatic longint saturate_total(input longint value);
+    if (value > T_MAX) return T_MAX;
+    if (value < T_MIN) return T_MIN;
+    return value;
+  endfunction
+
   function automatic longint total_of(input int code, input int step, input longint fine);
     return longint'(code) * longint'(step) * (longint'(1) << SKEW_FRAC_W) + fine;
   endfunction
@@ -303,17 +312,20 @@ module bdl_trim_chk
   // SKEW COMMANDS
   // The expected result of a command is taken from the lane when it
   // arrives, because no other write reaches that lane before its own. The
-  // result is held unclamped until the re-centering.
+  // result is the new T, saturated to 32 bits, and c waits for the
+  // re-centering.
   logic [LANES-1:0] command_owed;  // arrived and not yet written
   logic [LANES-1:0] command_moved;  // moved in this window
   longint command_expected[LANES];
+  logic [LANES-1:0] command_limit;
   longint fine_now[LANES];
-  longint base[LANES];
+  longint base[LANES];  // T the re-centering starts from
 
   always_comb begin
     for (int k = 0; k < LANES; k++) begin
       fine_now[k] = longint'($signed({trim_regs_c[k], fraction[k]}));
-      base[k] = command_moved[k] ? command_expected[k] : fine_now[k];
+      base[k] = command_moved[k] ? command_expected[k] :
+          total_of(int'($signed(trim_regs_q[k])), int'(trim_regs_q_step), fine_now[k]);
     end
   end
 
@@ -321,6 +333,7 @@ module bdl_trim_chk
     if (!rst_n) begin
       command_owed  <= '0;
       command_moved <= '0;
+      command_limit <= '0;
       for (int k = 0; k < LANES; k++) command_expected[k] <= 0;
     end else if (command_kill) begin
       command_owed  <= '0;
@@ -339,7 +352,10 @@ module bdl_trim_chk
         automatic longint leak = shift == 0 ? 0 : total >>> shift;
         command_owed[lane] <= 1'b1;
         command_moved[lane] <= 1'b1;
-        command_expected[lane] <= fine_now[lane] - leak + longint'(loop_trim_cmd.delta);
+        command_expected[lane] <= saturate_total(total - leak + longint'(loop_trim_cmd.delta));
+        command_limit[lane] <= saturate_total(
+            total - leak + longint'(loop_trim_cmd.delta)
+        ) != total - leak + longint'(loop_trim_cmd.delta);
       end
     end
   end
@@ -364,18 +380,19 @@ module bdl_trim_chk
       automatic longint middle;
       automatic logic   clamp = 1'b0;
       for (int k = 0; k < LANES; k++) begin
-        automatic
-        longint
-        total = total_of(
-            int'($signed(trim_regs_q[k])), int'(trim_regs_q_step), base[k]
-        );
-        if (k == 0 || total > high) high = total;
-        if (k == 0 || total < low) low = total;
+        if (k == 0 || base[k] > high) high = base[k];
+        if (k == 0 || base[k] < low) low = base[k];
       end
       middle = (high + low) >>> 1;
       for (int k = 0; k < LANES; k++) begin
-        recentre_expected[k] <= clamp_fine(base[k] - middle);
-        if (clamp_fine(base[k] - middle) != base[k] - middle) clamp = 1'b1;
+        automatic longint wanted = saturate_total(base[k] - middle);
+        automatic
+        longint
+        rest = wanted - total_of(
+            int'($signed(trim_regs_q[k])), int'(trim_regs_q_step), 0
+        );
+        recentre_expected[k] <= clamp_fine(rest);
+        if (wanted != base[k] - middle || clamp_fine(rest) != rest) clamp = 1'b1;
       end
       recentre_owed <= 1'b1;
       recentre_clamp_expected <= clamp;
@@ -444,6 +461,10 @@ module bdl_trim_chk
           moved_valid[k] && longint'($signed(
         moved[k]
     )) == command_expected[k]);
+
+    a_command_limit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      command_write && command_lane[4] == LANE_W'(k) |=> trim_regs_int_limit == command_limit[k]);
 
     a_command_keeps_c :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -246,7 +246,7 @@ module bdl_trim_seek
   logic sum_last;
   logic [LANE_W-1:0] sum_lane;
   logic signed [SUM_W-1:0] sum_low;  // digits 0 and 1
-  logic signed [SUM_W-1:0] sum_high;  // digits 2 and up
+  logic signed [SUM_W-1:0] sum_high;  // digits 2 and 3
   logic column_valid;
   logic column_first;
   logic column_last;

@@ -722,9 +722,8 @@ driven by its own error.
 
 After the lane updates the midrange m = (max T + min T) >>> 1 over all
 sixteen lanes, taken on the saturated values, is subtracted from every T_k,
-again saturating at 32 bits. Then each
-lane's c is clamped to [-32768, 32767] around its present code, which sets
-INT_LIMIT when it acts.
+again saturating at 32 bits. Then each lane's c is clamped to
+[-32768, 32767] around its present code, which sets INT_LIMIT when it acts.
 
 Trim
 ----

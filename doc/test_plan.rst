@@ -238,9 +238,26 @@ within half a step of lane 0, and over the next 40 updates no code may move
 and no DTC may be strobed. ``skew_bowed`` needs every lane within one step
 of lane 0.
 
-``skew_converge`` and ``spur_sweep_skew`` run on trim-only as well and
-print their figures. Their 10 fs and -78 dBFS targets are expected to miss,
-and the misses are listed in ``dv/known_failures.txt`` with the figures.
+``skew_converge`` and ``spur_sweep_skew`` run on trim-only as well, against
+the same targets. The 10 fs target is expected to miss, and the miss is
+listed in ``dv/known_failures.txt`` with its figure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - run (``make test``, seed 1)
+     - corrector
+     - trim-only
+   * - ``skew_converge``, 240 windows
+     - 0.90 fs rms (0.74 on seed 3)
+     - 15.1 fs rms
+   * - ``spur_sweep_skew``, worst spur
+     - -98.8 dBFS, residual 0.86 fs rms
+     - -81.2 dBFS, residual 12.3 fs rms
+   * - ``skew_bowed``, 120 windows
+     - 1.08 fs rms
+     - 24.4 fs worst against lane 0
 The latency of 6 cycles after every reset and realignment is covered by
 ``passthrough``.
 

@@ -82,6 +82,9 @@ Tests in the suite
    * - ``trim_settle`` (trim-only)
      - a stationary tone with every lane between two codes, where each code
        settles on the nearer one and then stays
+   * - ``trim_events`` (trim-only)
+     - a committed DTC code walks back one code an update, and calibration
+       restart keeps every code and strobes nothing
    * - ``handover_drift``
      - handovers on a 3.2 GHz tone under skew drift, each with q Q + c held
        and no output step
@@ -163,9 +166,10 @@ lanes near a threshold hand over back and forth on most updates.
    * - ``commit_skew_far``
      - reset values
      - ``far_handovers``, ``q_commit_jump_lsb``
-   * - ``trim_settle``
+   * - ``trim_settle``, ``trim_events``
      - reset values, GAIN_EN clear
-     - ``last_move_window``, ``worst_against_lane0_fs``, ``held_windows``
+     - ``last_move_window``, ``worst_against_lane0_fs``, ``held_windows``,
+       ``commit_return_updates``, ``restart_strobes``
 
 A spur above its analytic bound fails the test, and so does a spur above
 -78 dBFS in ``spur_sweep_skew``.
@@ -237,6 +241,15 @@ its nearer code, on alternate sides. After 24 updates every lane must be
 within half a step of lane 0, and over the next 40 updates no code may move
 and no DTC may be strobed. ``skew_bowed`` needs every lane within one step
 of lane 0.
+
+``trim_events`` starts as ``trim_settle`` and then commits lane 5 three
+codes below its settled code. The lane must reach its code again on the
+third update, moving one code an update, may pass it by one code before
+the sign reverses, and must then hold for 8 updates. A calibration restart
+must strobe nothing within its 1024 cycles. The restart returns every lane
+to seek, so each lane may step once toward the other code of its bracket
+and back (30 strobes on seed 1), and the codes must be the settled ones 8
+updates later and hold for 8 more.
 
 ``skew_converge`` and ``spur_sweep_skew`` run on trim-only as well, against
 the same targets. The 10 fs target is expected to miss, and the miss is

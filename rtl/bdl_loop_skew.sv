@@ -226,8 +226,8 @@ module bdl_loop_skew
           RUN_HIGH_W'(diff_borrow);
       {run_carry, run_low} <= (run_restart ? '0 : {1'b0, run_low}) + {1'b0, diff_low};
       lane_sens <= stats_loop_rd_data;
+      run_restart_s3 <= run_restart;
     end
-    if (pass_valid[2]) run_restart_s3 <= run_restart;
     if (pass_valid[3]) begin
       run_high <= (run_restart_s3 ? '0 : run_high) + diff_high + RUN_HIGH_W'(run_carry);
     end

@@ -50,11 +50,6 @@ module bdl_stats
     logic                 oob_c_negative;
   } bank_entry_t;
 
-  localparam int OOB_SLICE_LANES = OOB_DECIM < LANES ? OOB_DECIM : LANES;
-  localparam int OOB_SLICES = LANES / OOB_SLICE_LANES;
-  localparam int B_TERM_W = OOB_RESID_W + SAMPLE_W;
-  localparam int C_TERM_W = OOB_RESID_W + DERIV_W;
-
   // UNUSED INPUTS
   // Of the sideband only the window flags are used here.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -182,8 +177,8 @@ module bdl_stats
   logic [LANES-1:0] oob_term_valid_s8;
   logic oob_term_load_s8;
   logic oob_term_add_s8;
-  logic signed [OOB_SLICES-1:0][B_TERM_W-1:0] oob_b_term_s8;
-  logic signed [OOB_SLICES-1:0][C_TERM_W-1:0] oob_c_term_s8;
+  logic signed [OOB_SLICES-1:0][OOB_B_TERM_W-1:0] oob_b_term_s8;
+  logic signed [OOB_SLICES-1:0][OOB_C_TERM_W-1:0] oob_c_term_s8;
   logic oob_window_end_s9;
   logic [LANES-1:0][ACC_W-1:0] oob_b_s9;
   logic [LANES-1:0][ACC_W-1:0] oob_c_s9;

@@ -3,9 +3,7 @@ module bdl_stats_lane
   import bdl_pkg::*;
   import bdl_stats_oob_pkg::*;
 #(
-    parameter bit OOB = 1'b1,  // out-of-band correlations present
-    localparam int B_TERM_W = OOB_RESID_W + SAMPLE_W,
-    localparam int C_TERM_W = OOB_RESID_W + DERIV_W
+    parameter bit OOB = 1'b1  // out-of-band correlations present
 ) (
     input  logic                              clk,
     input  logic                              rst_n,
@@ -28,8 +26,8 @@ module bdl_stats_lane
     input  logic                              oob_term_valid_s8,
     input  logic                              oob_term_load_s8,
     input  logic                              oob_term_add_s8,
-    input  logic signed [       B_TERM_W-1:0] oob_b_term_s8,      // r[n] y[n]
-    input  logic signed [       C_TERM_W-1:0] oob_c_term_s8,      // r[n] d[n]
+    input  logic signed [   OOB_B_TERM_W-1:0] oob_b_term_s8,      // r[n] y[n]
+    input  logic signed [   OOB_C_TERM_W-1:0] oob_c_term_s8,      // r[n] d[n]
     output logic        [          ACC_W-1:0] oob_b_s9,
     output logic        [          ACC_W-1:0] oob_c_s9,
     output logic        [SAT_OOB_C:SAT_OOB_B] oob_sat_s9,
@@ -213,7 +211,7 @@ module bdl_stats_lane
   if (OOB) begin : g_oob
     bdl_stats_acc #(
         .SIGNED_TERM(1'b1),
-        .LOW_W      (B_TERM_W)
+        .LOW_W      (OOB_B_TERM_W)
     ) u_oob_b (
         .clk               (clk),
         .rst_n             (rst_n),
@@ -222,7 +220,7 @@ module bdl_stats_lane
         .term_add_s3       (oob_term_add_s8),
         .term_a_s3         (oob_b_term_s8),
         .term_b_s3         ('0),
-        .term_neg_s3       (oob_b_term_s8[B_TERM_W-1]),
+        .term_neg_s3       (oob_b_term_s8[OOB_B_TERM_W-1]),
         .result_s4         (oob_b_s9),
         .result_sat_s4     (oob_sat_s9[SAT_OOB_B]),
         .result_negative_s4(oob_negative_s9[SAT_OOB_B])
@@ -230,7 +228,7 @@ module bdl_stats_lane
 
     bdl_stats_acc #(
         .SIGNED_TERM(1'b1),
-        .LOW_W      (C_TERM_W)
+        .LOW_W      (OOB_C_TERM_W)
     ) u_oob_c (
         .clk               (clk),
         .rst_n             (rst_n),
@@ -239,7 +237,7 @@ module bdl_stats_lane
         .term_add_s3       (oob_term_add_s8),
         .term_a_s3         (oob_c_term_s8),
         .term_b_s3         ('0),
-        .term_neg_s3       (oob_c_term_s8[C_TERM_W-1]),
+        .term_neg_s3       (oob_c_term_s8[OOB_C_TERM_W-1]),
         .result_s4         (oob_c_s9),
         .result_sat_s4     (oob_sat_s9[SAT_OOB_C]),
         .result_negative_s4(oob_negative_s9[SAT_OOB_C])

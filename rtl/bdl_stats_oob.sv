@@ -1,13 +1,9 @@
 // Sample line, slice scheduling and terms of the out-of-band correlations.
 module bdl_stats_oob
   import bdl_pkg::*;
+  import bdl_oob_taps_pkg::*;
   import bdl_stats_oob_pkg::*;
-#(
-    localparam int SLICE_LANES = OOB_DECIM < LANES ? OOB_DECIM : LANES,
-    localparam int SLICES = LANES / SLICE_LANES,
-    localparam int B_TERM_W = OOB_RESID_W + SAMPLE_W,
-    localparam int C_TERM_W = OOB_RESID_W + DERIV_W
-) (
+(
     input logic clk,
     input logic rst_n,
     input logic egress_stats_valid,
@@ -22,8 +18,8 @@ module bdl_stats_oob
     output logic [LANES-1:0] oob_term_valid_s8,
     output logic oob_term_load_s8,
     output logic oob_term_add_s8,
-    output logic signed [SLICES-1:0][B_TERM_W-1:0] oob_b_term_s8,
-    output logic signed [SLICES-1:0][C_TERM_W-1:0] oob_c_term_s8,
+    output logic signed [OOB_SLICES-1:0][OOB_B_TERM_W-1:0] oob_b_term_s8,
+    output logic signed [OOB_SLICES-1:0][OOB_C_TERM_W-1:0] oob_c_term_s8,
     output logic oob_window_end_s9
 );
 
@@ -32,9 +28,11 @@ module bdl_stats_oob
   localparam int LINE_BEATS = 2 * SIDE_BEATS + 1;
   localparam int LINE_SAMPLES = LINE_BEATS * LANES;
   localparam int CENTRE = SIDE_BEATS * LANES;
-  localparam int SELECT_W = OOB_DECIM > 1 ? $clog2(OOB_DECIM) : 1;
-  localparam int PHASE_W = SLICE_LANES > 1 ? $clog2(SLICE_LANES) : 1;
-  localparam int END_DELAY = SLICE_LANES + 6;
+  localparam int HOLD_FIRST = CENTRE - OOB_HALF;  // line position of the first held sample
+  localparam int HOLD_SAMPLES = LANES + 2 * OOB_HALF;
+  localparam int SELECT_W = OOB_DECIMATION > 1 ? $clog2(OOB_DECIMATION) : 1;
+  localparam int PHASE_W = OOB_SLICE_LANES > 1 ? $clog2(OOB_SLICE_LANES) : 1;
+  localparam int END_DELAY = OOB_SLICE_LANES + 6;
 
   typedef struct packed {
     logic valid;
@@ -47,24 +45,35 @@ module bdl_stats_oob
   // Beats are counted from the first beat of every window, and the count
   // runs on outside windows.
   logic [SELECT_W-1:0] select_count;
+  logic [SELECT_W-1:0] select_index_s0;
   logic select_s0;
   logic select_s1;
   logic select_s2;
 
-  if (OOB_DECIM > 1) begin : g_select
-    assign select_s0 = egress_stats_start || select_count == SELECT_W'(OOB_DECIM - 1);
+  if (OOB_DECIMATION > 1) begin : g_select
+    always_comb begin
+      if (egress_stats_start) begin
+        select_index_s0 = '0;
+      end else if (select_count == SELECT_W'(OOB_DECIMATION - 1)) begin
+        select_index_s0 = '0;
+      end else begin
+        select_index_s0 = select_count + 1'b1;
+      end
+    end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         select_count <= '0;
       end else if (egress_stats_valid) begin
-        select_count <= select_s0 ? '0 : select_count + 1'b1;
+        select_count <= select_index_s0;
       end
     end
   end else begin : g_every_beat
-    assign select_s0 = 1'b1;
+    assign select_index_s0 = '0;
     assign select_count = '0;
   end
+
+  assign select_s0 = select_index_s0 == SELECT_W'(OOB_PHASE);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -97,7 +106,7 @@ module bdl_stats_oob
   // complete two beats later, which is no later than the next selection.
   deriv_t [LANES-1:0] deriv_s2;
 
-  if (OOB_DECIM > 1) begin : g_deriv_hold
+  if (OOB_DECIMATION > 1) begin : g_deriv_hold
     always_ff @(posedge clk) begin
       if (egress_stats_valid && select_s0) begin
         deriv_s2 <= egress_stats_deriv;
@@ -118,8 +127,11 @@ module bdl_stats_oob
   // Every cycle after that the hold moves down by one sample, so that each
   // slice sees its next lane.
   logic hold_load_s2;
+  // Samples of the line beyond the reach of the taps are left unread
+  /* verilator lint_off UNUSEDSIGNAL */
   sample_t [LINE_SAMPLES-1:0] line_all_s2;
-  sample_t [LINE_SAMPLES-1:0] hold_sample_s3;
+  /* verilator lint_on UNUSEDSIGNAL */
+  sample_t [HOLD_SAMPLES-1:0] hold_sample_s3;
   deriv_t [LANES-1:0] hold_deriv_s3;
 
   assign hold_load_s2 = egress_stats_valid && term_valid_s2 && select_s2 &&
@@ -127,37 +139,51 @@ module bdl_stats_oob
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      line_all_s2[lane]                = line_s2[2][lane];
-      line_all_s2[LANES+lane]          = line_s2[1][lane];
-      line_all_s2[CENTRE+lane]         = line_s2[0][lane];
-      line_all_s2[CENTRE+LANES+lane]   = sample_s1[lane];
+      line_all_s2[lane] = line_s2[2][lane];
+      line_all_s2[LANES+lane] = line_s2[1][lane];
+      line_all_s2[CENTRE+lane] = line_s2[0][lane];
+      line_all_s2[CENTRE+LANES+lane] = sample_s1[lane];
       line_all_s2[CENTRE+2*LANES+lane] = egress_stats_sample[lane];
     end
   end
 
   always_ff @(posedge clk) begin
     if (hold_load_s2) begin
-      hold_sample_s3 <= line_all_s2;
+      hold_sample_s3 <= line_all_s2[HOLD_FIRST+:HOLD_SAMPLES];
       hold_deriv_s3  <= deriv_s2;
-    end else if (SLICE_LANES > 1) begin
+    end else if (OOB_SLICE_LANES > 1) begin
       hold_sample_s3 <= hold_sample_s3 >> SAMPLE_W;
       hold_deriv_s3  <= hold_deriv_s3 >> DERIV_W;
     end
   end
 
   // SLOT CONTROL
+  // The first counted beat of a window loads the accumulators, which need
+  // not be the window's first beat.
+  logic first_pending;
+  logic first_count_s2;
   slot_ctrl_t [8:3] slot;
+
+  assign first_count_s2 = term_load_s2 || first_pending;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_pending <= 1'b0;
+    end else if (egress_stats_valid && term_valid_s2) begin
+      first_pending <= first_count_s2 && !hold_load_s2;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot[3] <= '0;
     end else if (hold_load_s2) begin
       slot[3].valid <= 1'b1;
-      slot[3].load  <= term_load_s2;
+      slot[3].load  <= first_count_s2;
       slot[3].add   <= term_add_s2;
       slot[3].phase <= '0;
     end else if (slot[3].valid) begin
-      slot[3].valid <= slot[3].phase != PHASE_W'(SLICE_LANES - 1);
+      slot[3].valid <= slot[3].phase != PHASE_W'(OOB_SLICE_LANES - 1);
       slot[3].phase <= slot[3].phase + 1'b1;
     end
   end
@@ -174,7 +200,7 @@ module bdl_stats_oob
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      oob_term_valid_s8[lane] = slot[8].valid && slot[8].phase == PHASE_W'(lane % SLICE_LANES);
+      oob_term_valid_s8[lane] = slot[8].valid && slot[8].phase == PHASE_W'(lane % OOB_SLICE_LANES);
     end
   end
 
@@ -182,14 +208,14 @@ module bdl_stats_oob
   assign oob_term_add_s8  = slot[8].add;
 
   // SLICES
-  for (genvar slice = 0; slice < SLICES; slice++) begin : g_slice
-    localparam int FIRST = slice * SLICE_LANES + CENTRE - OOB_HALF;
+  for (genvar slice = 0; slice < OOB_SLICES; slice++) begin : g_slice
+    localparam int FIRST = slice * OOB_SLICE_LANES;
 
     bdl_stats_oob_slice u_slice (
         .clk          (clk),
         .slot_valid_s3(slot[3].valid),
         .window_s3    (hold_sample_s3[FIRST+:SPAN]),
-        .deriv_s3     (hold_deriv_s3[slice*SLICE_LANES]),
+        .deriv_s3     (hold_deriv_s3[slice*OOB_SLICE_LANES]),
         .slot_valid_s4(slot[4].valid),
         .slot_valid_s5(slot[5].valid),
         .slot_valid_s6(slot[6].valid),

@@ -1,43 +1,44 @@
 // Residual filter and correlation products for the lanes of one slice.
 module bdl_stats_oob_slice
   import bdl_pkg::*;
+  import bdl_oob_taps_pkg::*;
   import bdl_stats_oob_pkg::*;
 #(
-    localparam int SPAN = 2 * OOB_HALF + 1,
-    localparam int B_TERM_W = OOB_RESID_W + SAMPLE_W,
-    localparam int C_TERM_W = OOB_RESID_W + DERIV_W
+    localparam int SPAN = 2 * OOB_HALF + 1
 ) (
-    input  logic                       clk,
-    input  logic                       slot_valid_s3,
-    input  sample_t     [    SPAN-1:0] window_s3,      // y[n-OOB_HALF] to y[n+OOB_HALF]
-    input  deriv_t                     deriv_s3,       // d[n]
-    input  logic                       slot_valid_s4,
-    input  logic                       slot_valid_s5,
-    input  logic                       slot_valid_s6,
-    input  logic                       slot_valid_s7,
-    output logic signed [B_TERM_W-1:0] oob_b_term_s8,  // r[n] y[n]
-    output logic signed [C_TERM_W-1:0] oob_c_term_s8   // r[n] d[n]
+    input  logic                           clk,
+    input  logic                           slot_valid_s3,
+    input  sample_t     [        SPAN-1:0] window_s3,      // y[n-OOB_HALF] to y[n+OOB_HALF]
+    input  deriv_t                         deriv_s3,       // d[n]
+    input  logic                           slot_valid_s4,
+    input  logic                           slot_valid_s5,
+    input  logic                           slot_valid_s6,
+    input  logic                           slot_valid_s7,
+    output logic signed [OOB_B_TERM_W-1:0] oob_b_term_s8,  // r[n] y[n]
+    output logic signed [OOB_C_TERM_W-1:0] oob_c_term_s8   // r[n] d[n]
 );
 
   localparam int PAIR_W = SAMPLE_W + 1;
-  localparam int DIGIT_W = OOB_TAP_W + 1;
+  localparam int DIGIT_W = OOB_COEF_W + 1;
   localparam int GROUP_TAPS = 8;
   localparam int GROUPS = (OOB_HALF + GROUP_TAPS) / GROUP_TAPS;
 
   // WIDTHS
-  function automatic longint tap_magnitude_sum();
+  // The filter sum with its rounding half stays below the magnitude sum of
+  // all taps times 2^15, plus that half.
+  function automatic longint raw_bound();
     longint total;
-    total = 0;
+    longint magnitude;
+    total = OOB_SHIFT > 0 ? longint'(1) <<< (OOB_SHIFT - 1) : 0;
     for (int tap = 0; tap <= OOB_HALF; tap++) begin
-      total += OOB_TAP[tap] < 0 ? -longint'(OOB_TAP[tap]) : longint'(OOB_TAP[tap]);
+      magnitude = OOB_TAP[tap] < 0 ? -longint'(OOB_TAP[tap]) : longint'(OOB_TAP[tap]);
+      total += (tap == 0 ? magnitude : 2 * magnitude) <<< (SAMPLE_W - 1);
     end
     return total;
   endfunction
 
-  // A pair sum is below 2^16 in magnitude, so the filter sum stays below
-  // the tap magnitude sum times 2^16, plus the rounding constant.
-  localparam int RAW_W = $clog2(tap_magnitude_sum() + 1) + PAIR_W + 1;
-  localparam int SCALED_W = RAW_W - OOB_TAP_SHIFT;
+  localparam int RAW_W = $clog2(raw_bound() + 1) + 1;
+  localparam int SCALED_W = RAW_W - OOB_SHIFT;
   localparam int B_HIGH_W = OOB_RESID_W + SAMPLE_W / 2;
   localparam int B_LOW_W = OOB_RESID_W + SAMPLE_W / 2 + 1;
   localparam int C_HALF_W = DERIV_W / 2;
@@ -53,7 +54,8 @@ module bdl_stats_oob_slice
   // adders in offset binary (u = p + 2^16), and a digit of -1 adds the
   // inverted word, so every addend is unsigned and needs no sign extension.
   // The offsets of all digits fold into one constant.
-  function automatic logic [DIGIT_W-1:0] tap_digits(logic signed [OOB_TAP_W-1:0] tap, bit negative);
+  function automatic logic [DIGIT_W-1:0] tap_digits(logic signed [OOB_COEF_W-1:0] tap,
+                                                    bit negative);
     int rest;
     logic [DIGIT_W-1:0] plus;
     logic [DIGIT_W-1:0] minus;
@@ -80,7 +82,7 @@ module bdl_stats_oob_slice
     longint total;
     logic [DIGIT_W-1:0] plus;
     logic [DIGIT_W-1:0] minus;
-    total = OOB_TAP_SHIFT > 0 ? longint'(1) <<< (OOB_TAP_SHIFT - 1) : 0;
+    total = OOB_SHIFT > 0 ? longint'(1) <<< (OOB_SHIFT - 1) : 0;
     for (int tap = 0; tap <= OOB_HALF; tap++) begin
       plus  = tap_digits(OOB_TAP[tap], 1'b0);
       minus = tap_digits(OOB_TAP[tap], 1'b1);
@@ -173,7 +175,7 @@ module bdl_stats_oob_slice
     for (int group = 0; group < GROUPS; group++) begin
       raw_s5 += group_s5[group];
     end
-    scaled_s5 = SCALED_W'($signed(raw_s5) >>> OOB_TAP_SHIFT);
+    scaled_s5 = SCALED_W'($signed(raw_s5) >>> OOB_SHIFT);
   end
 
   if (SCALED_W > OOB_RESID_W) begin : g_saturate
@@ -185,6 +187,7 @@ module bdl_stats_oob_slice
       else resid_s5 = OOB_RESID_W'(scaled_s5);
     end
   end else begin : g_extend
+    // The taps cannot drive r past the clamp
     assign resid_s5 = OOB_RESID_W'(scaled_s5);
   end
 
@@ -216,8 +219,8 @@ module bdl_stats_oob_slice
   // STAGE 8: PRODUCTS
   always_ff @(posedge clk) begin
     if (slot_valid_s7) begin
-      oob_b_term_s8 <= (B_TERM_W'(b_high_s7) <<< (SAMPLE_W / 2)) + B_TERM_W'(b_low_s7);
-      oob_c_term_s8 <= (C_TERM_W'(c_high_s7) <<< C_HALF_W) + C_TERM_W'(c_low_s7);
+      oob_b_term_s8 <= (OOB_B_TERM_W'(b_high_s7) <<< (SAMPLE_W / 2)) + OOB_B_TERM_W'(b_low_s7);
+      oob_c_term_s8 <= (OOB_C_TERM_W'(c_high_s7) <<< C_HALF_W) + OOB_C_TERM_W'(c_low_s7);
     end
   end
 

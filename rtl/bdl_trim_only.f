@@ -1,4 +1,5 @@
 bdl_pkg.sv
+bdl_oob_taps_pkg.sv
 bdl_stats_oob_pkg.sv
 bdl_reset_sync.sv
 bdl_timebase.sv

@@ -46,10 +46,8 @@ module bdl_stats_chk
   localparam int WIN_LEN_W = WIN_LOG2_MAX + 2;
   localparam logic [WIN_LEN_W-1:0] WIN_LEN_MIN = WIN_LEN_W'(1) << WIN_LOG2_MIN;
   localparam logic [WIN_LEN_W-1:0] WIN_LEN_MAX = WIN_LEN_W'(1) << WIN_LOG2_MAX;
-  localparam int B_TERM_W = OOB_RESID_W + SAMPLE_W;
-  localparam int C_TERM_W = OOB_RESID_W + DERIV_W;
-  localparam logic signed [ACC_W-1:0] B_STEP_MAX = ACC_W'(1) <<< (B_TERM_W - 1);
-  localparam logic signed [ACC_W-1:0] C_STEP_MAX = ACC_W'(1) <<< (C_TERM_W - 1);
+  localparam logic signed [ACC_W-1:0] B_STEP_MAX = ACC_W'(1) <<< (OOB_B_TERM_W - 1);
+  localparam logic signed [ACC_W-1:0] C_STEP_MAX = ACC_W'(1) <<< (OOB_C_TERM_W - 1);
   localparam logic [5:0] WINDOW_SPACING_MIN = 6'd32;
 
   // INPUT WINDOW TRACKING

@@ -15,16 +15,16 @@ constexpr __int128 kAccMin = -(__int128(1) << (kAccBits - 1));
 
 enum Field { kSum, kPower, kMsd, kSens, kOobB, kOobC, kOvr, kSat };
 
-// Residual filter of the out-of-band correlations
-constexpr int kOobHalf = 32;
-constexpr int kOobShift = 10;
-constexpr int kOobResidBits = 18;
-constexpr int kOobDecim = 4;
-
-constexpr int64_t oob_tap(int i) {
-  const int m = i < 0 ? -i : i;
-  return (m & 1) ? -(33 - m) : (33 - m);
-}
+// Residual filter of the out-of-band correlations, from the table of the
+// specification, and the counted beats of a window
+constexpr int kOobHalf = 20;
+constexpr std::array<int64_t, kOobHalf + 1> kOobTap = {
+    891, -880, 850, -804, 745, -676, 600, -520, 439, -360, 286,
+    -220, 165, -120, 84, -56, 35, -20, 10, -4, 1};
+constexpr int kOobShift = 14;
+constexpr int kOobResidBits = 16;
+constexpr int kOobDecimation = 4;
+constexpr int kOobPhase = 2;
 
 struct Beat {
   std::array<int16_t, kLanes> sample{};
@@ -89,9 +89,8 @@ class Model {
   // Returns true when a beat completed a window, with the arrival number of
   // its last beat
   bool push(const Beat& beat, uint64_t arrival, WindowResult* done, uint64_t* last_arrival) {
-    bool start_selects = beat.win_start || select_count_ == kOobDecim - 1;
-    select_count_ = start_selects ? 0 : select_count_ + 1;
-    history_.push_back(Slot{beat, true, start_selects, arrival});
+    select_count_ = beat.win_start ? 0 : (select_count_ + 1) % kOobDecimation;
+    history_.push_back(Slot{beat, true, select_count_ == kOobPhase, arrival});
     if (history_.size() < 2 * kSide + 1) return false;
     while (history_.size() > 2 * kSide + 1) history_.pop_front();
     const Slot& centre = history_[kSide];
@@ -120,7 +119,7 @@ class Model {
 
   int64_t resid(int lane) const {
     int64_t total = 0;
-    for (int j = -kOobHalf; j <= kOobHalf; j++) total += oob_tap(j) * y_at(lane + j);
+    for (int j = -kOobHalf; j <= kOobHalf; j++) total += kOobTap[j < 0 ? -j : j] * y_at(lane + j);
     int64_t r = (total + (int64_t(1) << (kOobShift - 1))) >> kOobShift;
     const int64_t limit = int64_t(1) << (kOobResidBits - 1);
     if (r > limit - 1) r = limit - 1;

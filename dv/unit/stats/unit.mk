@@ -5,6 +5,7 @@ UNIT_STATS_SEEDS ?= 1 2 3
 
 UNIT_STATS_RTL := \
 	$(UNIT_STATS_ROOT)/rtl/bdl_pkg.sv \
+	$(UNIT_STATS_ROOT)/rtl/bdl_oob_taps_pkg.sv \
 	$(UNIT_STATS_ROOT)/rtl/bdl_stats_oob_pkg.sv \
 	$(UNIT_STATS_ROOT)/rtl/bdl_stats_acc.sv \
 	$(UNIT_STATS_ROOT)/rtl/bdl_stats_oob_slice.sv \

@@ -49,7 +49,17 @@ Tests in the suite
      - sustained overrange freezes its own lane, or every lane for lane 0
    * - ``cal_converge``
      - offset and gain acquisition from 20 LSB and 2 %, with lane 0 at +2 %
-       and lane 9 at -2 %
+       and lane 9 at -2 %, from the reset configuration with no register
+       write
+   * - ``oob_readback``
+     - OOB_B and OOB_C of whole windows against a calculation from the output
+       beats, in statistics and out-of-band mode (zero in trim-only)
+   * - ``oob_mode_commit``
+     - OOB_MODE switched by commits, with the first gain update after each
+       checked against the sign of the mode's error
+   * - ``oob_residual``, ``oob_drift``
+     - residual skew and drift on noise band-limited to 3.2 GHz, with offsets,
+       gains and skews at their limits
    * - ``spur_sweep``
      - spurs on -1 dBFS tones from 100 MHz to 3.2 GHz against -78 dBFS and
        the analytic bound
@@ -244,11 +254,63 @@ and the misses are listed in ``dv/known_failures.txt`` with the figures.
 The latency of 6 cycles after every reset and realignment is covered by
 ``passthrough``.
 
+Out-of-band mode and residual skew on noise
+-------------------------------------------
+
+The residual-skew target is measured on white noise band-limited to 3.2 GHz
+at 350 LSB rms (the harness's BandNoise), with 0.3 LSB of thermal noise,
+offsets up to 20 LSB, gains up to 2 %, skews up to 2 ps and DTC step errors
+up to 3 %. Lane 0 sits at +2 % and +2 ps and lane 6 at -2 % and -2 ps. The
+residual is computed against the harness after every window as in the skew
+tests, and the gain error as the rms of the lane gains against their mean.
+
+``oob_residual`` selects the mode with ``+mode=oob`` (the default of the test,
+committed after reset) or ``+mode=statistics`` (the reset configuration, no
+write), and runs 2^21 cycles unless ``+cycles`` is given. The CI run of 200,000
+cycles checks that the residual falls and that every beat matches the model.
+The full run checks the 10 fs target. ``oob_drift`` acquires for 2^21 cycles
+and then moves every lane by 1 fs per 2^16 cycles, in a direction of its own,
+for another 2^21 cycles, and checks the worst residual against 15 fs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - test
+     - make target
+     - figures
+   * - ``oob_residual``
+     - ``make test-long``, and ``make test`` for the short run
+     - ``initial_rms_fs``, ``residual_rms_fs``, ``gain_rms_ppm``, ``cycles``,
+       ``cal_mode``
+   * - ``oob_drift``
+     - ``make test-long``
+     - ``residual_rms_fs``, ``drift_rms_fs`` (worst over the drift),
+       ``drift_final_rms_fs``
+
+The model alone misses the target in both modes on this input (about 870 fs
+rms in out-of-band mode and 640 to 770 fs in statistics mode after 2^21
+cycles). The reasons and the figures are in the residual filter note. The
+long runs are therefore listed in ``dv/known_failures.txt`` with their
+figures.
+
+``oob_readback`` recomputes r, d, B and C from the output beats of one window
+in each mode, with the residual filter and the counted beats of the interface
+specification, and compares every OOB_B and OOB_C read. ``oob_mode_commit``
+commits CAL_CTRL with OOB_MODE set, cleared and set again, each time together
+with GAIN_STEP so that the gain gear restarts. The first update after each
+commit must move every lane's gain against lane 0 by 4096 coefficient steps
+(within one LSB), in the direction of -sgn(B_k - B_0) in out-of-band mode and
+of -sgn(P_k - P_0) in statistics mode and in trim-only.
+
+``cal_converge`` runs on a 1.3 GHz tone from the reset configuration. Both
+variants start in statistics mode, so the tone needed no change. Out-of-band
+mode could not be used on it, because a single tone puts images above
+3.2 GHz for only one or two lane patterns.
+
 Planned with the skew loop and the handover
 -------------------------------------------
 
-- residual skew on noise band-limited to 3.2 GHz from reset defaults, with no
-  mode writes, with injected gains and offsets as well as skews
 - the proof that every commit and handover lands on its sample in all lanes
 
 Planned with the snapshot buffer

@@ -224,7 +224,9 @@ void check_correlations(Bench& bench, const Correlator& correlator, const std::s
 }  // namespace
 
 // OOB_B and OOB_C of whole windows against a calculation from the output
-// beats, in both modes and on both variants
+// beats, in both modes and on both variants. The skew loop is off in
+// out-of-band mode, because the calculation takes d from the output, which
+// equals the input of the skew filter only while c is zero.
 TB_TEST(oob_readback) {
   inject(bench);
   Correlator correlator(bench);
@@ -233,8 +235,11 @@ TB_TEST(oob_readback) {
   correlator.arm();
   check_correlations(bench, correlator, "statistics mode");
 
-  commit_config(bench, reg::kCalCtrl, kOutOfBandMode);
+  bench.write(reg::kCalCtrl, kOutOfBandMode & ~0xCu);
+  const CommitTicket ticket = commit_now(bench);
+  bench.check(ticket.accepted, "mode commit refused");
   correlator.arm();
+  finish_commit(bench, ticket);
   check_correlations(bench, correlator, "out-of-band mode");
   bench.figure("windows_checked", "2");
 }
@@ -248,8 +253,13 @@ TB_TEST(oob_mode_commit) {
   bench.hardware_reset();
   wait_windows(bench, 4);
 
+  int checked = 0;
   for (const uint32_t mode : {kOutOfBandMode, kStatisticsMode, kOutOfBandMode}) {
     const bool oob = mode == kOutOfBandMode && !bench.trim_only();
+
+    // An update dropped by the commit's stop would be carried by the next
+    // one, so the pending update lands first
+    bench.step(1100);
     bench.write(reg::kCalCtrl, mode);
     bench.write(reg::kGainStep, bench.read(reg::kGainStep));
     const CommitTicket ticket = commit_now(bench);
@@ -291,7 +301,10 @@ TB_TEST(oob_mode_commit) {
                       std::to_string(k) + " moved " + std::to_string(moved) +
                       " against lane 0, error sign " + std::to_string(sign));
     }
+    ++checked;
   }
+  bench.figure("updates_checked", std::to_string(checked));
+  bench.check(checked >= 2, "fewer than two of the three updates were free of gain freezes");
 }
 
 // Residual skew on band-limited noise with offsets, gains and skews. The

@@ -17,11 +17,10 @@ Two variants are built from one source tree with the top-level parameter
 * trim-only (``TRIM_ONLY = 1``) has no skew filter, corrects skew through the
   DTCs alone, and has a latency of 6 cycles
 
-In this release the skew loop runs in statistics mode in the corrector, with
-automatic trim handovers, and the snapshot buffer is built. The out-of-band
-statistics and mode and the skew loop of trim-only are not built. Their
-registers and fields are listed where they exist and their behaviour in this
-release is stated.
+In this release the skew loop runs in both variants, with automatic trim
+handovers in the corrector and the DTC codes alone in trim-only. The corrector
+runs it in statistics mode by default or in out-of-band mode, and trim-only
+in statistics mode. The snapshot buffer is built.
 
 Ports
 -----
@@ -394,13 +393,94 @@ m+1, whether or not those beats belong to the window):
    * - OVR_k
      - number of samples with their own overrange flag
      - 25-bit
+   * - OOB_B_k
+     - sum of r[n] y[n] over the counted beats (corrector)
+     - 56-bit signed
+   * - OOB_C_k
+     - sum of r[n] d[n] over the counted beats (corrector)
+     - 56-bit signed
    * - SAT_k
      - one sticky saturation flag per accumulator
      - 6 flags
 
-Each accumulator saturates at 2^55 - 1 (SUM also at -2^55) and sets its flag
-instead of wrapping. The out-of-band correlations are not built in this
-release and read as zero.
+Each accumulator saturates at 2^55 - 1 (SUM, OOB_B and OOB_C also at -2^55)
+and sets its flag instead of wrapping. In trim-only OOB_B and OOB_C are not
+built and read as zero, and so do their flags.
+
+Out-of-band correlations
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The residual r is the corrected output y through the symmetric residual
+filter H, with the taps h[j] = h[-j] of the table below:
+
+* u = h[0] y[n] + sum over j = 1..20 of h[j] (y[n-j] + y[n+j])
+* r = sat16((u + 2^13) >>> 14), clamped to [-32768, 32767]
+
+.. list-table::
+   :header-rows: 1
+
+   * - j
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+     - 8
+     - 9
+     - 10
+   * - h[j]
+     - 891
+     - -880
+     - 850
+     - -804
+     - 745
+     - -676
+     - 600
+     - -520
+     - 439
+     - -360
+     - 286
+   * - j
+     - 11
+     - 12
+     - 13
+     - 14
+     - 15
+     - 16
+     - 17
+     - 18
+     - 19
+     - 20
+     -
+   * - h[j]
+     - -220
+     - 165
+     - -120
+     - 84
+     - -56
+     - 35
+     - -20
+     - 10
+     - -4
+     - 1
+     -
+
+The taps are (-1)^j times the fourth convolution power of eleven ones, so
+the response of H is never negative, has four-fold zeros at
+(1/2 - m/11) fs and is 0.894 at Nyquist. Here d[n] is the 18-bit derivative
+estimate of the skew filter, after its clamp (see Skew correction), and
+y[n-j] and y[n+j] are output samples of the neighbouring beats, inside the
+window or not, with samples before input cycle 0 taken as zero. A clamp of r
+sets no flag.
+
+Only every fourth beat of a window is counted: the beats X_j + 2, X_j + 6,
+..., X_j + W - 2, which hold W/4 samples of each lane. The first counted
+beat is two beats into the window, so r and d never reach a beat taken with
+the coefficients of the previous update. OOB_B_k and OOB_C_k add r[n] y[n]
+and r[n] d[n] over the samples of lane k of the counted beats.
 
 When a window completes, its values are copied into a readout bank that the
 loops and the APB read until the next window completes. The copy happens no
@@ -414,6 +494,18 @@ Loops
 
 The loops run once per completed window on the readout bank. Below, M_k is
 SUM_k, A_k is POWER_k, S_k is SENS_k, and w is the window's WIN_LOG2.
+
+Calibration mode
+~~~~~~~~~~~~~~~~
+
+CAL_CTRL.OOB_MODE selects out-of-band mode (1) or statistics mode (0) in the
+corrector, as it stands in the configuration in effect when the loops run on
+a completed window. The offset loop is the same in both modes. Out-of-band
+mode needs the input to stay below 3.2 GHz, because a signal between 3.2 GHz
+and Nyquist passes H and is taken for a mismatch image. A single tone puts
+images above 3.2 GHz for only a few lane patterns, so statistics mode is the
+reset default in both variants. In trim-only OOB_MODE has no effect, and the
+loops run in statistics mode.
 
 Integrators
 ~~~~~~~~~~~
@@ -478,6 +570,9 @@ sixteen lanes is subtracted from all sixteen gain integrators (saturating).
 A common gain is not an interleaving error, and re-centering leaves each lane
 about half the coefficient range.
 
+In out-of-band mode lanes 1 to 15 use sign = -sgn(B_k - B_0) instead, where
+B_k is OOB_B_k, with the same update and re-centering.
+
 Qualification
 ~~~~~~~~~~~~~
 
@@ -533,7 +628,8 @@ conditions hold:
      - FRZ_MEAN_SPREAD, FRZ_OFS_DELTA, OVR_0 > 0, SUM flag of lane 0
    * - gain, lane k >= 1
      - FRZ_POWER, FRZ_PWR_SPREAD, FRZ_MEAN_SPREAD, OVR_k or OVR_0 > 0, SUM or
-       POWER flag of lane k or 0
+       POWER flag of lane k or 0, and in out-of-band mode the OOB_B flag of
+       lane k or 0
 
 A tone at a multiple of fs/32 folds onto DC or onto Nyquist in every lane, so
 each lane sees a different constant or alternating value, and the spread rules
@@ -551,42 +647,82 @@ G_k >>> 12, and the skew coefficient c_k held by the trim.
 Skew loop
 ~~~~~~~~~
 
-The skew loop runs in the corrector, in statistics mode. Its integrators are
-the total skews T_k = q_k Q + c_k held by the trim, with the 12 fraction bits of
-c as the integrator fraction, so one integrator LSB is 2^-12 of a skew
-coefficient LSB.
+The skew loop runs in both variants, in statistics mode or, in the corrector,
+in out-of-band mode (see Calibration mode). In the corrector it integrates
+the total skews T_k = q_k Q + c_k held by the trim, with the 12 fraction bits
+of c as the integrator fraction, so one integrator LSB is 2^-12 of a skew
+coefficient LSB. In trim-only it moves the DTC codes directly, as described
+under Trim-only skew loop.
 
-The error of lane k = 1 to 15 is D_k - D_{k+1}, where D_k is MSD_k and D_16 is
-MSD_0. A lane that samples late widens its gap to the lane before and narrows
-the one to the lane after, so sign = sgn(D_k - D_{k+1}) and a qualified lane is
-updated as T_k <- T_k - leak(T_k) + sign x 2^e, with the step, gear and leak of
-SKEW_STEP and SKEW_GEAR. Lane 0 is never driven by its own error.
+Skew error
+^^^^^^^^^^
 
-A lane k = 1 to 15 is qualified for the skew loop when SKEW_EN is set, the gain
-gear is final (as it stood before the window's own gain update) or GAIN_EN is
-clear, none of FRZ_POWER, FRZ_SENS, FRZ_PWR_SPREAD, FRZ_MEAN_SPREAD and FRZ_SAT
-holds, and lanes k-1, k and k+1 (lane 16 is lane 0) have OVR = 0. A gain error
-reads as a false skew in the MSD detector, so the skew loop waits for the gain
-loop to settle instead of running away with its coarse steps.
+D_k is MSD_k, which grows with the gap between lane k-1 and lane k (lane 0
+pairs with lane 15 of the previous beat). A lane sampled late by t widens its
+gap to the previous lane by t and narrows its gap to the next lane by t, so
+D_k rises and D_{k+1} falls. Summed from lane 1 to lane k, the deviations of
+the D from their mean telescope to a figure proportional to the skew of
+lane k against lane 0. For lanes k = 1 to 15:
 
-After the lane updates of a window in which the skew loop advanced, the
-midrange m = (max T + min T) >>> 1 over all sixteen lanes, in integrator
-units, is subtracted from every T_k. Then each lane's c is clamped to
+* Dm = (D_0 + D_1 + ... + D_15) >> 4, 56-bit unsigned (the sum takes 60 bits)
+* E_k = sum over i = 1 to k of (D_i - Dm), 60-bit signed
+
+E_k is exact. It cannot overflow, because abs(E_k) < 15 x 2^55, so no
+saturation is applied. E_k > 0 means that lane k samples late against lane 0
+and needs a larger T (a higher code). The errors can be formed serially, one
+lane a cycle, with no divider: one pass sums the sixteen D, and a second
+forms E_k = E_{k-1} + D_k - Dm from E_0 = 0.
+
+On every completed window the loop hands E_k and S_k (SENS_k) of lanes 1 to
+15 to the trim, together with the window's qualification.
+
+In out-of-band mode the error of lane k = 1 to 15 is C_k = OOB_C_k instead
+of E_k. A lane that samples late leaves a residual image that correlates
+positively with its own derivative estimate, so C_k > 0 means that lane k
+needs a larger T.
+
+Qualification
+^^^^^^^^^^^^^
+
+The skew loop is qualified on a window when all of the following hold:
+
+* SKEW_EN is set, and in trim-only TRIM_EN is set as well
+* the gain gear is final (as it stood before the window's own gain update),
+  or GAIN_EN is clear
+* none of FRZ_OVR, FRZ_SAT, FRZ_POWER, FRZ_SENS, FRZ_PWR_SPREAD and
+  FRZ_MEAN_SPREAD holds
+
+Qualification covers lanes 1 to 15 together. Dm takes the MSD of every lane,
+so an overrange sample on any lane spoils the error of every lane, and so
+does a saturated accumulator. A gain error reads as a false skew in the MSD
+detector, so the skew loop waits for the gain loop to settle instead of
+running away with its coarse steps.
+
+In out-of-band mode the rule on the gain gear does not apply, and the other
+rules stand (r reaches twenty samples either side, so an overrange anywhere
+spoils every lane). B_k and C_k are the gradients of one convex quadratic,
+the residual energy, so the gain and skew loops descend it together.
+
+A window on which the loop is not qualified changes nothing in it. No T or
+code moves, nothing leaks, the skew gear does not advance, there is no
+re-centering, and the per-lane state of the trim-only skew loop keeps its
+values. The handover of the corrector is decided on every update whatever
+the loop does.
+
+Corrector
+^^^^^^^^^
+
+In integrator units T_k is 32-bit signed, the 20 integer bits of the SKEW
+register and the 12 fraction bits of c. On a qualified window every lane
+k = 1 to 15 is updated as T_k <- sat32(T_k - leak(T_k) + sgn(E_k) x 2^e),
+or with sgn(C_k) in out-of-band mode, with the step, gear and leak of
+SKEW_STEP and SKEW_GEAR, and the loop advances its gear. Lane 0 is never
+driven by its own error.
+
+After the lane updates the midrange m = (max T + min T) >>> 1 over all
+sixteen lanes, taken on the saturated values, is subtracted from every T_k,
+again saturating at 32 bits. Then each lane's c is clamped to
 [-32768, 32767] around its present code, which sets INT_LIMIT when it acts.
-
-OOB_MODE has no effect in this release, and the loop always runs in
-statistics mode. In trim-only, SKEW_EN and TRIM_EN have no effect.
-
-Two rules are fixed for the parts still to be built:
-
-* In the corrector, out-of-band mode becomes the reset default of CAL_CTRL
-  once the out-of-band statistics exist, because statistics mode on broadband
-  noise leaves about 70 fs per lane after 2^21 samples.
-* In trim-only, the skew error of lane k is the running sum over i = 1 to k of
-  (D_i - Dm), with Dm = (sum of D_0 to D_15) >> 4. It is proportional to the
-  lane's skew against lane 0, whereas D_k - D_{k+1} only compares a lane with
-  its neighbours and lets a bowed skew profile settle with lanes far from
-  lane 0 once the code steps are coarse.
 
 Trim
 ----
@@ -629,6 +765,124 @@ lane steps again on the next update.
 A skew update that is dropped by a schedule stop still moves T, but no
 handover is decided for it. The next update that lands decides handovers on
 the values it carries.
+
+Trim-only skew loop
+~~~~~~~~~~~~~~~~~~~
+
+In trim-only the DTC is the whole skew correction, so every code change is an
+uncompensated step of one DTC step (about 50 fs) at the output. The loop
+therefore moves a lane's code by at most one per update, toward the sign of
+its error, until the sign reverses. It then keeps whichever of the two codes
+gave the smaller error, and holds that code until the error has kept one sign
+for TRIM_HOLD windows and has grown past the error recorded at the other
+code. SKEW_STEP, SKEW_GEAR, TRIM_WIN and the handover are not
+used in trim-only.
+
+Each lane k = 1 to 15 holds the following state. Lane 0 has none, and its code
+moves only by re-centering and commits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - width
+     - meaning
+   * - phase
+     - 1
+     - seek or hold
+   * - valid
+     - 1
+     - a record is held
+   * - r
+     - 1
+     - the record belongs to code q + r, r = +1 or -1
+   * - e_r
+     - 60, signed
+     - E_k of the window recorded
+   * - s_r
+     - 56, unsigned
+     - S_k of the window recorded
+   * - run sign
+     - 1
+     - sign of E_k in the present run of windows
+   * - run count
+     - 8
+     - windows in the present run, saturating at 255
+
+Because the record is tied to the code next to the present one rather than to
+a code value, re-centering leaves every lane's state as it is.
+
+For a window with error e = E_k and sensitivity s, the window is *smaller*
+than the record when abs(e) s_r < abs(e_r) s, and has *grown past* it when
+abs(e) s_r > abs(e_r) s. Both products are exact unsigned values below 2^114.
+Cross-multiplying normalizes each error by its own S_k, so a change of signal
+level between the two windows does not decide the choice.
+
+Decision
+^^^^^^^^
+
+The loop decides on the decision cycle X - L_apply - 3 of the update that
+window j carries to X, from the E_k, S_k and qualification of window j. On a
+qualified window each lane k = 1 to 15, with g = sgn(E_k), does the following.
+
+In seek:
+
+* g = 0: nothing changes
+* no record is held, or g = -r (the error still points away from the
+  recorded code): record e and s, set r = -g and step q by g
+* g = r (the sign has reversed): the bracket is found between q and q + r.
+  If the window is smaller than the record or equal to it, the lane keeps q
+  and its record. Otherwise it steps q by g back to the recorded code, records
+  e and s, and sets r = -g. Either way it enters hold with the run count at 0.
+
+In hold, a window *counts* when g is not 0 and the window has grown past the
+record. A window that does not count clears the run count. A window that
+counts with g equal to the run sign increments the run count, and one with
+the other sign starts a new run with that sign and a count of 1. When the
+run count has then reached TRIM_HOLD (TRIM_HOLD = 0 acts as 1), the lane
+steps q by g, records e and s, sets r = -g, clears the run count and returns
+to seek. From there it goes on stepping while the error points away from the
+code it left, so it follows a skew that has moved past the next code.
+
+A lane holds while its error stays inside the error recorded on the other
+side, so noise at the best code does not move it. A sign reversal that noise
+causes during seek can leave a lane one code from the best one until its
+error grows past the record.
+
+After the lane steps, the codes of all sixteen lanes are re-centred:
+
+* if max q + min q >= 2, every code decrements by one
+* if max q + min q <= -2, every code increments by one
+
+A lane step that would take q outside [-64, 63] is not taken. The lane keeps
+its code, phase and record, its run goes on counting, and TRIM_LIMIT is set.
+Re-centering never leaves the range, because a decrement needs
+min q >= -61 and an increment needs max q <= 62.
+
+Every lane whose code differs after the decision is strobed with its new code
+at E_{X - L_apply}, and the DTC applies it from X on, so each window is
+measured with one set of codes. The loop does not change c. ACT_TRIM reads
+q and c, and ACT_SKEW reads q Q + c, so T moves by Q with every code step. A
+code that moves for the update landing on X may read as old or new from the
+cycle after the last beat of window j to X, and reads new after X.
+
+Events
+^^^^^^
+
+* A window on which the loop is not qualified, or whose update is dropped
+  by a schedule stop, takes no decision. No code moves, and every lane's
+  state, run included, stays as it was.
+* A commit that lands a lane's SKEW or DTC returns that lane to seek with no
+  record and a run count of 0, on its landing cycle. Other commits leave the
+  state alone. A committed TRIM_HOLD applies from the next decision on.
+* Calibration restart on cycle t returns every lane to seek with no record
+  and a run count of 0, after any decision taken on t. The codes stay and are not strobed, and c is recomputed as
+  described under Calibration restart.
+* A hardware reset sets every code to 0, strobed at E_1, and every lane to
+  seek with no record.
+
+SKEW_EN and TRIM_EN must both be set for the loop to act. Clearing either
+holds every code and every lane's state.
 
 Commits
 -------

@@ -49,7 +49,17 @@ Tests in the suite
      - sustained overrange freezes its own lane, or every lane for lane 0
    * - ``cal_converge``
      - offset and gain acquisition from 20 LSB and 2 %, with lane 0 at +2 %
-       and lane 9 at -2 %
+       and lane 9 at -2 %, from the reset configuration with no register
+       write
+   * - ``oob_readback``
+     - OOB_B and OOB_C of whole windows against a calculation from the output
+       beats, in statistics and out-of-band mode (zero in trim-only)
+   * - ``oob_mode_commit``
+     - OOB_MODE switched by commits, with the first gain update after each
+       checked against the sign of the mode's error
+   * - ``oob_residual``, ``oob_drift``
+     - residual skew and drift on noise band-limited to 3.2 GHz, with offsets,
+       gains and skews at their limits
    * - ``spur_sweep``
      - spurs on -1 dBFS tones from 100 MHz to 3.2 GHz against -78 dBFS and
        the analytic bound
@@ -67,12 +77,24 @@ Tests in the suite
    * - ``acc_saturation`` (long)
      - MSD saturation at 2^24-beat windows, with its flag and freeze
    * - ``skew_converge``
-     - statistics-mode skew acquisition on a -1 dBFS tone from 2 ps (lane 0
-       at +2 ps, lane 6 at -2 ps) with offsets, gains and DTC step errors,
-       to under 10 fs rms
+     - statistics-mode skew acquisition from reset values on a -1 dBFS tone
+       from 2 ps (lane 0 at +2 ps, lane 6 at -2 ps) with offsets, gains and
+       DTC step errors, to under 10 fs rms
    * - ``spur_sweep_skew``
-     - spurs on -1 dBFS tones from 100 MHz to 3.2 GHz after convergence, with
-       offsets, gains and skews at their limits
+     - spurs on -1 dBFS tones from 100 MHz to 3.2 GHz after convergence from
+       reset values, with offsets, gains and skews at their limits
+   * - ``skew_bowed``
+     - the bowed profile t_k = 20 k (16 - k) fs, to under 10 fs rms in the
+       corrector and every lane within one DTC step of lane 0 in trim-only
+   * - ``skew_large_step`` (corrector)
+     - acquisition from 2 ps with a start exponent of 31, with every update
+       checked against the harness
+   * - ``trim_settle`` (trim-only)
+     - a stationary tone with every lane between two codes, where each code
+       settles on the nearer one and then stays
+   * - ``trim_events`` (trim-only)
+     - a committed DTC code walks back one code an update, and calibration
+       restart keeps every code and strobes nothing
    * - ``handover_drift``
      - handovers on a 3.2 GHz tone under skew drift, each with q Q + c held
        and no output step
@@ -99,15 +121,16 @@ Tests in the suite
 Skew loop and handover
 ----------------------
 
-The skew tests run on the corrector only and compare every beat, strobe and
-APB response with the model, as every other test does. On top of that they
+The skew tests compare every beat, strobe and APB response with the model,
+as every other test does. On top of that they
 check the trim against the harness after every update, because the harness
 knows the injected skews, the DTC codes in effect and their step errors:
 
 - the code read back in ACT_TRIM is the code the DTC model holds, and
   ACT_SKEW reads q Q + c
 - the residual of lane k is its injected skew, less its DTC code times the
-  actual step, less c x 33.1 as, with the mean over the lanes removed
+  actual step, less c x 33.1 as in the corrector, with the mean over the
+  lanes removed
 
 At every handover we check that the code moved by one, that the strobe came
 exactly L_apply cycles ahead of the update beat, and that q Q + c moved by no
@@ -137,11 +160,14 @@ lanes near a threshold hand over back and forth on most updates.
    * - test
      - skew gears (WIN_LOG2, START/FINAL_EXP, GEAR_WINDOWS)
      - figures
-   * - ``skew_converge``, ``spur_sweep_skew``
-     - 12, 24/12, 40
+   * - ``skew_converge``, ``spur_sweep_skew``, ``skew_bowed``
+     - reset values (12, 24/12, 16), ``skew_bowed`` with GAIN_EN clear
      - ``skew_rms_fs``, ``skew_peak_fs``, ``skew_windows`` (first update
        after which the residual stayed under 10 fs), ``worst_spur_dbfs``,
-       ``target_miss``
+       ``target_miss``, ``worst_against_lane0_fs``
+   * - ``skew_large_step``
+     - 12, 31/12, 8
+     - ``handovers``, ``worst_abs_c``, ``skew_rms_fs``
    * - ``handover_drift``, ``handover_lapply127``
      - 12, 22/18, 8
      - ``handovers``, ``handover_jump_lsb``, ``handover_total_units``,
@@ -153,34 +179,171 @@ lanes near a threshold hand over back and forth on most updates.
    * - ``commit_skew_far``
      - reset values
      - ``far_handovers``, ``q_commit_jump_lsb``
+   * - ``trim_settle``, ``trim_events``
+     - reset values, GAIN_EN clear
+     - ``last_move_window``, ``worst_against_lane0_fs``, ``held_windows``,
+       ``commit_return_updates``, ``restart_strobes``
 
-A spur above -78 dBFS is counted and printed, and a spur above its analytic
-bound fails the test.
+A spur above its analytic bound fails the test, and so does a spur above
+-78 dBFS in ``spur_sweep_skew``.
 
-The skew error of a lane is D_k - D_{k+1}, so only lanes at a bend of the
-residual profile see an error, and the bends must work their way along the
-lanes. A 2 ps error on lane 0 takes several hundred windows to remove on a
-1.3 GHz tone. With the reset gear of 16 windows the step runs out first, and
-with the skew loop starting at once we measured 340 fs rms left after 208
-windows. The acquisition tests therefore hold each skew gear for 40 windows
-and run 600, which leaves the residual close to the 10 fs target (see
-``dv/known_failures.txt``).
+The skew error of lane k is the running sum of the MSD deviations from
+lane 1 to lane k, which is proportional to the skew of lane k against
+lane 0. Every lane therefore sees its own error, and a 2 ps acquisition
+from reset values ends well inside 10 fs. The skew loop waits for the final
+gain gear, which the reset gears reach after 96 windows. The acquisition
+tests write no configuration register and run 240 windows.
 
-The skew loop waits for the final gain gear, which the acquisition gears
-reach after 72 windows. The handover tests start from 300 fs and check
-handovers only after 112 windows, when the skew gear is final too, because a
-coarse skew step lands on the same beat as a handover. They do not wait for
-full convergence, because their checks do not depend on it.
+In ``skew_large_step`` the step of 2^31 integrator LSBs pushes c against its
+clamp on every update until the gear brings it inside the digital range,
+and the trim then hands over one code an update. Every update is checked
+as a handover (one code, strobed L_apply ahead, read back as the DTC holds
+it), INT_LIMIT must be set, and the residual must end under 10 fs rms.
+
+The handover tests start from 300 fs and check handovers only after 112
+windows, when the skew gear is final too, because a coarse skew step lands
+on the same beat as a handover. They do not wait for full convergence,
+because their checks do not depend on it.
+
+Reset gears
+-----------
+
+We chose the reset values of WIN_LOG2 and the step and gear registers with
+the transaction model alone, driven by the sub-ADC and DTC models of the
+testbench (``make model-acquire``, options in ``ACQUIRE_ARGS``). The runs
+inject the mismatch of ``skew_converge`` on a 1.3 GHz tone at -1 dBFS and
+write no register. The reset values of 0x0C0F, 0x0812, 8, 0x0C18, 8, 0x0C18
+and 16 meet the targets in both variants, so the two variants share them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - run (seeds 1 to 4, 300 windows)
+     - offset within 0.25 LSB, gain within 2e-4
+     - skew under 10 fs rms from
+     - final skew
+   * - corrector
+     - 41 to 42 windows, 42 to 49 windows
+     - window 154 to 160
+     - 0.47 to 0.88 fs rms
+   * - corrector, ``limits``
+     - 26 windows, 26 windows
+     - window 156 to 161
+     - 0.48 to 0.62 fs rms
+   * - trim-only
+     - as the corrector
+     - never
+     - 14.0 to 19.1 fs rms
+   * - trim-only, ``limits``
+     - as the corrector
+     - never
+     - 12.1 to 16.6 fs rms
+
+Window 160 is about 780,000 cycles from reset, inside 2^21. Trim-only
+settles after about 180 windows and cannot reach 10 fs, because one DTC
+step of 50 fs leaves 14.4 fs rms at best.
+
+Trim-only skew loop
+-------------------
+
+The trim-only tests check the same trim state against the harness after
+every update, with c left at 0, and compute the residual without the
+digital part. In ``trim_settle`` every lane sits 0.3 to 0.4 of a step from
+its nearer code, on alternate sides. After 24 updates every lane must be
+within half a step of lane 0, and over the next 40 updates no code may move
+and no DTC may be strobed. ``skew_bowed`` needs every lane within one step
+of lane 0.
+
+``trim_events`` starts as ``trim_settle`` and then commits lane 5 three
+codes below its settled code. The lane must reach its code again on the
+third update, moving one code an update, may pass it by one code before
+the sign reverses, and must then hold for 8 updates. A calibration restart
+must strobe nothing within its 1024 cycles. The restart returns every lane
+to seek, so each lane may step once toward the other code of its bracket
+and back (30 strobes on seed 1), and the codes must be the settled ones 8
+updates later and hold for 8 more.
+
+``skew_converge`` and ``spur_sweep_skew`` run on trim-only as well, against
+the same targets. The 10 fs target is expected to miss, and the miss is
+listed in ``dv/known_failures.txt`` with its figure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - run (``make test``, seed 1)
+     - corrector
+     - trim-only
+   * - ``skew_converge``, 240 windows
+     - 0.90 fs rms (0.74 on seed 3)
+     - 15.1 fs rms
+   * - ``spur_sweep_skew``, worst spur
+     - -98.8 dBFS, residual 0.86 fs rms
+     - -81.2 dBFS, residual 12.3 fs rms
+   * - ``skew_bowed``, 120 windows
+     - 1.08 fs rms
+     - 24.4 fs worst against lane 0
+The latency of 6 cycles after every reset and realignment is covered by
+``passthrough``.
+
+Out-of-band mode and residual skew on noise
+-------------------------------------------
+
+The residual-skew target is measured on white noise band-limited to 3.2 GHz
+at 350 LSB rms (the harness's BandNoise), with 0.3 LSB of thermal noise,
+offsets up to 20 LSB, gains up to 2 %, skews up to 2 ps and DTC step errors
+up to 3 %. Lane 0 sits at +2 % and +2 ps and lane 6 at -2 % and -2 ps. The
+residual is computed against the harness after every window as in the skew
+tests, and the gain error as the rms of the lane gains against their mean.
+
+``oob_residual`` selects the mode with ``+mode=oob`` (the default of the test,
+committed after reset) or ``+mode=statistics`` (the reset configuration, no
+write), and runs 2^21 cycles unless ``+cycles`` is given. The CI run of 200,000
+cycles checks that the residual falls and that every beat matches the model.
+The full run checks the 10 fs target. ``oob_drift`` acquires for 2^21 cycles
+and then moves every lane by 1 fs per 2^16 cycles, in a direction of its own,
+for another 2^21 cycles, and checks the worst residual against 15 fs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - test
+     - make target
+     - figures
+   * - ``oob_residual``
+     - ``make test-long``, and ``make test`` for the short run
+     - ``initial_rms_fs``, ``residual_rms_fs``, ``gain_rms_ppm``, ``cycles``,
+       ``cal_mode``
+   * - ``oob_drift``
+     - ``make test-long``
+     - ``residual_rms_fs``, ``drift_rms_fs`` (worst over the drift),
+       ``drift_final_rms_fs``
+
+The model alone misses the target in both modes on this input (about 870 fs
+rms in out-of-band mode and 640 to 770 fs in statistics mode after 2^21
+cycles). The reasons and the figures are in the residual filter note. The
+long runs are therefore listed in ``dv/known_failures.txt`` with their
+figures.
+
+``oob_readback`` recomputes r, d, B and C from the output beats of one window
+in each mode, with the residual filter and the counted beats of the interface
+specification, and compares every OOB_B and OOB_C read. ``oob_mode_commit``
+commits CAL_CTRL with OOB_MODE set, cleared and set again, each time together
+with GAIN_STEP so that the gain gear restarts. The first update after each
+commit must move every lane's gain against lane 0 by 4096 coefficient steps
+(within one LSB), in the direction of -sgn(B_k - B_0) in out-of-band mode and
+of -sgn(P_k - P_0) in statistics mode and in trim-only.
+
+``cal_converge`` runs on a 1.3 GHz tone from the reset configuration. Both
+variants start in statistics mode, so the tone needed no change. Out-of-band
+mode could not be used on it, because a single tone puts images above
+3.2 GHz for only one or two lane patterns.
 
 Planned with the skew loop and the handover
 -------------------------------------------
 
-- residual skew on noise band-limited to 3.2 GHz from reset defaults, with no
-  mode writes, with injected gains and offsets as well as skews
-- trim-only with a bowed skew profile (lane k late by 20 k (16 - k) fs), where
-  the running-sum error must bring every lane within one step
-- trim-only on a stationary tone between two codes, where the code settles
-- acquisition from 2 ps with the largest start step
 - the proof that every commit and handover lands on its sample in all lanes
 
 Snapshot buffer

@@ -23,12 +23,20 @@ module bdl_trim
     input logic [LANES-1:0] tb_trim_strobe_next,
 
     input logic loop_trim_cmd_valid,
-    // The error and sensitivity of a command are not used in statistics mode
+    // The corrector reads the step of a command, trim-only its error and SENS
     /* verilator lint_off UNUSEDSIGNAL */
     input bdl_skew_cmd_t loop_trim_cmd,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic loop_trim_decide,
+    // Only trim-only reads the window start
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic loop_tb_win_start_next,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // The loop's strobe comes a cycle too late for the port flops, so the
+    // trim times handover strobes from the decision and leaves it unused
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic [LANES-1:0] loop_trim_strobe_next,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic loop_trim_restart,
 
     output logic [LANES-1:0]             trim_skewfir_c_wr,
@@ -52,13 +60,16 @@ module bdl_trim
   localparam int PRODUCT_W = DTC_W + Q_W + 1;
   localparam int DIFF_W = TOTAL_W + 1;
   localparam int FINE_W = SKEW_W + SKEW_FRAC_W;  // c with its fraction
-  localparam int DELTA_W = TOTAL_W + SKEW_FRAC_W;
-  localparam int WIDE_W = DELTA_W + 4;  // a moved T and the sum of two of them
+  localparam int INTEGRATOR_W = TOTAL_W + SKEW_FRAC_W;  // T in integrator units
+  localparam int DELTA_W = $bits(loop_trim_cmd.delta);
+  localparam int WIDE_W = INTEGRATOR_W + 4;  // T before saturation and the sum of two of them
 
   localparam logic signed [DIFF_W-1:0] C_MAX = DIFF_W'((1 << (SKEW_W - 1)) - 1);
   localparam logic signed [DIFF_W-1:0] C_MIN = -DIFF_W'(1 << (SKEW_W - 1));
   localparam logic signed [WIDE_W-1:0] FINE_MAX = WIDE_W'((1 << (FINE_W - 1)) - 1);
   localparam logic signed [WIDE_W-1:0] FINE_MIN = -WIDE_W'(1 << (FINE_W - 1));
+  localparam logic signed [WIDE_W-1:0] T_MAX = WIDE_W'((64'd1 << (INTEGRATOR_W - 1)) - 1);
+  localparam logic signed [WIDE_W-1:0] T_MIN = -WIDE_W'(64'd1 << (INTEGRATOR_W - 1));
 
   typedef logic signed [DTC_W-1:0] code_t;
   typedef logic signed [SKEW_W-1:0] coef_t;
@@ -116,15 +127,15 @@ module bdl_trim
   delta_t [4:1] command_delta;
   fine_t [LANES-1:0] fine;
   fine_t command_fine_s2;
-  fine_t command_fine_s3;
   product_t command_product_s2;
   wide_t command_total_s3;
   wide_t command_reduced_s4;
   wide_t command_sum;
+  wide_t command_result;
+  logic command_saturated;
   logic command_write;
-  wide_t [LANES-1:0] moved;  // c with its fraction after a command, not clamped
+  wide_t [LANES-1:0] moved;  // T after a command, saturated, c not yet clamped
   logic [LANES-1:0] moved_valid;
-  wide_t [LANES-1:0] base;  // the value the re-centering starts from
 
   // RECENTRE
   recentre_state_e recentre_state;
@@ -132,16 +143,30 @@ module bdl_trim
   logic scan_issue;
   logic scan_issue_first;
   product_t scan_product;
-  wide_t scan_base;
+  fine_t scan_fine;
+  wide_t scan_moved;
+  logic scan_moved_valid;
   logic scan_valid;
   logic scan_first;
   wide_t scan_total;
   wide_t total_max;
   wide_t total_min;
   wide_t midpoint;
+  logic [3:1] apply_stage;
+  logic [3:1][LANE_W-1:0] apply_stage_lane;
+  product_t apply_product;
+  fine_t apply_fine;
+  wide_t apply_moved;
+  logic apply_moved_valid;
+  wide_t apply_code_part;
+  wide_t apply_total;
+  wide_t apply_code_part_s3;
+  wide_t apply_wanted;
+  logic apply_wanted_saturated;
   logic apply_valid;
   logic [LANE_W-1:0] apply_lane;
   wide_t apply_diff;
+  logic apply_saturated;
   fine_t apply_result;
   logic apply_clamp;
   // Read only by the bound checker
@@ -157,11 +182,21 @@ module bdl_trim
   coef_t [LANES-1:0] handover_coef;
   code_t [LANES-1:0] handover_code;
 
+  // TRIM-ONLY SKEW LOOP
+  logic seek_write;
+  code_t [LANES-1:0] seek_code_next;
+  logic [LANES-1:0] seek_moved;
+  logic seek_refuse;
+  // Read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic seek_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // DTC PORT
   logic init_seen;
-  logic init_strobe;  // high during cycle 0, so every lane loads at E_1
+  logic decide_delayed;
   logic [LANES-1:0] strobe_due;
-  code_t [LANES-1:0] strobed_code;
+  logic [LANES-1:0] strobe_request;  // the lane is strobed on the next cycle
 
   // COMMIT CAPTURE
   always_ff @(posedge clk or negedge rst_n) begin
@@ -189,7 +224,7 @@ module bdl_trim
       calc_s2 <= 1'b0;
       calc_s3 <= 1'b0;
       calc_commit <= 1'b0;
-    end else if (1'b1) begin
+    end else begin
       calc_s1 <= tb_fire || loop_trim_restart;
       calc_s2 <= calc_s1;
       calc_s3 <= calc_s2;
@@ -246,8 +281,9 @@ module bdl_trim
   // SKEW COMMAND PIPELINE
   // A lane command forms T = q Q + c in integrator units, takes its leak and
   // adds the step. Stage 2 reads the lane, stage 3 forms T, stage 4
-  // subtracts the leak, and the sum is held for the re-centering. A commit or
-  // a restart drops every command in flight, because it rewrites c.
+  // subtracts the leak, and the sum, saturated to 32 bits, is held for the
+  // re-centering. A commit or a restart drops every command in flight,
+  // because it rewrites c.
   assign skew_active  = !TRIM_ONLY;
   assign command_kill = tb_fire || loop_trim_restart;
 
@@ -258,6 +294,12 @@ module bdl_trim
   function automatic wide_t leak_of(wide_t value, logic [EXP_W-1:0] shift);
     if (shift == '0) return '0;
     return value >>> shift;
+  endfunction
+
+  function automatic wide_t saturate_total(wide_t value);
+    if (value > T_MAX) return T_MAX;
+    if (value < T_MIN) return T_MIN;
+    return value;
   endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -284,16 +326,17 @@ module bdl_trim
       command_product_s2 <= product[command_lane[1]];
     end
     if (command_valid[2]) begin
-      command_fine_s3  <= command_fine_s2;
       command_total_s3 <= (wide_t'(command_product_s2) <<< SKEW_FRAC_W) + wide_t'(command_fine_s2);
     end
     if (command_valid[3]) begin
-      command_reduced_s4 <= wide_t'(command_fine_s3) -
+      command_reduced_s4 <= command_total_s3 -
           leak_of(command_total_s3, regs_cal_cfg.skew_step.leak_shift);
     end
   end
 
-  assign command_sum   = command_reduced_s4 + wide_t'(command_delta[4]);
+  assign command_sum = command_reduced_s4 + wide_t'(command_delta[4]);
+  assign command_result = saturate_total(command_sum);
+  assign command_saturated = command_result != command_sum;
   assign command_write = command_valid[4] && !command_kill;
 
   // The clamp of c waits for the re-centering, so a moved lane is held wide
@@ -313,19 +356,15 @@ module bdl_trim
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < LANES; k++) begin
-      if (command_write && command_lane[4] == LANE_W'(k)) moved[k] <= command_sum;
+      if (command_write && command_lane[4] == LANE_W'(k)) moved[k] <= command_result;
     end
   end
 
-  always_comb begin
-    for (int k = 0; k < LANES; k++) base[k] = moved_valid[k] ? moved[k] : wide_t'(fine[k]);
-  end
-
   // RECENTRE
-  // The scan waits for the lane commands to drain, keeps the extremes of T
-  // over the sixteen lanes, and then subtracts the midrange from c and
-  // clamps it, one lane per cycle. Subtracting from c moves T by the same
-  // amount, because q stays.
+  // The scan waits for the lane commands to drain and keeps the extremes of
+  // T over the sixteen lanes. The apply pipeline then subtracts the midrange
+  // from T, saturates it, takes q Q off and clamps the rest into c, one lane
+  // per cycle. q stays, so T moves with c.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       recentre_state <= RC_IDLE;
@@ -363,29 +402,57 @@ module bdl_trim
     if (!rst_n) begin
       scan_issue  <= 1'b0;
       scan_valid  <= 1'b0;
+      apply_stage <= '0;
       apply_valid <= 1'b0;
     end else begin
       scan_issue  <= recentre_state == RC_SCAN && !command_kill;
       scan_valid  <= scan_issue && !command_kill;
-      apply_valid <= recentre_state == RC_APPLY && !command_kill;
+      apply_stage <= command_kill ? '0 : {apply_stage[2:1], recentre_state == RC_APPLY};
+      apply_valid <= apply_stage[3] && !command_kill;
     end
   end
 
   always_ff @(posedge clk) begin
     scan_issue_first <= recentre_lane == '0;
     scan_first <= scan_issue_first;
-    apply_lane <= recentre_lane;
+    apply_stage_lane <= {apply_stage_lane[2:1], recentre_lane};
+    apply_lane <= apply_stage_lane[3];
     if (recentre_state == RC_SCAN) begin
       scan_product <= product[recentre_lane];
-      scan_base <= base[recentre_lane];
+      scan_fine <= fine[recentre_lane];
+      scan_moved <= moved[recentre_lane];
+      scan_moved_valid <= moved_valid[recentre_lane];
     end
-    if (scan_issue) scan_total <= (wide_t'(scan_product) <<< SKEW_FRAC_W) + scan_base;
+    if (scan_issue) begin
+      scan_total <= scan_moved_valid ? scan_moved :
+          (wide_t'(scan_product) <<< SKEW_FRAC_W) + wide_t'(scan_fine);
+    end
     if (scan_valid) begin
       if (scan_first || scan_total > total_max) total_max <= scan_total;
       if (scan_first || scan_total < total_min) total_min <= scan_total;
     end
     if (recentre_state == RC_MIDPOINT) midpoint <= (total_max + total_min) >>> 1;
-    if (recentre_state == RC_APPLY) apply_diff <= base[recentre_lane] - midpoint;
+
+    if (recentre_state == RC_APPLY) begin
+      apply_product <= product[recentre_lane];
+      apply_fine <= fine[recentre_lane];
+      apply_moved <= moved[recentre_lane];
+      apply_moved_valid <= moved_valid[recentre_lane];
+    end
+    if (apply_stage[1]) begin
+      apply_code_part <= wide_t'(apply_product) <<< SKEW_FRAC_W;
+      apply_total <= apply_moved_valid ? apply_moved :
+          (wide_t'(apply_product) <<< SKEW_FRAC_W) + wide_t'(apply_fine);
+    end
+    if (apply_stage[2]) begin
+      apply_wanted <= saturate_total(apply_total - midpoint);
+      apply_wanted_saturated <= saturate_total(apply_total - midpoint) != apply_total - midpoint;
+      apply_code_part_s3 <= apply_code_part;
+    end
+    if (apply_stage[3]) begin
+      apply_diff <= apply_wanted - apply_code_part_s3;
+      apply_saturated <= apply_wanted_saturated;
+    end
   end
 
   always_comb begin
@@ -398,7 +465,8 @@ module bdl_trim
     end
   end
 
-  assign trim_busy = command_valid != '0 || recentre_state != RC_IDLE || apply_valid;
+  assign trim_busy = command_valid != '0 || recentre_state != RC_IDLE || apply_stage != '0 ||
+      apply_valid;
 
   // HANDOVER
   // On the decision cycle every lane with abs(c) above TRIM_WIN steps its
@@ -423,6 +491,39 @@ module bdl_trim
     end
   end
 
+  // TRIM-ONLY SKEW LOOP
+  // A commit or restart returns its lanes to seek when it writes them.
+  if (TRIM_ONLY) begin : g_seek
+    bdl_trim_seek #(
+        .ERR_W ($bits(loop_trim_cmd.err)),
+        .SENS_W($bits(loop_trim_cmd.sens))
+    ) u_seek (
+        .clk                (clk),
+        .rst_n              (rst_n),
+        .regs_trim_hold     (regs_cal_cfg.trim_hold),
+        .loop_seek_cmd_valid(loop_trim_cmd_valid && !loop_trim_cmd.recentre),
+        .loop_seek_cmd_lane (loop_trim_cmd.lane),
+        .loop_seek_cmd_err  (loop_trim_cmd.err),
+        .loop_seek_cmd_sens (loop_trim_cmd.sens),
+        .loop_seek_decide   (loop_trim_decide),
+        .loop_seek_win_start(loop_tb_win_start_next),
+        .seek_kill          (tb_fire || loop_trim_restart),
+        .seek_lane_reset    (write_lanes_s3),
+        .seek_code_now      (code),
+        .seek_write         (seek_write),
+        .seek_code_next     (seek_code_next),
+        .seek_moved         (seek_moved),
+        .seek_refuse        (seek_refuse),
+        .seek_busy          (seek_busy)
+    );
+  end else begin : g_no_seek
+    assign seek_write = 1'b0;
+    assign seek_code_next = code;
+    assign seek_moved = '0;
+    assign seek_refuse = 1'b0;
+    assign seek_busy = 1'b0;
+  end
+
   // TRIM STATE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -444,6 +545,8 @@ module bdl_trim
         end else if (handover_step[k]) begin
           code[k] <= handover_code[k];
           coef[k] <= handover_coef[k];
+        end else if (seek_write) begin
+          code[k] <= seek_code_next[k];
         end else if (apply_valid && apply_lane == LANE_W'(k)) begin
           {coef[k], fraction[k]} <= apply_result;
         end
@@ -457,10 +560,12 @@ module bdl_trim
       trim_skewfir_c_wr <= '0;
       trim_regs_int_limit <= 1'b0;
       trim_regs_trim_limit <= 1'b0;
-    end else if (1'b1) begin
+    end else begin
       trim_skewfir_c_wr <= loop_trim_decide ? '1 : (calc_s3 && calc_commit) ? commit_lanes : '0;
-      trim_regs_int_limit <= |(clamp_s3 & write_lanes_s3) || (apply_valid && apply_clamp);
-      trim_regs_trim_limit <= |handover_refuse;
+      trim_regs_int_limit <= |(clamp_s3 & write_lanes_s3) ||
+          (apply_valid && (apply_clamp || apply_saturated)) ||
+          (command_write && command_saturated);
+      trim_regs_trim_limit <= |handover_refuse || seek_refuse;
     end
   end
 
@@ -470,29 +575,33 @@ module bdl_trim
   assign trim_regs_q_step = q_step;
 
   // DTC PORT
-  // dtc_update and dtc_code are decoded from flops without a register stage,
-  // because the strobe requests arrive only in the cycle before the DTC loads.
+  // Both ports come straight from flops, so a request is formed one cycle
+  // before its strobe. A handover request follows the decision by a cycle.
+  assign strobe_request = (tb_trim_strobe_next | {LANES{decide_delayed}}) & strobe_due;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       init_seen <= 1'b0;
-      init_strobe <= 1'b0;
+      decide_delayed <= 1'b0;
       strobe_due <= '0;
-      strobed_code <= '0;
-    end else if (1'b1) begin
-      init_seen   <= 1'b1;
-      init_strobe <= !init_seen;
+      dtc_update <= '0;
+    end else begin
+      init_seen <= 1'b1;
+      decide_delayed <= loop_trim_decide;
       if (tb_fire) strobe_due <= strobe_due | regs_dirty_dtc;
-      else strobe_due <= (strobe_due & ~dtc_update) | handover_step;
-      for (int k = 0; k < LANES; k++) begin
-        if (dtc_update[k]) strobed_code[k] <= code[k];
-      end
+      else strobe_due <= (strobe_due & ~strobe_request) | handover_step | seek_moved;
+      dtc_update <= {LANES{!init_seen}} | strobe_request;
     end
   end
 
-  always_comb begin
-    dtc_update = {LANES{init_strobe}} | ((tb_trim_strobe_next | loop_trim_strobe_next) & strobe_due);
-    for (int k = 0; k < LANES; k++) begin
-      dtc_code[k*DTC_W+:DTC_W] = dtc_update[k] ? code[k] : strobed_code[k];
+  // Every lane loads its reset code at E_1
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dtc_code <= '0;
+    end else begin
+      for (int k = 0; k < LANES; k++) begin
+        if (!init_seen || strobe_request[k]) dtc_code[k*DTC_W+:DTC_W] <= code[k];
+      end
     end
   end
 

@@ -176,6 +176,12 @@ uint32_t ModelState::stat_word(const StatsBank& bank, int lane, int field, bool 
     case 3:
       value = stats.sens;
       break;
+    case 4:
+      value = stats.oob_b;
+      break;
+    case 5:
+      value = stats.oob_c;
+      break;
     case 6:
       value = stats.ovr;
       break;
@@ -608,6 +614,7 @@ bool ModelState::land_commit(uint32_t* side) {
     const int gain = ((commit_.dirty_gain >> k) & 1u) ? commit_.gain[k] : active_gain_[k];
     const int skew = ((commit_.dirty_trim >> k) & 1u) ? commit_.skew[k] : active_skew_[k];
     set_active(k, ofs, gain, skew);
+    if ((commit_.dirty_trim >> k) & 1u) seek_[k] = SeekLane{};
   }
   *side |= kTuCommit;
   if (c != commit_.land_last) return true;

@@ -85,7 +85,14 @@ enum TuserBit : uint32_t {
   kTuWinStart = 1u << 20
 };
 
-enum SatFlag : uint8_t { kSatSum = 1, kSatPower = 2, kSatMsd = 4, kSatSens = 8 };
+enum SatFlag : uint8_t {
+  kSatSum = 1,
+  kSatPower = 2,
+  kSatMsd = 4,
+  kSatSens = 8,
+  kSatOobB = 16,
+  kSatOobC = 32
+};
 
 // STATUS
 // Sticky bits whose hardware set can fall anywhere in a range of cycles. A
@@ -140,6 +147,8 @@ struct LaneStats {
   int64_t power = 0;
   int64_t msd = 0;
   int64_t sens = 0;
+  int64_t oob_b = 0;
+  int64_t oob_c = 0;
   uint32_t ovr = 0;
   uint8_t sat = 0;
 };
@@ -159,6 +168,7 @@ struct FrontBeat {
 
 struct CorrectedBeat {
   LaneValues out{};
+  LaneValues deriv{};  // d of the skew filter, corrector only
   uint16_t own = 0;
   uint32_t window = 0;
   bool window_first = false;
@@ -180,6 +190,22 @@ struct PendingUpdate {
   LaneValues gain{};
   LaneValues skew{};
   LaneValues dtc{};
+
+  // Trim-only skew loop input from the window
+  bool seek = false;  // loop qualified
+  std::array<int64_t, kLanes> error{};
+  std::array<int64_t, kLanes> sens{};
+};
+
+// Bracket-and-hold state of one lane in trim-only
+struct SeekLane {
+  bool hold = false;
+  bool valid = false;
+  int side = 1;  // the record belongs to code q + side
+  int64_t error = 0;
+  int64_t sens = 0;
+  int run_sign = 1;
+  int run_count = 0;
 };
 
 // A completed window whose statistics are not yet in the readout bank
@@ -271,6 +297,9 @@ class ModelState {
   bool land_updates(bool commit_lands);
   void run_loops(const CompletingWindow& window, uint64_t first, uint64_t deadline);
   bool run_skew_loop(bool frozen, uint64_t first, uint64_t land);
+  bool out_of_band() const;
+  std::array<int64_t, kLanes> skew_errors() const;
+  void seek_codes(PendingUpdate& update, bool apply);
   void hand_over(PendingUpdate& update, bool apply);
   void restart_gear(Gear& gear, ConfigReg step_reg);
   void count_event(int counter, uint32_t status_bit);
@@ -296,6 +325,7 @@ class ModelState {
   void front_stage(const InBeat& in, FrontBeat& beat) const;
   void correct_beat(uint64_t beat, OutBeat* out);
   void accumulate(uint64_t beat);
+  void accumulate_out_of_band(uint64_t beat);
   void post_window();
   void set_active(int lane, int ofs, int gain, int skew);
 
@@ -359,6 +389,7 @@ class ModelState {
   std::array<Ambiguity, kLanes> trim_ambiguity_{};
   std::array<Ambiguity, kLanes> skew_ambiguity_{};
   std::array<int8_t, kLanes> dtc_code_{};
+  std::array<SeekLane, kLanes> seek_{};
 
   // Loops
   std::array<int64_t, kLanes> ofs_integrator_{};
@@ -394,6 +425,7 @@ class ModelState {
   // Statistics
   StatsBank accumulator_{};
   uint32_t accumulator_window_ = 0;
+  uint64_t accumulator_first_ = 0;
   StatsBank bank_{};
   StatsBank old_bank_{};
   uint64_t bank_first_ = 0;
@@ -401,7 +433,7 @@ class ModelState {
 
   // Beat rings
   std::array<FrontBeat, 4> front_{};
-  std::array<CorrectedBeat, 4> corrected_{};
+  std::array<CorrectedBeat, 8> corrected_{};
 };
 
 }  // namespace bdl

@@ -27,7 +27,7 @@ struct Step {
 };
 
 struct Config {
-  bool ofs_en, gain_en, skew_en, dc_remove;
+  bool ofs_en, gain_en, skew_en, trim_en, dc_remove, oob_mode;
   unsigned win_log2;
   Step ofs, gain, skew;
   u64 pwr_floor;
@@ -75,6 +75,8 @@ void drive_config(Vbdl_loop& dut, const Config& c) {
   put(w, 174, 31, pack_step(c.ofs));
   put(w, 205, 5, c.win_log2);
   put(w, 211, 1, c.dc_remove);
+  put(w, 212, 1, c.trim_en);
+  put(w, 210, 1, c.oob_mode);
   put(w, 213, 1, c.skew_en);
   put(w, 214, 1, c.gain_en);
   put(w, 215, 1, c.ofs_en);
@@ -90,6 +92,7 @@ int sgn(i128 v) { return v > 0 ? 1 : (v < 0 ? -1 : 0); }
 struct Bank {
   i64 sum[kLanes];
   u64 power[kLanes], msd[kLanes], sens[kLanes], ovr[kLanes], sat[kLanes];
+  i64 oob_b[kLanes], oob_c[kLanes];
 };
 
 // LOOP REFERENCE
@@ -107,10 +110,18 @@ struct Command {
   bool recentre;
   int lane;
   i64 delta;
+  i64 err;
+  u64 sens;
   bool operator==(const Command& o) const {
-    return recentre == o.recentre && lane == o.lane && delta == o.delta;
+    return recentre == o.recentre && lane == o.lane && delta == o.delta && err == o.err &&
+           sens == o.sens;
   }
 };
+
+#ifndef UNIT_TRIM_ONLY
+#define UNIT_TRIM_ONLY 0
+#endif
+constexpr bool kTrimOnly = UNIT_TRIM_ONLY != 0;
 
 // Skew step of sign x 2^e in a 32-bit command, 2^31 cut to 2^31 - 1
 i64 skew_delta(int sign, unsigned exp) {
@@ -125,6 +136,8 @@ struct Loops {
   bool delta_held;
   std::vector<Command> commands;
   i128 delta_prev[kLanes];
+  unsigned wide_errors = 0;  // errors past 57 bits
+  unsigned oob_commands = 0;
 
   void reset(const Config& c) {
     for (int k = 0; k < kLanes; k++) ofs[k] = gain[k] = ofs_committed[k] = gain_committed[k] = 0;
@@ -203,7 +216,9 @@ struct Loops {
     if (!apply) return {frz, false};
 
     bool limit = false, ofs_adv = false, gain_adv = false;
-    const bool skew_after_gain = !c.gain_en || gain_gear.exp <= c.gain.final_exp;
+    const bool oob = c.oob_mode && !kTrimOnly;
+    const bool skew_after_gain = oob || !c.gain_en || gain_gear.exp <= c.gain.final_exp;
+    const u64 gain_flags = oob ? 0x13 : 0x3;
     const bool bad0 = b.ovr[0] != 0 || (b.sat[0] & 1);
     for (int k = 0; k < kLanes; k++) {
       bool qual = c.ofs_en && !frz_mean && !frz_delta && !bad0 && !b.ovr[k] && !(b.sat[k] & 1);
@@ -216,10 +231,10 @@ struct Loops {
       }
     }
     for (int k = 1; k < kLanes; k++) {
-      const bool qual = c.gain_en && !frz_power && !frz_spread && !frz_mean && !bad0 && !(b.sat[0] & 2) &&
-                        !b.ovr[k] && !(b.sat[k] & 3);
+      const bool qual = c.gain_en && !frz_power && !frz_spread && !frz_mean && !bad0 &&
+                        !(b.sat[0] & gain_flags) && !b.ovr[k] && !(b.sat[k] & gain_flags);
       if (qual) {
-        const int s = -sgn(p[k] - p[0]);
+        const int s = oob ? -sgn(i128(b.oob_b[k]) - b.oob_b[0]) : -sgn(p[k] - p[0]);
         const i64 leak = c.gain.leak_shift ? gain[k] >> c.gain.leak_shift : 0;
         gain[k] =
             clamp(i128(gain[k]) - leak + i128(s) * (i128(1) << gain_gear.exp), kGainMax, limit);
@@ -233,19 +248,25 @@ struct Loops {
       for (int k = 0; k < kLanes; k++) gain[k] = clamp(i128(gain[k]) - mid, kGainMax, limit);
       advance(gain_gear, c.gain);
     }
-    // Skew commands, one per qualified lane, then the re-centering
-    const bool skew_frozen =
-        frz_power || frz_sens || frz_spread || frz_mean || any_sat || !skew_after_gain;
-    for (int k = 1; k < kLanes; k++) {
-      const int next = (k + 1) % kLanes;
-      const bool qual = c.skew_en && !skew_frozen && !b.ovr[k - 1] && !b.ovr[k] && !b.ovr[next];
-      if (qual) {
-        const int s = sgn(i128(b.msd[k]) - i128(b.msd[next]));
-        commands.push_back({false, k, skew_delta(s, skew_gear.exp)});
-      }
+    // On a qualified window every lane 1 to 15 gets a command, then the
+    // re-centering. Lane k's error is the running sum of D_i - Dm over lanes
+    // 1 to k.
+    const bool skew_qual = c.skew_en && (c.trim_en || !kTrimOnly) && skew_after_gain &&
+                           !any_ovr && !any_sat && !frz_power && !frz_sens && !frz_spread &&
+                           !frz_mean;
+    i128 sum_d = 0;
+    for (int k = 0; k < kLanes; k++) sum_d += b.msd[k];
+    const i128 mean_d = sum_d >> 4;
+    i128 running = 0;
+    for (int k = 1; k < kLanes && skew_qual; k++) {
+      running += i128(b.msd[k]) - mean_d;
+      wide_errors += running >= (i128(1) << 56) || running < -(i128(1) << 56);
+      const i64 err = oob ? b.oob_c[k] : i64(running);
+      oob_commands += oob;
+      commands.push_back({false, k, skew_delta(sgn(err), skew_gear.exp), err, b.sens[k]});
     }
     if (!commands.empty()) {
-      commands.push_back({true, 0, 0});
+      commands.push_back({true, 0, 0, 0, 0});
       advance(skew_gear, c.skew);
     }
     if (ofs_adv) {
@@ -282,6 +303,12 @@ struct Generator {
     const double spread = chance(0.2) ? 0.4 : 0.05;
     const bool huge = chance(0.05);
     const double sens = chance(0.15) ? 0.002 : 0.5;
+    // A bowed profile of D with noise, and rarely D near full scale on
+    // half the lanes, which drives the running sum past the error field.
+    const double curve = uniform(-0.05, 0.05);
+    const bool full = chance(0.06);
+    const bool flat = chance(0.05);
+    auto bow = [&](int k) { return 1.0 + curve * std::sin(3.14159 * k / 16) + uniform(-0.05, 0.05); };
     for (int k = 0; k < kLanes; k++) {
       // A huge mean keeps SUM^2 / W below 2^54, which leaves POWER in range.
       const double mu = huge ? uniform(-1.0, 1.0) * std::ldexp(1.0, (54 - int(w)) / 2)
@@ -291,9 +318,13 @@ struct Generator {
       const u64 ac = u64(level * (1.0 + uniform(-spread, spread)) * n);
       b.power[k] = u64(((m * m) >> w) + ac);
       b.sens[k] = u64(ac * uniform(0.0, sens));
-      b.msd[k] = chance(0.1) && k > 0 ? b.msd[k - 1] : u64(ac * uniform(0.9, 1.1));
+      b.msd[k] = (flat || chance(0.1)) && k > 0 ? b.msd[k - 1] : u64(ac * bow(k));
+      if (full && k >= 1 && k <= 8) b.msd[k] = (1ULL << 55) - 1 - (rng() % 1000);
       b.ovr[k] = chance(0.01) ? rng() % 100 + 1 : 0;
-      b.sat[k] = chance(0.01) ? 1u << (rng() % 4) : 0;
+      b.sat[k] = chance(0.01) ? 1u << (rng() % 6) : 0;
+      // Out-of-band correlations, signed, sometimes equal to lane 0 or zero
+      b.oob_b[k] = chance(0.1) && k > 0 ? b.oob_b[0] : sign_extend(rng(), 56) >> int(rng() % 40);
+      b.oob_c[k] = chance(0.05) ? 0 : sign_extend(rng(), 56) >> int(rng() % 40);
     }
     return b;
   }
@@ -306,6 +337,8 @@ u64 read_field(const Bank& b, int lane, int field) {
     case 1: return b.power[lane];
     case 2: return b.msd[lane];
     case 3: return b.sens[lane];
+    case 4: return u64(b.oob_b[lane]) & mask;
+    case 5: return u64(b.oob_c[lane]) & mask;
     case 6: return b.ovr[lane];
     case 7: return b.sat[lane];
     default: return 0;
@@ -326,6 +359,8 @@ struct Coverage {
   unsigned frz = 0, windows = 0, limits = 0, drops = 0, restarts = 0, commits = 0, aborts = 0;
   unsigned gear_moves = 0, leaks = 0, kept = 0, start_aborts = 0;
   unsigned skew_commands = 0, skew_zero = 0, recentres = 0, skew_gear_moves = 0, handovers = 0;
+  unsigned wide_errors = 0, oob_commands = 0;
+  unsigned command_span = 0;  // most cycles from the bank copy to a command
 };
 
 int errors = 0;
@@ -366,7 +401,9 @@ void run_phase(Vbdl_loop& dut, u64 seed, Coverage& cov) {
   cfg.ofs_en = rng() % 8 != 0;
   cfg.gain_en = rng() % 8 != 0;
   cfg.skew_en = rng() % 8 != 0;
+  cfg.trim_en = seed % 10 != 9;
   cfg.dc_remove = rng() % 2;
+  cfg.oob_mode = seed % 3 == 1;
   cfg.win_log2 = seed % 7 == 3 ? 16 : 12 + rng() % 2;
   cfg.ofs = step(rng() % 4 == 0);
   cfg.gain = step(rng() % 4 == 0);
@@ -384,6 +421,7 @@ void run_phase(Vbdl_loop& dut, u64 seed, Coverage& cov) {
   landed.skew.final_exp = landed.skew.start_exp - 3;
   landed.skew.gear_windows = pick(1, 2);
   landed.win_log2 = 12;
+  landed.oob_mode = seed % 4 == 0 ? !cfg.oob_mode : cfg.oob_mode;
   const unsigned l_apply = std::vector<unsigned>{0, 1, 127, pick(2, 126)}[rng() % 4];
   const int windows = cfg.win_log2 == 16 ? 6 : 40;
   const i64 span = i64(windows) * ((1LL << cfg.win_log2) + 768);
@@ -560,10 +598,13 @@ void run_phase(Vbdl_loop& dut, u64 seed, Coverage& cov) {
     cov.handovers += want_strobe;
     if (want_decide) decisions.push_back(c);
     if (dut.loop_trim_cmd_valid) {
-      const u64 lane = get(dut.loop_trim_cmd, 145, 4);
-      seen_commands.push_back(
-          {get(dut.loop_trim_cmd, 149, 1) != 0, int(lane), sign_extend(get(dut.loop_trim_cmd, 113, 32), 32)});
+      const u64 lane = get(dut.loop_trim_cmd, 148, 4);
+      seen_commands.push_back({get(dut.loop_trim_cmd, 152, 1) != 0, int(lane),
+                               sign_extend(get(dut.loop_trim_cmd, 116, 32), 32),
+                               sign_extend(get(dut.loop_trim_cmd, 56, 60), 60),
+                               get(dut.loop_trim_cmd, 0, 56)});
       expect(check_at >= 0 && c < check_at, c, "command outside an evaluation");
+      cov.command_span = std::max(cov.command_span, unsigned(c - done_at));
     }
     cov.aborts += want_abort;
     cov.kept += want_land && next_start < 0;
@@ -612,11 +653,14 @@ void run_phase(Vbdl_loop& dut, u64 seed, Coverage& cov) {
       if (!(seen_commands == ref.commands) && errors < 20) {
         std::printf("  %zu commands, want %zu\n", seen_commands.size(), ref.commands.size());
         for (size_t i = 0; i < std::max(seen_commands.size(), ref.commands.size()); i++) {
-          const Command none{false, -1, 0};
+          const Command none{false, -1, 0, 0, 0};
           const Command& a = i < seen_commands.size() ? seen_commands[i] : none;
           const Command& b = i < ref.commands.size() ? ref.commands[i] : none;
-          std::printf("  %d lane %d delta %lld, want %d lane %d delta %lld\n", a.recentre, a.lane,
-                      (long long)a.delta, b.recentre, b.lane, (long long)b.delta);
+          std::printf("  %d lane %d delta %lld err %lld sens %llu, want %d lane %d delta %lld err %lld "
+                      "sens %llu\n",
+                      a.recentre, a.lane, (long long)a.delta, (long long)a.err,
+                      (unsigned long long)a.sens, b.recentre, b.lane, (long long)b.delta,
+                      (long long)b.err, (unsigned long long)b.sens);
         }
       }
       for (const Command& m : ref.commands) {
@@ -689,6 +733,8 @@ void run_phase(Vbdl_loop& dut, u64 seed, Coverage& cov) {
     rd_data = next_data;
   }
   expect(evaluated == windows, -1, "phase ended early");
+  cov.wide_errors += ref.wide_errors;
+  cov.oob_commands += ref.oob_commands;
 }
 
 }  // namespace
@@ -707,13 +753,17 @@ int main(int argc, char** argv) {
       cov.windows, cov.restarts, cov.commits, cov.aborts, cov.start_aborts, cov.drops, cov.kept,
       cov.limits, cov.gear_moves, cov.leaks, cov.frz);
   std::printf(
-      "skew commands %u (%u with sign 0), re-centerings %u, skew gear moves %u, handover strobes "
-      "%u\n",
-      cov.skew_commands, cov.skew_zero, cov.recentres, cov.skew_gear_moves, cov.handovers);
+      "skew commands %u (%u with sign 0, %u past 57 bits, %u out-of-band), re-centerings %u, skew "
+      "gear moves %u, handover strobes %u, last command %u cycles after the copy\n",
+      cov.skew_commands, cov.skew_zero, cov.wide_errors, cov.oob_commands, cov.recentres,
+      cov.skew_gear_moves,
+      cov.handovers, cov.command_span);
   const bool covered = cov.frz == 0x7F && cov.limits > 0 && cov.gear_moves > 0 && cov.leaks > 0 &&
                        cov.restarts > 0 && cov.commits > 0 && cov.drops > 0 && cov.aborts > 0 &&
                        cov.kept > 0 && cov.start_aborts > 0 && cov.skew_commands > 0 &&
-                       cov.skew_zero > 0 && cov.recentres > 0 && cov.skew_gear_moves > 0 &&
+                       cov.skew_zero > 0 && cov.wide_errors > 0 &&
+                       (cov.oob_commands > 0) != kTrimOnly && cov.recentres > 0 &&
+                       cov.skew_gear_moves > 0 &&
                        cov.handovers > 0;
   if (!covered) std::printf("coverage goal missed\n");
   std::printf("%s\n", errors == 0 && covered ? "PASS" : "FAIL");

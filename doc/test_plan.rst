@@ -281,6 +281,13 @@ listed in ``dv/known_failures.txt`` with its figure.
    * - ``skew_bowed``, 120 windows
      - 1.08 fs rms
      - 24.4 fs worst against lane 0
+   * - ``skew_large_step``, 280 windows
+     - 0.54 fs rms, 1124 handovers, abs(c) up to 31258
+     -
+   * - ``trim_settle``
+     -
+     - last code move on update 9, 20.0 fs worst against lane 0, then no
+       strobe for 40 updates
 The latency of 6 cycles after every reset and realignment is covered by
 ``passthrough``.
 

@@ -771,13 +771,12 @@ Trim-only skew loop
 ~~~~~~~~~~~~~~~~~~~
 
 In trim-only the DTC is the whole skew correction, so every code change is an
-uncompensated step of one DTC step (about 50 fs) at the output. The loop
-therefore moves a lane's code by at most one per update, toward the sign of
-its error, until the sign reverses. It then keeps whichever of the two codes
-gave the smaller error, and holds that code until the error has kept one sign
-for TRIM_HOLD windows and has grown past the error recorded at the other
-code. SKEW_STEP, SKEW_GEAR, TRIM_WIN and the handover are not
-used in trim-only.
+uncompensated step of about 50 fs at the output. The loop therefore moves a
+lane's code by at most one per update, toward the sign of its error, until
+the sign reverses. It then keeps whichever of the two codes gave the smaller
+error, and holds that code until the error has kept one sign for TRIM_HOLD
+windows and has grown past the error recorded at the other code. SKEW_STEP,
+SKEW_GEAR, TRIM_WIN and the handover are not used in trim-only.
 
 Each lane k = 1 to 15 holds the following state. Lane 0 has none, and its code
 moves only by re-centering and commits.

@@ -1048,6 +1048,29 @@ void test_skew_clamp_limit() {
   }
 }
 
+// A start exponent of 31 with lanes 1 to 7 at T = -32768 and 8 to 15 at
+// 20000 (TRIM_EN clear). The steps saturate both groups at 32 bits, so the
+// midrange is -1 integrator LSB and lane 0 keeps c = 0. Without the
+// saturation the midrange would be -6384 and lane 0 would move.
+void test_skew_saturation() {
+  Bench bench(false);
+  const std::string name = "skew integrator saturation";
+  alternating_source(bench, split_amplitude());
+  bench.write(kCalCtrl, 0x0C05);
+  bench.write(0x094, 0x0C1F);
+  for (int k = 1; k < 16; ++k) bench.write(skew_reg(k), (k < 8 ? -32768 : 20000) & 0xFFFFF);
+  const uint64_t restart = commit_now(bench, 0) + 1;
+  bench.run_to(restart + 10);
+  bench.write(kStatus, ~0u);
+  expect_eq(bench.read(act_reg(9, 2)), 20000, name + " ACT_SKEW lane 9 after commit");
+
+  bench.run_to(restart + 5059 + 2);
+  expect_eq(bench.read(act_reg(0, 3)), trim_word(0, 0), name + " lane 0 keeps c = 0");
+  expect_eq(bench.read(act_reg(3, 3)), trim_word(0, -32768), name + " lane 3 at the low clamp");
+  expect_eq(bench.read(act_reg(12, 3)), trim_word(0, 32767), name + " lane 12 at the high clamp");
+  expect_eq(bench.read(kStatus) & 0x2u, 0x2u, name + " INT_LIMIT");
+}
+
 // Lane 5 is committed to T = 2000 at code 0 on a constant input, so the loop
 // is frozen and the first update hands over: q = 1, c = 490. An impulse on
 // lane 4 gives lane 5 d = -15728 on the beats X - 1 and X.
@@ -1149,6 +1172,7 @@ int main() {
   test_trim_bracket();
   test_trim_limits();
   test_skew_clamp_limit();
+  test_skew_saturation();
   test_skew_filter();
   test_skew_clamp();
 

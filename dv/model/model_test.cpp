@@ -1021,6 +1021,27 @@ void test_trim_limits() {
   expect_eq(off.read(act_reg(9, 3)), 0, name + " TRIM_EN clear, lane 9 held");
 }
 
+// A commit armed after window 0 drops its update, so trim-only takes no
+// decision for it. The first step comes with the next update and is one code.
+void test_trim_dropped() {
+  Bench bench(true);
+  const std::string name = "trim-only dropped update";
+  alternating_source(bench, split_amplitude());
+  const uint64_t shift = gain_off(bench, 0);
+  bench.run_to(5200 + shift);
+  const uint64_t land = commit_now(bench, 0);
+  expect_eq(bench.read(kCounter + 4 * 7), 1, name + " UPDATE_DROPPED counter");
+  bench.run_past(land + 2);
+  for (uint64_t t = 2; t <= land + 2; ++t) {
+    expect_eq(bench.dtc(t).update, 0, name + " no strobe on " + std::to_string(t));
+  }
+  const uint64_t next = next_update(bench, land);
+  bench.run_past(next + 2);
+  expect_eq(bench.dtc(next).update, 0xFFFE, name + " first strobe");
+  expect_eq(bench.dtc(next).code[3], -1, name + " lane 3 one code down");
+  expect_eq(bench.dtc(next).code[12], 1, name + " lane 12 one code up");
+}
+
 // Lane 8 starts at q = -20 and c = 32000 (T = 1800) with TRIM_EN clear. It
 // steps to 5896 and lanes 1 to 7 to -4096, the midrange 900 comes off, and
 // lane 8 wants c = 4996 + 30200, which clamps.
@@ -1171,6 +1192,7 @@ int main() {
   test_skew_recentre();
   test_trim_bracket();
   test_trim_limits();
+  test_trim_dropped();
   test_skew_clamp_limit();
   test_skew_saturation();
   test_skew_filter();

@@ -41,7 +41,7 @@ module bdl_loop_skew
 
   localparam int CFG_SKEW_STEP = (int'(REG_SKEW_STEP) - int'(REG_CAL_CTRL)) / 4;
   localparam int CFG_SKEW_GEAR = (int'(REG_SKEW_GEAR) - int'(REG_CAL_CTRL)) / 4;
-  localparam int DELTA_W = TOTAL_W + SKEW_FRAC_W;
+  localparam int DELTA_W = SKEW_DELTA_W;
   localparam int SUM_W = ACC_W + LANE_W;  // sum of the sixteen D
   localparam int SUM_LOW_W = SUM_W / 2;
   localparam int RUN_W = SKEW_ERR_W;
@@ -281,12 +281,9 @@ module bdl_loop_skew
   end
 
   // COMMANDS
-  // A step of 2^31 does not fit the command and is cut to 2^31 - 1. Either
-  // value drives c to its rail, because c with its fraction is 28 bits wide.
   function automatic delta_t skew_delta(logic up, logic down, logic [EXP_W-1:0] exponent);
     delta_t magnitude;
-    if (exponent >= EXP_W'(DELTA_W - 1)) magnitude = {1'b0, {(DELTA_W - 1) {1'b1}}};
-    else magnitude = delta_t'(1) <<< exponent;
+    magnitude = delta_t'(1) <<< exponent;
     if (up) return magnitude;
     if (down) return -magnitude;
     return '0;

@@ -153,11 +153,12 @@ package bdl_pkg;
 
   // Skew command from the loop to the trim, one lane per command
   localparam int SKEW_ERR_W = ACC_W + LANE_W;  // running-sum error E_k
+  localparam int SKEW_DELTA_W = TOTAL_W + SKEW_FRAC_W + 1;  // step up to +2^31
 
   typedef struct packed {
     logic recentre;  // after the lane commands of a window that advanced
     logic [LANE_W-1:0] lane;
-    logic signed [TOTAL_W+SKEW_FRAC_W-1:0] delta;
+    logic signed [SKEW_DELTA_W-1:0] delta;
     logic signed [SKEW_ERR_W-1:0] err;
     logic [ACC_W-1:0] sens;
   } bdl_skew_cmd_t;

@@ -287,13 +287,17 @@ module bdl_loop_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       cmd_valid && cmd.recentre |-> commanded != '0 && !recentred);
 
+  // A step is a power of two, up to 2^31 either way.
+  logic [SKEW_DELTA_W-1:0] step_size;
+
+  assign step_size = cmd.delta[SKEW_DELTA_W-1] ? -cmd.delta : cmd.delta;
+
   a_command_step :
   assert property (@(posedge clk) disable iff (!rst_n)
       cmd_valid && !cmd.recentre && cmd.delta != '0 |->
       $countones(
-      cmd.delta[TOTAL_W+SKEW_FRAC_W-1] ? -cmd.delta : cmd.delta
-  ) == 1 || cmd.delta == {1'b0, {(TOTAL_W + SKEW_FRAC_W - 1) {1'b1}}} ||
-      cmd.delta == -{1'b0, {(TOTAL_W + SKEW_FRAC_W - 1) {1'b1}}});
+      step_size
+  ) == 1 && !step_size[SKEW_DELTA_W-1]);
 
   a_strobe_after_decision :
   assert property (@(posedge clk) disable iff (!rst_n) strobe_next == (decide_delay[2] ? '1 : '0));

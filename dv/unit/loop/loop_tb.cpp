@@ -123,11 +123,8 @@ struct Command {
 #endif
 constexpr bool kTrimOnly = UNIT_TRIM_ONLY != 0;
 
-// Skew step of sign x 2^e in a 32-bit command, 2^31 cut to 2^31 - 1
-i64 skew_delta(int sign, unsigned exp) {
-  const i64 magnitude = exp >= 31 ? (1LL << 31) - 1 : 1LL << exp;
-  return sign * magnitude;
-}
+// Skew step of sign x 2^e, exact up to 2^31
+i64 skew_delta(int sign, unsigned exp) { return sign * (1LL << exp); }
 
 struct Loops {
   i64 ofs[kLanes], gain[kLanes];
@@ -598,9 +595,9 @@ void run_phase(Vbdl_loop& dut, u64 seed, Coverage& cov) {
     cov.handovers += want_strobe;
     if (want_decide) decisions.push_back(c);
     if (dut.loop_trim_cmd_valid) {
-      const u64 lane = get(dut.loop_trim_cmd, 148, 4);
-      seen_commands.push_back({get(dut.loop_trim_cmd, 152, 1) != 0, int(lane),
-                               sign_extend(get(dut.loop_trim_cmd, 116, 32), 32),
+      const u64 lane = get(dut.loop_trim_cmd, 149, 4);
+      seen_commands.push_back({get(dut.loop_trim_cmd, 153, 1) != 0, int(lane),
+                               sign_extend(get(dut.loop_trim_cmd, 116, 33), 33),
                                sign_extend(get(dut.loop_trim_cmd, 56, 60), 60),
                                get(dut.loop_trim_cmd, 0, 56)});
       expect(check_at >= 0 && c < check_at, c, "command outside an evaluation");

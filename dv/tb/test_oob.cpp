@@ -119,6 +119,10 @@ double run_residual(Bench& bench, uint64_t until, int report, double* worst) {
     const uint32_t now = bench.read(reg::kWindowCount);
     if (now == windows) continue;
     windows = now;
+
+    // The trim may show a handover from the window's end, and the DTC takes
+    // it on the update beat, so the residual is read after the update
+    bench.step(1100);
     value = rms(skew_residual(bench));
     if (worst != nullptr) *worst = std::max(*worst, value);
     if (report > 0 && windows % report == 0) {
@@ -246,7 +250,8 @@ TB_TEST(oob_readback) {
 
 // OOB_MODE switched by commits. After a commit that restarts the gain gear,
 // the first update moves every lane by one start step in the direction that
-// the mode's error gives.
+// the mode's error gives. The skew loop stays off, so that c stays zero for
+// the calculation of C.
 TB_TEST(oob_mode_commit) {
   inject(bench);
   Correlator correlator(bench);
@@ -260,7 +265,7 @@ TB_TEST(oob_mode_commit) {
     // An update dropped by the commit's stop would be carried by the next
     // one, so the pending update lands first
     bench.step(1100);
-    bench.write(reg::kCalCtrl, mode);
+    bench.write(reg::kCalCtrl, mode & ~0xCu);
     bench.write(reg::kGainStep, bench.read(reg::kGainStep));
     const CommitTicket ticket = commit_now(bench);
     bench.check(ticket.accepted, "mode commit refused");

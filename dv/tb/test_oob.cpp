@@ -115,7 +115,7 @@ double run_residual(Bench& bench, uint64_t until, int report, double* worst) {
   double value = rms(skew_residual(bench));
   uint32_t windows = bench.read(reg::kWindowCount);
   while (bench.cycle() < until) {
-    bench.step(std::min<uint64_t>(4096, until - bench.cycle()));
+    bench.step(std::min<uint64_t>(256, until - bench.cycle()));
     const uint32_t now = bench.read(reg::kWindowCount);
     if (now == windows) continue;
     windows = now;

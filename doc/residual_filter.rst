@@ -192,6 +192,31 @@ out-of-band residual stayed at 873 fs
 (``make model-study MODEL_STUDY_ARGS="--seed=1 --ctrl=0x0C2F --drift=1
 --drift-cycles=2097152"``), against the target of 15 fs.
 
+The top-level runs on the RTL are bit-exact with the model throughout and
+give:
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - make target
+     - figure
+   * - ``oob_residual`` seed 2, out-of-band
+     - ``make test-long``
+     - 883 fs rms
+   * - ``oob_residual`` seed 4, out-of-band
+     - ``make test-long``
+     - 985 fs rms
+   * - ``oob_residual`` seed 3, statistics
+     - ``make test-long``
+     - 705 fs rms
+   * - ``oob_drift`` seed 1, out-of-band
+     - ``make test-long``
+     - 861 fs rms worst under drift
+   * - ``oob_residual`` seed 1, out-of-band, 200,000 cycles
+     - ``make test``
+     - 1249 fs falling to 928 fs rms
+
 Statistics mode misses the target as well, by its own noise and by the false
 skew of the variance-matching gain error, which is about 2000 ppm rms on this
 input at the reset gears. Neither mode reaches the residual-skew or drift

@@ -122,7 +122,7 @@ module bdl_stats
   logic in_window_s1;
   term_ctrl_t ctrl_s1;
   term_ctrl_t ctrl_s2;
-  term_ctrl_t ctrl_s3;
+  logic term_last_s3;
 
   assign in_window_s1 = !side_s1.win_abort && (side_s1.win_start || window_open);
 
@@ -151,16 +151,17 @@ module bdl_stats
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ctrl_s3 <= '0;
-    end else if (ctrl_s2.valid || ctrl_s3.valid) begin
-      ctrl_s3 <= ctrl_s2;
+      term_last_s3 <= 1'b0;
+    end else if (ctrl_s2.valid || term_last_s3) begin
+      term_last_s3 <= ctrl_s2.valid && ctrl_s2.last;
     end
   end
 
   // REGULAR TERMS
-  logic term_valid_s3;
-  logic term_load_s3;
-  logic term_add_s3;
+  // Each lane registers the window controls of stage 3 itself.
+  logic term_valid_s2;
+  logic term_load_s2;
+  logic term_add_s2;
   logic [LANES-1:0][ACC_W-1:0] sum_s4;
   logic [LANES-1:0] sum_negative_s4;
   logic [LANES-1:0][ACC_W-1:0] power_s4;
@@ -169,14 +170,14 @@ module bdl_stats
   logic [LANES-1:0][OVR_CNT_W-1:0] ovr_count_s4;
   logic [LANES-1:0][SAT_SENS:SAT_SUM] sat_s4;
 
-  assign term_valid_s3 = ctrl_s3.valid;
-  assign term_load_s3  = ctrl_s3.load;
-  assign term_add_s3   = ctrl_s3.add;
+  assign term_valid_s2 = ctrl_s2.valid;
+  assign term_load_s2  = ctrl_s2.load;
+  assign term_add_s2   = ctrl_s2.add;
 
   // OUT-OF-BAND TERMS
-  logic [LANES-1:0] oob_term_valid_s8;
-  logic oob_term_load_s8;
-  logic oob_term_add_s8;
+  logic [LANES-1:0] oob_term_valid_s7;
+  logic oob_term_load_s7;
+  logic oob_term_add_s7;
   logic signed [OOB_SLICES-1:0][OOB_B_TERM_W-1:0] oob_b_term_s8;
   logic signed [OOB_SLICES-1:0][OOB_C_TERM_W-1:0] oob_c_term_s8;
   logic oob_window_end_s9;
@@ -192,9 +193,9 @@ module bdl_stats
     assign unused_deriv      = egress_stats_deriv;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    assign oob_term_valid_s8 = '0;
-    assign oob_term_load_s8  = 1'b0;
-    assign oob_term_add_s8   = 1'b0;
+    assign oob_term_valid_s7 = '0;
+    assign oob_term_load_s7  = 1'b0;
+    assign oob_term_add_s7   = 1'b0;
     assign oob_b_term_s8     = '0;
     assign oob_c_term_s8     = '0;
     assign oob_window_end_s9 = 1'b0;
@@ -211,9 +212,9 @@ module bdl_stats
         .term_load_s2       (ctrl_s2.load),
         .term_add_s2        (ctrl_s2.add),
         .term_last_s2       (ctrl_s2.last),
-        .oob_term_valid_s8  (oob_term_valid_s8),
-        .oob_term_load_s8   (oob_term_load_s8),
-        .oob_term_add_s8    (oob_term_add_s8),
+        .oob_term_valid_s7  (oob_term_valid_s7),
+        .oob_term_load_s7   (oob_term_load_s7),
+        .oob_term_add_s7    (oob_term_add_s7),
         .oob_b_term_s8      (oob_b_term_s8),
         .oob_c_term_s8      (oob_c_term_s8),
         .oob_window_end_s9  (oob_window_end_s9)
@@ -232,10 +233,9 @@ module bdl_stats
         .sample_prev_s1   (sample_prev_s1[lane]),
         .sample_next_s1   (sample_next_s1[lane]),
         .ovr_s1           (ovr_s1[lane]),
-        .term_valid_s2    (ctrl_s2.valid),
-        .term_valid_s3    (term_valid_s3),
-        .term_load_s3     (term_load_s3),
-        .term_add_s3      (term_add_s3),
+        .term_valid_s2    (term_valid_s2),
+        .term_load_s2     (term_load_s2),
+        .term_add_s2      (term_add_s2),
         .sum_s4           (sum_s4[lane]),
         .sum_negative_s4  (sum_negative_s4[lane]),
         .power_s4         (power_s4[lane]),
@@ -243,9 +243,9 @@ module bdl_stats
         .sens_s4          (sens_s4[lane]),
         .ovr_count_s4     (ovr_count_s4[lane]),
         .sat_s4           (sat_s4[lane]),
-        .oob_term_valid_s8(oob_term_valid_s8[lane]),
-        .oob_term_load_s8 (oob_term_load_s8),
-        .oob_term_add_s8  (oob_term_add_s8),
+        .oob_term_valid_s7(oob_term_valid_s7[lane]),
+        .oob_term_load_s7 (oob_term_load_s7),
+        .oob_term_add_s7  (oob_term_add_s7),
         .oob_b_term_s8    (oob_b_term_s8[lane/OOB_SLICE_LANES]),
         .oob_c_term_s8    (oob_c_term_s8[lane/OOB_SLICE_LANES]),
         .oob_b_s9         (oob_b_s9[lane]),
@@ -272,8 +272,8 @@ module bdl_stats
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       window_end_s4 <= 1'b0;
-    end else if (ctrl_s3.valid || window_end_s4) begin
-      window_end_s4 <= ctrl_s3.valid && ctrl_s3.last;
+    end else if (term_last_s3 || window_end_s4) begin
+      window_end_s4 <= term_last_s3;
     end
   end
 

@@ -7,9 +7,9 @@ module bdl_stats_acc
 ) (
     input  logic             clk,
     input  logic             rst_n,
-    input  logic             term_valid_s3,
-    input  logic             term_load_s3,       // first term of a window
-    input  logic             term_add_s3,        // term belongs to the open window
+    input  logic             term_valid_s2,
+    input  logic             term_load_s2,       // first term of a window
+    input  logic             term_add_s2,        // term belongs to the open window
     input  logic [LOW_W-1:0] term_a_s3,
     input  logic [LOW_W-1:0] term_b_s3,
     input  logic             term_neg_s3,        // term is negative, its high part is all ones
@@ -19,6 +19,26 @@ module bdl_stats_acc
 );
 
   localparam int HIGH_W = ACC_W - LOW_W + (SIGNED_TERM ? 1 : 0);
+
+  // WINDOW CONTROLS
+  // Every accumulator keeps its own copy of the controls, so that the load,
+  // which reaches the carry chain of the low word, drives one accumulator
+  // instead of a whole bank.
+  logic term_valid_s3;
+  logic term_load_s3;
+  logic term_add_s3;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      term_valid_s3 <= 1'b0;
+      term_load_s3  <= 1'b0;
+      term_add_s3   <= 1'b0;
+    end else if (term_valid_s2 || term_valid_s3) begin
+      term_valid_s3 <= term_valid_s2;
+      term_load_s3  <= term_load_s2;
+      term_add_s3   <= term_add_s2;
+    end
+  end
 
   // STATE
   logic [LOW_W-1:0] low_s4;

@@ -13,9 +13,8 @@ module bdl_stats_lane
     input  sample_t                           sample_next_s1,     // y[n+1]
     input  logic                              ovr_s1,
     input  logic                              term_valid_s2,
-    input  logic                              term_valid_s3,
-    input  logic                              term_load_s3,
-    input  logic                              term_add_s3,
+    input  logic                              term_load_s2,
+    input  logic                              term_add_s2,
     output logic        [          ACC_W-1:0] sum_s4,
     output logic                              sum_negative_s4,
     output logic        [          ACC_W-1:0] power_s4,
@@ -23,9 +22,9 @@ module bdl_stats_lane
     output logic        [          ACC_W-1:0] sens_s4,
     output logic        [      OVR_CNT_W-1:0] ovr_count_s4,
     output logic        [   SAT_SENS:SAT_SUM] sat_s4,
-    input  logic                              oob_term_valid_s8,
-    input  logic                              oob_term_load_s8,
-    input  logic                              oob_term_add_s8,
+    input  logic                              oob_term_valid_s7,
+    input  logic                              oob_term_load_s7,
+    input  logic                              oob_term_add_s7,
     input  logic signed [   OOB_B_TERM_W-1:0] oob_b_term_s8,      // r[n] y[n]
     input  logic signed [   OOB_C_TERM_W-1:0] oob_c_term_s8,      // r[n] d[n]
     output logic        [          ACC_W-1:0] oob_b_s9,
@@ -134,9 +133,9 @@ module bdl_stats_lane
   ) u_sum (
       .clk               (clk),
       .rst_n             (rst_n),
-      .term_valid_s3     (term_valid_s3),
-      .term_load_s3      (term_load_s3),
-      .term_add_s3       (term_add_s3),
+      .term_valid_s2     (term_valid_s2),
+      .term_load_s2      (term_load_s2),
+      .term_add_s2       (term_add_s2),
       .term_a_s3         (SQUARE_W'(sample_s3)),
       .term_b_s3         ('0),
       .term_neg_s3       (sample_s3[SAMPLE_W-1]),
@@ -151,9 +150,9 @@ module bdl_stats_lane
   ) u_power (
       .clk               (clk),
       .rst_n             (rst_n),
-      .term_valid_s3     (term_valid_s3),
-      .term_load_s3      (term_load_s3),
-      .term_add_s3       (term_add_s3),
+      .term_valid_s2     (term_valid_s2),
+      .term_load_s2      (term_load_s2),
+      .term_add_s2       (term_add_s2),
       .term_a_s3         (power_square_s3.outer),
       .term_b_s3         (power_middle_s3),
       .term_neg_s3       (1'b0),
@@ -168,9 +167,9 @@ module bdl_stats_lane
   ) u_msd (
       .clk               (clk),
       .rst_n             (rst_n),
-      .term_valid_s3     (term_valid_s3),
-      .term_load_s3      (term_load_s3),
-      .term_add_s3       (term_add_s3),
+      .term_valid_s2     (term_valid_s2),
+      .term_load_s2      (term_load_s2),
+      .term_add_s2       (term_add_s2),
       .term_a_s3         (msd_square_s3.outer),
       .term_b_s3         (msd_middle_s3),
       .term_neg_s3       (1'b0),
@@ -185,9 +184,9 @@ module bdl_stats_lane
   ) u_sens (
       .clk               (clk),
       .rst_n             (rst_n),
-      .term_valid_s3     (term_valid_s3),
-      .term_load_s3      (term_load_s3),
-      .term_add_s3       (term_add_s3),
+      .term_valid_s2     (term_valid_s2),
+      .term_load_s2      (term_load_s2),
+      .term_add_s2       (term_add_s2),
       .term_a_s3         (sens_square_s3.outer),
       .term_b_s3         (sens_middle_s3),
       .term_neg_s3       (1'b0),
@@ -199,8 +198,25 @@ module bdl_stats_lane
   assign sum_negative_s4 = negative_s4[SAT_SUM];
 
   // OVERRANGE COUNT
-  // The load selects after the increment, because term_load_s3 fans out to
-  // every accumulator of all sixteen lanes and arrives late.
+  // The lane keeps its own copy of the window controls, which would
+  // otherwise fan out to all sixteen lanes, and the load selects after the
+  // increment.
+  logic term_valid_s3;
+  logic term_load_s3;
+  logic term_add_s3;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      term_valid_s3 <= 1'b0;
+      term_load_s3  <= 1'b0;
+      term_add_s3   <= 1'b0;
+    end else if (term_valid_s2 || term_valid_s3) begin
+      term_valid_s3 <= term_valid_s2;
+      term_load_s3  <= term_load_s2;
+      term_add_s3   <= term_add_s2;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (term_valid_s3 && (term_load_s3 || term_add_s3)) begin
       ovr_count_s4 <= term_load_s3 ? OVR_CNT_W'(ovr_s3) : ovr_count_s4 + OVR_CNT_W'(ovr_s3);
@@ -215,9 +231,9 @@ module bdl_stats_lane
     ) u_oob_b (
         .clk               (clk),
         .rst_n             (rst_n),
-        .term_valid_s3     (oob_term_valid_s8),
-        .term_load_s3      (oob_term_load_s8),
-        .term_add_s3       (oob_term_add_s8),
+        .term_valid_s2     (oob_term_valid_s7),
+        .term_load_s2      (oob_term_load_s7),
+        .term_add_s2       (oob_term_add_s7),
         .term_a_s3         (oob_b_term_s8),
         .term_b_s3         ('0),
         .term_neg_s3       (oob_b_term_s8[OOB_B_TERM_W-1]),
@@ -232,9 +248,9 @@ module bdl_stats_lane
     ) u_oob_c (
         .clk               (clk),
         .rst_n             (rst_n),
-        .term_valid_s3     (oob_term_valid_s8),
-        .term_load_s3      (oob_term_load_s8),
-        .term_add_s3       (oob_term_add_s8),
+        .term_valid_s2     (oob_term_valid_s7),
+        .term_load_s2      (oob_term_load_s7),
+        .term_add_s2       (oob_term_add_s7),
         .term_a_s3         (oob_c_term_s8),
         .term_b_s3         ('0),
         .term_neg_s3       (oob_c_term_s8[OOB_C_TERM_W-1]),
@@ -247,7 +263,7 @@ module bdl_stats_lane
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused_oob;
     assign unused_oob = ^{
-      oob_term_valid_s8, oob_term_load_s8, oob_term_add_s8, oob_b_term_s8, oob_c_term_s8
+      oob_term_valid_s7, oob_term_load_s7, oob_term_add_s7, oob_b_term_s8, oob_c_term_s8
     };
     /* verilator lint_on UNUSEDSIGNAL */
 

@@ -15,9 +15,9 @@ module bdl_stats_oob
     input logic term_load_s2,
     input logic term_add_s2,
     input logic term_last_s2,
-    output logic [LANES-1:0] oob_term_valid_s8,
-    output logic oob_term_load_s8,
-    output logic oob_term_add_s8,
+    output logic [LANES-1:0] oob_term_valid_s7,
+    output logic oob_term_load_s7,
+    output logic oob_term_add_s7,
     output logic signed [OOB_SLICES-1:0][OOB_B_TERM_W-1:0] oob_b_term_s8,
     output logic signed [OOB_SLICES-1:0][OOB_C_TERM_W-1:0] oob_c_term_s8,
     output logic oob_window_end_s9
@@ -162,7 +162,7 @@ module bdl_stats_oob
   // not be the window's first beat.
   logic first_pending;
   logic first_count_s2;
-  slot_ctrl_t [8:3] slot;
+  slot_ctrl_t [7:3] slot;
 
   assign first_count_s2 = term_load_s2 || first_pending;
 
@@ -188,7 +188,7 @@ module bdl_stats_oob
     end
   end
 
-  for (genvar stage = 4; stage <= 8; stage++) begin : g_slot
+  for (genvar stage = 4; stage <= 7; stage++) begin : g_slot
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         slot[stage] <= '0;
@@ -200,12 +200,12 @@ module bdl_stats_oob
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      oob_term_valid_s8[lane] = slot[8].valid && slot[8].phase == PHASE_W'(lane % OOB_SLICE_LANES);
+      oob_term_valid_s7[lane] = slot[7].valid && slot[7].phase == PHASE_W'(lane % OOB_SLICE_LANES);
     end
   end
 
-  assign oob_term_load_s8 = slot[8].load;
-  assign oob_term_add_s8  = slot[8].add;
+  assign oob_term_load_s7 = slot[7].load;
+  assign oob_term_add_s7  = slot[7].add;
 
   // SLICES
   for (genvar slice = 0; slice < OOB_SLICES; slice++) begin : g_slice

@@ -20,9 +20,9 @@ module bdl_stats_chk
     input logic            [ ACC_W-1:0]                      stats_regs_rd_data,
     input logic                                              stats_loop_window_done,
     input logic                                              stats_regs_acc_sat,
-    input logic                                              term_valid_s3,
-    input logic                                              term_load_s3,
-    input logic                                              term_add_s3,
+    input logic                                              term_valid_s2,
+    input logic                                              term_load_s2,
+    input logic                                              term_add_s2,
     input logic            [ LANES-1:0][          ACC_W-1:0] sum_s4,
     input logic            [ LANES-1:0]                      sum_negative_s4,
     input logic            [ LANES-1:0][          ACC_W-1:0] power_s4,
@@ -30,9 +30,9 @@ module bdl_stats_chk
     input logic            [ LANES-1:0][          ACC_W-1:0] sens_s4,
     input logic            [ LANES-1:0][      OVR_CNT_W-1:0] ovr_count_s4,
     input logic            [ LANES-1:0][   SAT_SENS:SAT_SUM] sat_s4,
-    input logic            [ LANES-1:0]                      oob_term_valid_s8,
-    input logic                                              oob_term_load_s8,
-    input logic                                              oob_term_add_s8,
+    input logic            [ LANES-1:0]                      oob_term_valid_s7,
+    input logic                                              oob_term_load_s7,
+    input logic                                              oob_term_add_s7,
     input logic            [ LANES-1:0][          ACC_W-1:0] oob_b_s9,
     input logic            [ LANES-1:0][          ACC_W-1:0] oob_c_s9,
     input logic            [ LANES-1:0][SAT_OOB_C:SAT_OOB_B] oob_sat_s9,
@@ -193,6 +193,32 @@ module bdl_stats_chk
       sat_all[lane] = '0;
       sat_all[lane][SAT_SENS:SAT_SUM] = sat_s4[lane];
       sat_all[lane][SAT_OOB_C:SAT_OOB_B] = oob_sat_s9[lane];
+    end
+  end
+
+  // Stage 3 and 8 controls as the accumulators register them
+  logic term_valid_s3;
+  logic term_load_s3;
+  logic term_add_s3;
+  logic [LANES-1:0] oob_term_valid_s8;
+  logic oob_term_load_s8;
+  logic oob_term_add_s8;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      term_valid_s3     <= 1'b0;
+      term_load_s3      <= 1'b0;
+      term_add_s3       <= 1'b0;
+      oob_term_valid_s8 <= '0;
+      oob_term_load_s8  <= 1'b0;
+      oob_term_add_s8   <= 1'b0;
+    end else begin
+      term_valid_s3     <= term_valid_s2;
+      term_load_s3      <= term_load_s2;
+      term_add_s3       <= term_add_s2;
+      oob_term_valid_s8 <= oob_term_valid_s7;
+      oob_term_load_s8  <= oob_term_load_s7;
+      oob_term_add_s8   <= oob_term_add_s7;
     end
   end
 

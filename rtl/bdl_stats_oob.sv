@@ -41,6 +41,11 @@ module bdl_stats_oob
     logic [PHASE_W-1:0] phase;
   } slot_ctrl_t;
 
+  // The taps must stay within the line, and the slices share the lanes evenly
+  if (OOB_HALF > SIDE_BEATS * LANES || LANES % OOB_SLICE_LANES != 0) begin : g_unsupported
+    $error("residual filter span or decimation not supported by the sample line");
+  end
+
   // BEAT SELECTION
   // Beats are counted from the first beat of every window, and the count
   // runs on outside windows.
@@ -226,8 +231,8 @@ module bdl_stats_oob
   end
 
   // WINDOW END
-  // The last beat of a window may itself be selected, so the end waits for
-  // all its lanes to pass the slices and the accumulators.
+  // The end waits as if the last beat of the window were counted, so that
+  // every lane of the last counted beat is in the accumulators.
   logic [END_DELAY-1:0] window_end;
 
   always_ff @(posedge clk or negedge rst_n) begin

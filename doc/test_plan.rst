@@ -92,6 +92,9 @@ Tests in the suite
    * - ``trim_settle`` (trim-only)
      - a stationary tone with every lane between two codes, where each code
        settles on the nearer one and then stays
+   * - ``trim_events`` (trim-only)
+     - a committed DTC code walks back one code an update, and calibration
+       restart keeps every code and strobes nothing
    * - ``handover_drift``
      - handovers on a 3.2 GHz tone under skew drift, each with q Q + c held
        and no output step
@@ -173,9 +176,10 @@ lanes near a threshold hand over back and forth on most updates.
    * - ``commit_skew_far``
      - reset values
      - ``far_handovers``, ``q_commit_jump_lsb``
-   * - ``trim_settle``
+   * - ``trim_settle``, ``trim_events``
      - reset values, GAIN_EN clear
-     - ``last_move_window``, ``worst_against_lane0_fs``, ``held_windows``
+     - ``last_move_window``, ``worst_against_lane0_fs``, ``held_windows``,
+       ``commit_return_updates``, ``restart_strobes``
 
 A spur above its analytic bound fails the test, and so does a spur above
 -78 dBFS in ``spur_sweep_skew``.
@@ -248,9 +252,35 @@ within half a step of lane 0, and over the next 40 updates no code may move
 and no DTC may be strobed. ``skew_bowed`` needs every lane within one step
 of lane 0.
 
-``skew_converge`` and ``spur_sweep_skew`` run on trim-only as well and
-print their figures. Their 10 fs and -78 dBFS targets are expected to miss,
-and the misses are listed in ``dv/known_failures.txt`` with the figures.
+``trim_events`` starts as ``trim_settle`` and then commits lane 5 three
+codes below its settled code. The lane must reach its code again on the
+third update, moving one code an update, may pass it by one code before
+the sign reverses, and must then hold for 8 updates. A calibration restart
+must strobe nothing within its 1024 cycles. The restart returns every lane
+to seek, so each lane may step once toward the other code of its bracket
+and back (30 strobes on seed 1), and the codes must be the settled ones 8
+updates later and hold for 8 more.
+
+``skew_converge`` and ``spur_sweep_skew`` run on trim-only as well, against
+the same targets. The 10 fs target is expected to miss, and the miss is
+listed in ``dv/known_failures.txt`` with its figure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - run (``make test``, seed 1)
+     - corrector
+     - trim-only
+   * - ``skew_converge``, 240 windows
+     - 0.90 fs rms (0.74 on seed 3)
+     - 15.1 fs rms
+   * - ``spur_sweep_skew``, worst spur
+     - -98.8 dBFS, residual 0.86 fs rms
+     - -81.2 dBFS, residual 12.3 fs rms
+   * - ``skew_bowed``, 120 windows
+     - 1.08 fs rms
+     - 24.4 fs worst against lane 0
 The latency of 6 cycles after every reset and realignment is covered by
 ``passthrough``.
 

@@ -1021,6 +1021,27 @@ void test_trim_limits() {
   expect_eq(off.read(act_reg(9, 3)), 0, name + " TRIM_EN clear, lane 9 held");
 }
 
+// A commit armed after window 0 drops its update, so trim-only takes no
+// decision for it. The first step comes with the next update and is one code.
+void test_trim_dropped() {
+  Bench bench(true);
+  const std::string name = "trim-only dropped update";
+  alternating_source(bench, split_amplitude());
+  const uint64_t shift = gain_off(bench, 0);
+  bench.run_to(5200 + shift);
+  const uint64_t land = commit_now(bench, 0);
+  expect_eq(bench.read(kCounter + 4 * 7), 1, name + " UPDATE_DROPPED counter");
+  bench.run_past(land + 2);
+  for (uint64_t t = 2; t <= land + 2; ++t) {
+    expect_eq(bench.dtc(t).update, 0, name + " no strobe on " + std::to_string(t));
+  }
+  const uint64_t next = next_update(bench, land);
+  bench.run_past(next + 2);
+  expect_eq(bench.dtc(next).update, 0xFFFE, name + " first strobe");
+  expect_eq(bench.dtc(next).code[3], -1, name + " lane 3 one code down");
+  expect_eq(bench.dtc(next).code[12], 1, name + " lane 12 one code up");
+}
+
 // Lane 8 starts at q = -20 and c = 32000 (T = 1800) with TRIM_EN clear. It
 // steps to 5896 and lanes 1 to 7 to -4096, the midrange 900 comes off, and
 // lane 8 wants c = 4996 + 30200, which clamps.
@@ -1046,6 +1067,29 @@ void test_skew_clamp_limit() {
   for (uint64_t t = restart; t <= land; ++t) {
     expect_eq(bench.dtc(t).update, 0, name + " no strobe on " + std::to_string(t));
   }
+}
+
+// A start exponent of 31 with lanes 1 to 7 at T = -32768 and 8 to 15 at
+// 20000 (TRIM_EN clear). The steps saturate both groups at 32 bits, so the
+// midrange is -1 integrator LSB and lane 0 keeps c = 0. Without the
+// saturation the midrange would be -6384 and lane 0 would move.
+void test_skew_saturation() {
+  Bench bench(false);
+  const std::string name = "skew integrator saturation";
+  alternating_source(bench, split_amplitude());
+  bench.write(kCalCtrl, 0x0C05);
+  bench.write(0x094, 0x0C1F);
+  for (int k = 1; k < 16; ++k) bench.write(skew_reg(k), (k < 8 ? -32768 : 20000) & 0xFFFFF);
+  const uint64_t restart = commit_now(bench, 0) + 1;
+  bench.run_to(restart + 10);
+  bench.write(kStatus, ~0u);
+  expect_eq(bench.read(act_reg(9, 2)), 20000, name + " ACT_SKEW lane 9 after commit");
+
+  bench.run_to(restart + 5059 + 2);
+  expect_eq(bench.read(act_reg(0, 3)), trim_word(0, 0), name + " lane 0 keeps c = 0");
+  expect_eq(bench.read(act_reg(3, 3)), trim_word(0, -32768), name + " lane 3 at the low clamp");
+  expect_eq(bench.read(act_reg(12, 3)), trim_word(0, 32767), name + " lane 12 at the high clamp");
+  expect_eq(bench.read(kStatus) & 0x2u, 0x2u, name + " INT_LIMIT");
 }
 
 // Lane 5 is committed to T = 2000 at code 0 on a constant input, so the loop
@@ -1148,7 +1192,9 @@ int main() {
   test_skew_recentre();
   test_trim_bracket();
   test_trim_limits();
+  test_trim_dropped();
   test_skew_clamp_limit();
+  test_skew_saturation();
   test_skew_filter();
   test_skew_clamp();
 

@@ -35,7 +35,7 @@ module bdl_egress
       side_q <= '0;
       tuser_ovr_q <= '0;
       own_ovr_q <= '0;
-    end else if (1'b1) begin
+    end else begin
       valid_q <= skewfir_egress_valid;
       side_q <= skewfir_egress_valid ? skewfir_egress_side : '0;
       tuser_ovr_q <= skewfir_egress_valid ? skewfir_egress_beat.ovr : '0;

@@ -13,7 +13,7 @@ module bdl_reset_sync (
     if (!rst_async_n) begin
       meta_n <= 1'b0;
       rst_sync_n <= 1'b0;
-    end else if (1'b1) begin
+    end else begin
       meta_n <= 1'b1;
       rst_sync_n <= meta_n;
     end

@@ -1,6 +1,7 @@
 bdl_pkg.sv
 bdl_reset_sync.sv
 bdl_timebase.sv
+bdl_front_lane.sv
 bdl_front.sv
 bdl_skewfir.sv
 bdl_egress.sv

@@ -20,18 +20,14 @@ module bdl_front_chk
     input logic      [LANES-1:0]             front_loop_ofs_pending,
     input logic      [LANES-1:0]             front_loop_gain_pending,
 
-    input logic      [LANES-1:0][ OFS_W-1:0] ofs_pending_value,
-    input logic      [LANES-1:0][GAIN_W-1:0] gain_pending_value,
-    input logic      [LANES-1:0]             ofs_take,
-    input logic      [LANES-1:0]             gain_take,
-    input logic      [LANES-1:0][ OFS_W-1:0] ofs_use,
-    input logic      [LANES-1:0][GAIN_W-1:0] gain_use,
-    input logic                              valid_s2,
-    input logic                              valid_s3,
-    input logic                              valid_s4,
-    input bdl_side_t                         side_s2,
-    input bdl_side_t                         side_s3,
-    input bdl_side_t                         side_s4
+    input logic                  valid_s2,
+    input logic                  valid_s3,
+    input logic                  valid_s4,
+    input bdl_side_t             side_s2,
+    input bdl_side_t             side_s3,
+    input bdl_side_t             side_s4,
+    input logic      [LANES-1:0] ofs_event_s1,
+    input logic      [LANES-1:0] gain_event_s2
 );
 
   // Input beat and the coefficients it used, carried beside the pipeline
@@ -48,6 +44,18 @@ module bdl_front_chk
   logic [LANES-1:0] ofs_write_s2;  // written on the cycle before
   logic [LANES-1:0] gain_write_s2;
   logic [LANES-1:0] gain_write_s3;
+
+  // Coefficient protocol as seen from the ports
+  logic [LANES-1:0] model_ofs_pending;
+  logic [LANES-1:0] model_gain_pending;
+  logic [LANES-1:0][OFS_W-1:0] model_ofs_value;
+  logic [LANES-1:0][GAIN_W-1:0] model_gain_value;
+  logic [LANES-1:0][OFS_W-1:0] model_ofs_active;
+  logic [LANES-1:0][GAIN_W-1:0] model_gain_active;
+  logic [LANES-1:0] model_ofs_take;
+  logic [LANES-1:0] model_gain_take;
+  logic [LANES-1:0][OFS_W-1:0] model_ofs_use;
+  logic [LANES-1:0][GAIN_W-1:0] model_gain_use;
 
   default clocking @(posedge clk);
   endclocking
@@ -68,6 +76,43 @@ module bdl_front_chk
     return {1'b0, SAMPLE_W'(sum)};
   endfunction
 
+  // REFERENCE COEFFICIENTS
+  // Offsets land with the stage-1 beat and gains with the stage-2 beat.
+  always_comb begin
+    for (int k = 0; k < LANES; k++) begin
+      model_ofs_take[k] = model_ofs_pending[k] && tb_front_valid_s1 &&
+          (tb_front_side_s1.upd_land || tb_front_side_s1.commit_mask[k]);
+      model_gain_take[k] = model_gain_pending[k] && shadow[2].valid &&
+          (shadow[2].side.upd_land || shadow[2].side.commit_mask[k]);
+      model_ofs_use[k] = model_ofs_take[k] ? model_ofs_value[k] : model_ofs_active[k];
+      model_gain_use[k] = model_gain_take[k] ? model_gain_value[k] : model_gain_active[k];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_ofs_pending <= '0;
+      model_gain_pending <= '0;
+      model_ofs_value <= '0;
+      model_gain_value <= '0;
+      model_ofs_active <= '0;
+      model_gain_active <= '0;
+    end else begin
+      for (int k = 0; k < LANES; k++) begin
+        if (loop_front_ofs_wr[k]) model_ofs_value[k] <= loop_front_ofs_val[k];
+        if (loop_front_gain_wr[k]) model_gain_value[k] <= loop_front_gain_val[k];
+        if (loop_front_ofs_wr[k] || model_ofs_take[k]) begin
+          model_ofs_pending[k] <= loop_front_ofs_wr[k];
+        end
+        if (loop_front_gain_wr[k] || model_gain_take[k]) begin
+          model_gain_pending[k] <= loop_front_gain_wr[k];
+        end
+        if (model_ofs_take[k]) model_ofs_active[k] <= model_ofs_value[k];
+        if (model_gain_take[k]) model_gain_active[k] <= model_gain_value[k];
+      end
+    end
+  end
+
   // SHADOW PIPELINE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -80,9 +125,9 @@ module bdl_front_chk
       shadow[2].side <= tb_front_side_s1;
       shadow[2].ovr <= tb_front_beat_s1.ovr;
       shadow[2].code <= tb_front_beat_s1.code;
-      shadow[2].ofs <= ofs_use;
+      shadow[2].ofs <= model_ofs_use;
       shadow[3] <= shadow[2];
-      shadow[3].gain <= gain_use;
+      shadow[3].gain <= model_gain_use;
       shadow[4] <= shadow[3];
       shadow[5] <= shadow[4];
       ofs_write_s2 <= loop_front_ofs_wr;
@@ -109,12 +154,12 @@ module bdl_front_chk
         side_s2,
         side_s3,
         side_s4,
+        ofs_event_s1,
+        gain_event_s2,
         front_loop_ofs_pending,
         front_loop_gain_pending,
         front_regs_ofs_active,
-        front_regs_gain_active,
-        ofs_pending_value,
-        gain_pending_value
+        front_regs_gain_active
       }
   ));
 
@@ -127,58 +172,25 @@ module bdl_front_chk
     a_gain_write_while_pending :
     assert property (loop_front_gain_wr[k] |-> !front_loop_gain_pending[k]);
 
-    a_ofs_write_loads :
-    assert property (loop_front_ofs_wr[k] |=>
-        front_loop_ofs_pending[k] && ofs_pending_value[k] == $past(
-        loop_front_ofs_val[k]
-    ));
+    a_ofs_pending :
+    assert property (front_loop_ofs_pending[k] == model_ofs_pending[k]);
 
-    a_gain_write_loads :
-    assert property (loop_front_gain_wr[k] |=>
-        front_loop_gain_pending[k] && gain_pending_value[k] == $past(
-        loop_front_gain_val[k]
-    ));
+    a_gain_pending :
+    assert property (front_loop_gain_pending[k] == model_gain_pending[k]);
 
-    a_ofs_event_uses_pending :
-    assert property (tb_front_valid_s1 && front_loop_ofs_pending[k] &&
-        (tb_front_side_s1.upd_land || tb_front_side_s1.commit_mask[k]) |->
-        ofs_use[k] == ofs_pending_value[k]);
+    a_ofs_active :
+    assert property (front_regs_ofs_active[k] == model_ofs_active[k]);
 
-    a_gain_event_uses_pending :
-    assert property (valid_s2 && front_loop_gain_pending[k] &&
-        (side_s2.upd_land || side_s2.commit_mask[k]) |-> gain_use[k] == gain_pending_value[k]);
-
-    a_ofs_take :
-    assert property (ofs_take[k] |=>
-        !front_loop_ofs_pending[k] && front_regs_ofs_active[k] == $past(
-        ofs_pending_value[k]
-    ));
-
-    a_gain_take :
-    assert property (gain_take[k] |=>
-        !front_loop_gain_pending[k] && front_regs_gain_active[k] == $past(
-        gain_pending_value[k]
-    ));
-
-    a_ofs_active_holds :
-    assert property (!ofs_take[k] |=> $stable(front_regs_ofs_active[k]));
-
-    a_gain_active_holds :
-    assert property (!gain_take[k] |=> $stable(front_regs_gain_active[k]));
-
-    a_ofs_pending_holds :
-    assert property (front_loop_ofs_pending[k] && !ofs_take[k] |=> front_loop_ofs_pending[k]);
-
-    a_gain_pending_holds :
-    assert property (front_loop_gain_pending[k] && !gain_take[k] |=> front_loop_gain_pending[k]);
+    a_gain_active :
+    assert property (front_regs_gain_active[k] == model_gain_active[k]);
 
     // A value written less than two cycles before its event beat reached
     // stage 1 would land one beat early.
     a_ofs_write_lead :
-    assert property (ofs_take[k] |-> !ofs_write_s2[k]);
+    assert property (model_ofs_take[k] |-> !ofs_write_s2[k]);
 
     a_gain_write_lead :
-    assert property (gain_take[k] |-> !gain_write_s2[k] && !gain_write_s3[k]);
+    assert property (model_gain_take[k] |-> !gain_write_s2[k] && !gain_write_s3[k]);
 
     // ARITHMETIC, SATURATION AND FLAGS
     a_lane_result :

@@ -6,12 +6,12 @@ SYN_UNIT ?= bdl_top
 SYN_VARIANTS ?= corrector trim_only
 SYN_FILELIST ?=
 
-# Units past 40,000 cells are laid out at reduced size, and bdl_stats is laid
-# out as one bdl_stats_lane. bdl_front and bdl_skewfir have no reduced size
-# yet, so pnr fails after the other units until they get one.
-SYN_PNR_UNITS ?= bdl_reset_sync bdl_timebase bdl_egress bdl_stats_lane bdl_loop \
-	bdl_trim bdl_regs
-SYN_PNR_MISSING ?= bdl_front bdl_skewfir
+# Units past 40,000 cells (bdl_front, bdl_skewfir and bdl_stats) are laid out
+# as one lane module each. Their shared control is timed with the whole unit
+# by make synth.
+SYN_PNR_UNITS ?= bdl_reset_sync bdl_timebase bdl_front_lane bdl_skewfir_lane bdl_egress \
+	bdl_stats_lane bdl_loop bdl_trim bdl_regs
+SYN_PNR_MISSING ?=
 
 syn_filelist = $(abspath $(or $(SYN_FILELIST),rtl/bdl_$(1).f))
 

@@ -77,10 +77,6 @@ module bdl_front
     bdl_front_lane u_lane (
         .clk          (clk),
         .rst_n        (rst_n),
-        .valid_s1     (tb_front_valid_s1),
-        .valid_s2     (valid_s2),
-        .valid_s3     (valid_s3),
-        .valid_s4     (valid_s4),
         .ofs_event_s1 (ofs_event_s1[lane]),
         .gain_event_s2(gain_event_s2[lane]),
         .code_s1      (tb_front_beat_s1.code[lane]),

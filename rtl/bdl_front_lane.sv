@@ -5,10 +5,6 @@ module bdl_front_lane
     input logic clk,
     input logic rst_n,
 
-    input logic valid_s1,
-    input logic valid_s2,
-    input logic valid_s3,
-    input logic valid_s4,
     input logic ofs_event_s1,  // the stage-1 beat lands new offsets on this lane
     input logic gain_event_s2, // the stage-2 beat lands new gains on this lane
 
@@ -96,11 +92,11 @@ module bdl_front_lane
   end
 
   // STAGE 2: OFFSET
+  // The data path never stalls, so data registers load on every cycle and
+  // the valid bits of the unit qualify what they hold.
   always_ff @(posedge clk) begin
-    if (valid_s1) begin
-      ovr_s2 <= ovr_s1;
-      scaled_s2 <= (SCALED_W'(code_s1) <<< SAMPLE_FRAC_W) - SCALED_W'($signed(ofs_use));
-    end
+    ovr_s2 <= ovr_s1;
+    scaled_s2 <= (SCALED_W'(code_s1) <<< SAMPLE_FRAC_W) - SCALED_W'($signed(ofs_use));
   end
 
   // STAGE 3: GAIN PARTIAL PRODUCTS
@@ -108,39 +104,33 @@ module bdl_front_lane
   // the two partial products are summed in stage 4 to keep half of the
   // multiply in each stage.
   always_ff @(posedge clk) begin
-    if (valid_s2) begin
-      ovr_s3 <= ovr_s2;
-      scaled_s3 <= scaled_s2;
-      partial_high_s3 <= PARTIAL_W'(scaled_s2) * gain_high;
-      partial_low_s3 <= PARTIAL_W'(scaled_s2) * gain_low;
-    end
+    ovr_s3 <= ovr_s2;
+    scaled_s3 <= scaled_s2;
+    partial_high_s3 <= PARTIAL_W'(scaled_s2) * gain_high;
+    partial_low_s3 <= PARTIAL_W'(scaled_s2) * gain_low;
   end
 
   // STAGE 4: PRODUCT AND ROUNDING
   always_ff @(posedge clk) begin
-    if (valid_s3) begin
-      ovr_s4 <= ovr_s3;
-      scaled_s4 <= scaled_s3;
-      rounded_s4 <= ROUNDED_W'(((PRODUCT_W'(partial_high_s3) <<< HALF_W) +
-                                PRODUCT_W'(partial_low_s3) + GAIN_ROUND) >>> GAIN_SHIFT);
-    end
+    ovr_s4 <= ovr_s3;
+    scaled_s4 <= scaled_s3;
+    rounded_s4 <= ROUNDED_W'(((PRODUCT_W'(partial_high_s3) <<< HALF_W) +
+                              PRODUCT_W'(partial_low_s3) + GAIN_ROUND) >>> GAIN_SHIFT);
   end
 
   // STAGE 5: GAIN ADD AND SATURATION
   assign sum_s4 = SUM_W'(scaled_s4) + SUM_W'(rounded_s4);
 
   always_ff @(posedge clk) begin
-    if (valid_s4) begin
-      if (sum_s4 > SAMPLE_MAX) begin
-        sample_s5 <= SAMPLE_W'(SAMPLE_MAX);
-        ovr_s5 <= 1'b1;
-      end else if (sum_s4 < SAMPLE_MIN) begin
-        sample_s5 <= SAMPLE_W'(SAMPLE_MIN);
-        ovr_s5 <= 1'b1;
-      end else begin
-        sample_s5 <= SAMPLE_W'(sum_s4);
-        ovr_s5 <= ovr_s4;
-      end
+    if (sum_s4 > SAMPLE_MAX) begin
+      sample_s5 <= SAMPLE_W'(SAMPLE_MAX);
+      ovr_s5 <= 1'b1;
+    end else if (sum_s4 < SAMPLE_MIN) begin
+      sample_s5 <= SAMPLE_W'(SAMPLE_MIN);
+      ovr_s5 <= 1'b1;
+    end else begin
+      sample_s5 <= SAMPLE_W'(sum_s4);
+      ovr_s5 <= ovr_s4;
     end
   end
 

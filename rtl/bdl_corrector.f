@@ -3,6 +3,7 @@ bdl_reset_sync.sv
 bdl_timebase.sv
 bdl_front_lane.sv
 bdl_front.sv
+bdl_skewfir_csa.sv
 bdl_skewfir_lane.sv
 bdl_skewfir.sv
 bdl_egress.sv

@@ -104,7 +104,6 @@ module bdl_skewfir
     bdl_skewfir_lane u_lane (
         .clk            (clk),
         .rst_n          (rst_n),
-        .valid_s        ({valid_s, front_skewfir_valid_s5}),
         .c_event_s12    (c_event_s12[lane]),
         .c_wr           (trim_skewfir_c_wr[lane]),
         .c_val          (trim_skewfir_c_val[lane]),

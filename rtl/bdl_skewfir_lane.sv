@@ -5,8 +5,7 @@ module bdl_skewfir_lane
     input logic clk,
     input logic rst_n,
 
-    input logic [14:5] valid_s,
-    input logic        c_event_s12, // the stage-12 beat lands a new coefficient on this lane
+    input logic c_event_s12,  // the stage-12 beat lands a new coefficient on this lane
 
     input  logic              c_wr,
     input  logic [SKEW_W-1:0] c_val,
@@ -34,13 +33,14 @@ module bdl_skewfir_lane
   localparam int TREE_W = DIFF_W + DIFF_COEF_W + 2;
   localparam int SCALED_D_W = TREE_W - DIFF_SHIFT;
   localparam int DIGITS = DIFF_COEF_W + 1;  // signed digits of a tap
-  localparam int SKEW_HALF_W = SKEW_W / 2;
-  localparam int SKEW_PARTIAL_W = DERIV_W + SKEW_HALF_W + 1;
+  localparam int TAP_INDEX_W = $clog2(DIFF_HALF + 1);
+  localparam int SHIFT_W = $clog2(DIGITS);
   localparam int SKEW_PRODUCT_W = DERIV_W + SKEW_W;
+  localparam int SKEW_ROWS = SKEW_W + 1;  // one per coefficient bit and the bias row
   localparam int CORRECTION_W = SKEW_PRODUCT_W - SKEW_SHIFT + 1;
   localparam int OUT_W = SAMPLE_W + 1;
 
-  localparam logic signed [SKEW_PRODUCT_W-1:0] SKEW_ROUND = SKEW_PRODUCT_W'(1) <<< (SKEW_SHIFT - 1);
+  localparam logic [SKEW_PRODUCT_W-1:0] SKEW_ROUND = SKEW_PRODUCT_W'(1) << (SKEW_SHIFT - 1);
   localparam logic signed [SCALED_D_W-1:0] DERIV_MAX = SCALED_D_W'((1 << (DERIV_W - 1)) - 1);
   localparam logic signed [SCALED_D_W-1:0] DERIV_MIN = -SCALED_D_W'(1 << (DERIV_W - 1));
   localparam logic signed [OUT_W-1:0] SAMPLE_MAX = OUT_W'((1 << (SAMPLE_W - 1)) - 1);
@@ -49,14 +49,14 @@ module bdl_skewfir_lane
   typedef logic signed [DIFF_W-1:0] diff_t;
   typedef logic [TREE_W-1:0] row_t;  // carry-save rows, modulo 2^TREE_W
   typedef logic signed [SCALED_D_W-1:0] scaled_d_t;
-  typedef logic signed [SKEW_PARTIAL_W-1:0] skew_partial_t;
+  typedef logic [SKEW_PRODUCT_W-1:0] product_row_t;  // modulo 2^SKEW_PRODUCT_W
   typedef logic signed [CORRECTION_W-1:0] correction_t;
   typedef logic signed [OUT_W-1:0] out_t;
 
   // One shifted difference per nonzero digit of a tap
   typedef struct packed {
-    logic [2:0] tap;
-    logic [4:0] shift;
+    logic [TAP_INDEX_W-1:0] tap;
+    logic [SHIFT_W-1:0] shift;
     logic negative;
   } term_t;
 
@@ -98,8 +98,8 @@ module bdl_skewfir_lane
       minus = tap_digits(DIFF_TAP[i], 1'b1);
       for (int position = 0; position < DIGITS; position++) begin
         if (plus[position] || minus[position]) begin
-          terms[row].tap = 3'(i);
-          terms[row].shift = 5'(position);
+          terms[row].tap = TAP_INDEX_W'(i);
+          terms[row].shift = SHIFT_W'(position);
           terms[row].negative = minus[position];
           row++;
         end
@@ -110,47 +110,32 @@ module bdl_skewfir_lane
 
   localparam term_t [TERMS-1:0] TERM = list_terms();
 
-  // A negative term enters as its complement, so its +1 goes into the bias
-  // row together with the rounding constant of d.
+  // Every term enters as its difference with the sign bit inverted, which
+  // adds 2^16 and needs no sign extension, and the bias row takes the 2^16
+  // back. A negative term enters as the complement of the difference, so
+  // the bias row also takes its missing +1.
   function automatic row_t filter_bias();
     row_t bias;
     bias = row_t'(1) << (DIFF_SHIFT - 1);
     for (int t = 0; t < TERMS; t++) begin
-      if (TERM[t].negative) bias += row_t'(1);
+      bias -= row_t'(1) << (int'(TERM[t].shift) + DIFF_W - 1);
+      if (TERM[t].negative) bias += row_t'(1) << TERM[t].shift;
     end
     return bias;
   endfunction
 
   localparam row_t BIAS = filter_bias();
 
-  // CARRY-SAVE TREE SHAPE
-  // Every level turns each group of three rows into two, and the rows
-  // left over pass through. Rows of all levels sit in one flat array.
-  localparam int ROWS = TERMS + 1;
-
-  function automatic int level_rows(int level);
-    int rows;
-    rows = ROWS;
-    for (int step = 0; step < level; step++) rows -= rows / 3;
-    return rows;
+  function automatic product_row_t skew_bias();
+    product_row_t bias;
+    bias = SKEW_ROUND;
+    for (int j = 0; j < SKEW_W; j++) bias -= product_row_t'(1) << (j + DERIV_W - 1);
+    return bias;
   endfunction
 
-  function automatic int count_levels();
-    int level;
-    level = 0;
-    while (level_rows(level) > 2) level++;
-    return level;
-  endfunction
+  localparam product_row_t SKEW_BIAS = skew_bias();
 
-  function automatic int level_base(int level);
-    int base;
-    base = 0;
-    for (int step = 0; step < level; step++) base += level_rows(step);
-    return base;
-  endfunction
-
-  localparam int LEVELS = count_levels();
-  localparam int TREE_ROWS = level_base(LEVELS) + 2;
+  localparam int ROWS = TERMS + 1;  // with the bias row
 
   // SIGNALS
   sample_t [14:6] sample_s;
@@ -159,7 +144,8 @@ module bdl_skewfir_lane
   logic window_any_ovr;
 
   diff_t [DIFF_HALF:1] diff_s7;
-  row_t [TREE_ROWS-1:0] tree_row;
+  row_t [ROWS-1:0] tree_row;
+  row_t [1:0] sum_row;
   row_t [1:0] sum_row_s8;
   scaled_d_t scaled_d_s9;
   deriv_t [12:10] deriv_s;
@@ -169,33 +155,30 @@ module bdl_skewfir_lane
   logic [SKEW_W-1:0] c_active;
   logic c_take;  // pending coefficient lands on the stage-12 beat
   logic [SKEW_W-1:0] c_use;
-  skew_partial_t c_high;
-  skew_partial_t c_low;
+  logic deriv_top;
+  logic [DERIV_W-2:0] deriv_rest;
+  product_row_t [SKEW_ROWS-1:0] skew_row;
+  product_row_t [1:0] skew_sum_row;
 
   deriv_t deriv_s13;
   deriv_t deriv_s14;
   logic deriv_sat_s13;
   logic deriv_sat_s14;
-  skew_partial_t skew_high_s13;
-  skew_partial_t skew_low_s13;
+  product_row_t [1:0] skew_sum_row_s13;
   correction_t correction_s14;
   out_t out_s14;
 
   // SAMPLE DELAY
+  // The data path never stalls, so data registers load on every cycle and
+  // the valid bits of the unit qualify what they hold.
   always_ff @(posedge clk) begin
-    if (valid_s[5]) begin
-      sample_s[6]  <= sample_s5;
-      own_ovr_s[6] <= ovr_s5;
-    end
+    sample_s[6]  <= sample_s5;
+    own_ovr_s[6] <= ovr_s5;
     for (int stage = 7; stage <= 14; stage++) begin
-      if (valid_s[stage-1]) begin
-        sample_s[stage]  <= sample_s[stage-1];
-        own_ovr_s[stage] <= own_ovr_s[stage-1];
-      end
+      sample_s[stage]  <= sample_s[stage-1];
+      own_ovr_s[stage] <= own_ovr_s[stage-1];
     end
-    for (int stage = 8; stage <= 14; stage++) begin
-      if (valid_s[stage-1]) window_ovr_s[stage] <= window_ovr_s[stage-1];
-    end
+    for (int stage = 8; stage <= 14; stage++) window_ovr_s[stage] <= window_ovr_s[stage-1];
   end
 
   assign sample_s6 = sample_s[6];
@@ -207,71 +190,56 @@ module bdl_skewfir_lane
   assign window_any_ovr = own_ovr_s[6] || (|next_ovr_s6) || (|prior_ovr_s6);
 
   always_ff @(posedge clk) begin
-    if (valid_s[6]) begin
-      window_ovr_s[7] <= window_any_ovr;
-      for (int i = 1; i <= DIFF_HALF; i++) begin
-        diff_s7[i] <= DIFF_W'(next_sample_s6[i]) - DIFF_W'(prior_sample_s6[i]);
-      end
+    window_ovr_s[7] <= window_any_ovr;
+    for (int i = 1; i <= DIFF_HALF; i++) begin
+      diff_s7[i] <= DIFF_W'(next_sample_s6[i]) - DIFF_W'(prior_sample_s6[i]);
     end
   end
 
   // STAGE 8: TAP TERMS AND CARRY-SAVE TREE
   for (genvar t = 0; t < TERMS; t++) begin : g_term
     localparam term_t TERM_T = TERM[t];
+    localparam int TAP = int'(TERM_T.tap);
     if (TERM_T.negative) begin : g_minus
-      assign tree_row[t] = ~(TREE_W'(diff_s7[TERM_T.tap]) << TERM_T.shift);
+      assign tree_row[t] = row_t'({diff_s7[TAP][DIFF_W-1], ~diff_s7[TAP][DIFF_W-2:0]}) <<
+          TERM_T.shift;
     end else begin : g_plus
-      assign tree_row[t] = TREE_W'(diff_s7[TERM_T.tap]) << TERM_T.shift;
+      assign tree_row[t] = row_t'({~diff_s7[TAP][DIFF_W-1], diff_s7[TAP][DIFF_W-2:0]}) <<
+          TERM_T.shift;
     end
   end
 
   assign tree_row[TERMS] = BIAS;
 
-  for (genvar level = 0; level < LEVELS; level++) begin : g_level
-    localparam int IN_BASE = level_base(level);
-    localparam int OUT_BASE = level_base(level + 1);
-    localparam int IN_ROWS = level_rows(level);
-    localparam int GROUPS = IN_ROWS / 3;
-
-    for (genvar group = 0; group < GROUPS; group++) begin : g_group
-      row_t first;
-      row_t second;
-      row_t third;
-      assign first = tree_row[IN_BASE+3*group];
-      assign second = tree_row[IN_BASE+3*group+1];
-      assign third = tree_row[IN_BASE+3*group+2];
-      assign tree_row[OUT_BASE+2*group] = first ^ second ^ third;
-      assign tree_row[OUT_BASE+2*group+1] = ((first & second) | (first & third) | (second & third)) << 1;
-    end
-
-    for (genvar rest = 3 * GROUPS; rest < IN_ROWS; rest++) begin : g_pass
-      assign tree_row[OUT_BASE+2*GROUPS+rest-3*GROUPS] = tree_row[IN_BASE+rest];
-    end
-  end
+  bdl_skewfir_csa #(
+      .WIDTH(TREE_W),
+      .ROWS (ROWS)
+  ) u_filter_tree (
+      .rows    (tree_row),
+      .sum_rows(sum_row)
+  );
 
   always_ff @(posedge clk) begin
-    if (valid_s[7]) sum_row_s8 <= tree_row[TREE_ROWS-1-:2];
+    sum_row_s8 <= sum_row;
   end
 
   // STAGE 9: CARRY-PROPAGATE ADD
   // The bits below DIFF_SHIFT only feed the carry, so they are dropped here.
   always_ff @(posedge clk) begin
-    if (valid_s[8]) scaled_d_s9 <= SCALED_D_W'((sum_row_s8[0] + sum_row_s8[1]) >> DIFF_SHIFT);
+    scaled_d_s9 <= SCALED_D_W'((sum_row_s8[0] + sum_row_s8[1]) >> DIFF_SHIFT);
   end
 
   // STAGE 10: DERIVATIVE SATURATION
   always_ff @(posedge clk) begin
-    if (valid_s[9]) begin
-      if (scaled_d_s9 > DERIV_MAX) begin
-        deriv_s[10] <= DERIV_W'(DERIV_MAX);
-        deriv_sat_s[10] <= 1'b1;
-      end else if (scaled_d_s9 < DERIV_MIN) begin
-        deriv_s[10] <= DERIV_W'(DERIV_MIN);
-        deriv_sat_s[10] <= 1'b1;
-      end else begin
-        deriv_s[10] <= DERIV_W'(scaled_d_s9);
-        deriv_sat_s[10] <= 1'b0;
-      end
+    if (scaled_d_s9 > DERIV_MAX) begin
+      deriv_s[10] <= DERIV_W'(DERIV_MAX);
+      deriv_sat_s[10] <= 1'b1;
+    end else if (scaled_d_s9 < DERIV_MIN) begin
+      deriv_s[10] <= DERIV_W'(DERIV_MIN);
+      deriv_sat_s[10] <= 1'b1;
+    end else begin
+      deriv_s[10] <= DERIV_W'(scaled_d_s9);
+      deriv_sat_s[10] <= 1'b0;
     end
   end
 
@@ -280,18 +248,14 @@ module bdl_skewfir_lane
   // narrowest point, after saturation, is delayed.
   always_ff @(posedge clk) begin
     for (int stage = 11; stage <= 12; stage++) begin
-      if (valid_s[stage-1]) begin
-        deriv_s[stage] <= deriv_s[stage-1];
-        deriv_sat_s[stage] <= deriv_sat_s[stage-1];
-      end
+      deriv_s[stage] <= deriv_s[stage-1];
+      deriv_sat_s[stage] <= deriv_sat_s[stage-1];
     end
   end
 
   // COEFFICIENT
   assign c_take = c_event_s12 && c_pending;
   assign c_use  = c_take ? c_pending_value : c_active;
-  assign c_high = SKEW_PARTIAL_W'($signed(c_use[SKEW_W-1:SKEW_HALF_W]));
-  assign c_low  = SKEW_PARTIAL_W'(c_use[SKEW_HALF_W-1:0]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -308,43 +272,65 @@ module bdl_skewfir_lane
     if (c_wr) c_pending_value <= c_val;
   end
 
-  // STAGE 13: COEFFICIENT PARTIAL PRODUCTS
-  // The coefficient is split into a signed high byte and an unsigned low
-  // byte, so the multiply spreads over two stages.
-  always_ff @(posedge clk) begin
-    if (valid_s[12]) begin
-      deriv_s13 <= deriv_s[12];
-      deriv_sat_s13 <= deriv_sat_s[12] && (c_use != '0);
-      skew_high_s13 <= SKEW_PARTIAL_W'(deriv_s[12]) * c_high;
-      skew_low_s13 <= SKEW_PARTIAL_W'(deriv_s[12]) * c_low;
+  // STAGE 13: COEFFICIENT PRODUCT IN CARRY-SAVE FORM
+  // Row j holds d << j where bit j of c is set, entered as for the filter
+  // terms with its sign bit inverted, so an empty row holds 2^17 << j and
+  // the bias row takes it back. The sign bit of c weighs -2^15, so its row
+  // takes the complement of d. The bias constants have no bits below 2^17,
+  // so the +1 of that complement takes bit 15 of the bias row.
+  assign deriv_top  = deriv_s[12][DERIV_W-1];
+  assign deriv_rest = deriv_s[12][DERIV_W-2:0];
+
+  always_comb begin
+    logic row_top;
+    logic [DERIV_W-2:0] row_rest;
+    for (int j = 0; j < SKEW_W - 1; j++) begin
+      row_top = !(c_use[j] && deriv_top);
+      row_rest = c_use[j] ? deriv_rest : '0;
+      skew_row[j] = product_row_t'({row_top, row_rest}) << j;
     end
+    row_top = !c_use[SKEW_W-1] || deriv_top;
+    row_rest = c_use[SKEW_W-1] ? ~deriv_rest : '0;
+    skew_row[SKEW_W-1] = product_row_t'({row_top, row_rest}) << (SKEW_W - 1);
+    skew_row[SKEW_W] = SKEW_BIAS | (product_row_t'(c_use[SKEW_W-1]) << (SKEW_W - 1));
+  end
+
+  bdl_skewfir_csa #(
+      .WIDTH(SKEW_PRODUCT_W),
+      .ROWS (SKEW_ROWS)
+  ) u_skew_tree (
+      .rows    (skew_row),
+      .sum_rows(skew_sum_row)
+  );
+
+  always_ff @(posedge clk) begin
+    deriv_s13 <= deriv_s[12];
+    deriv_sat_s13 <= deriv_sat_s[12] && (c_use != '0);
+    skew_sum_row_s13 <= skew_sum_row;
   end
 
   // STAGE 14: CORRECTION
   always_ff @(posedge clk) begin
-    if (valid_s[13]) begin
-      deriv_s14 <= deriv_s13;
-      deriv_sat_s14 <= deriv_sat_s13;
-      correction_s14 <= CORRECTION_W'(((SKEW_PRODUCT_W'(skew_high_s13) <<< SKEW_HALF_W) +
-                                       SKEW_PRODUCT_W'(skew_low_s13) + SKEW_ROUND) >>> SKEW_SHIFT);
-    end
+    deriv_s14 <= deriv_s13;
+    deriv_sat_s14 <= deriv_sat_s13;
+    correction_s14 <= CORRECTION_W'($signed(
+        skew_sum_row_s13[0] + skew_sum_row_s13[1]
+    ) >>> SKEW_SHIFT);
   end
 
   // STAGE 15: SUBTRACT, SATURATE AND FLAG
   assign out_s14 = OUT_W'(sample_s[14]) - OUT_W'(correction_s14);
 
   always_ff @(posedge clk) begin
-    if (valid_s[14]) begin
-      deriv_s15 <= deriv_s14;
-      if (out_s14 > SAMPLE_MAX || out_s14 < SAMPLE_MIN) begin
-        sample_s15 <= out_s14 > SAMPLE_MAX ? SAMPLE_W'(SAMPLE_MAX) : SAMPLE_W'(SAMPLE_MIN);
-        tuser_ovr_s15 <= 1'b1;
-        own_ovr_s15 <= 1'b1;
-      end else begin
-        sample_s15 <= SAMPLE_W'(out_s14);
-        tuser_ovr_s15 <= window_ovr_s[14] || deriv_sat_s14;
-        own_ovr_s15 <= own_ovr_s[14] || deriv_sat_s14;
-      end
+    deriv_s15 <= deriv_s14;
+    if (out_s14 > SAMPLE_MAX || out_s14 < SAMPLE_MIN) begin
+      sample_s15 <= out_s14 > SAMPLE_MAX ? SAMPLE_W'(SAMPLE_MAX) : SAMPLE_W'(SAMPLE_MIN);
+      tuser_ovr_s15 <= 1'b1;
+      own_ovr_s15 <= 1'b1;
+    end else begin
+      sample_s15 <= SAMPLE_W'(out_s14);
+      tuser_ovr_s15 <= window_ovr_s[14] || deriv_sat_s14;
+      own_ovr_s15 <= own_ovr_s[14] || deriv_sat_s14;
     end
   end
 

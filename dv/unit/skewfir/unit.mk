@@ -1,7 +1,7 @@
 BUILD ?= build
 UNIT_SKEWFIR_DIR := $(BUILD)/unit/skewfir
 UNIT_SKEWFIR_JOBS ?= 0
-UNIT_SKEWFIR_SRC := rtl/bdl_pkg.sv rtl/bdl_skewfir_lane.sv rtl/bdl_skewfir.sv dv/checkers/bdl_skewfir_chk.sv
+UNIT_SKEWFIR_SRC := rtl/bdl_pkg.sv rtl/bdl_skewfir_csa.sv rtl/bdl_skewfir_lane.sv rtl/bdl_skewfir.sv dv/checkers/bdl_skewfir_chk.sv
 
 .PHONY: unit-skewfir
 unit-skewfir: $(UNIT_SKEWFIR_DIR)/Vbdl_skewfir

@@ -6,9 +6,9 @@ SYN_UNIT ?= bdl_top
 SYN_VARIANTS ?= corrector trim_only
 SYN_FILELIST ?=
 
-# Units past 40,000 cells (bdl_front, bdl_skewfir and bdl_stats) are laid out
-# as one lane module each. Their shared control is timed with the whole unit
-# by make synth.
+# bdl_front, bdl_skewfir and bdl_stats are laid out as one lane module each,
+# which keeps every layout well below 40,000 cells. Their shared control is
+# timed with the whole unit by make synth.
 SYN_PNR_UNITS ?= bdl_reset_sync bdl_timebase bdl_front_lane bdl_skewfir_lane bdl_egress \
 	bdl_stats_lane bdl_loop bdl_trim bdl_regs
 SYN_PNR_MISSING ?=

@@ -3,7 +3,10 @@ bdl_oob_taps_pkg.sv
 bdl_stats_oob_pkg.sv
 bdl_reset_sync.sv
 bdl_timebase.sv
+bdl_front_lane.sv
 bdl_front.sv
+bdl_skewfir_csa.sv
+bdl_skewfir_lane.sv
 bdl_skewfir.sv
 bdl_egress.sv
 bdl_stats_acc.sv

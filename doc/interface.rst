@@ -927,6 +927,11 @@ arming cycle on, with cyc(c) - (F - 1024) >= 0 (signed), the window schedule
 stops, as defined under Calibration windows. Any update that still lands then
 does so before F.
 
+A firing cycle therefore never meets a handover decision or a handover
+strobe. The last update that can still land after the stop is decided and
+strobed by about F - 1022, and the next decision comes only after the commit
+has landed and the schedule has restarted.
+
 Firing and landing
 ~~~~~~~~~~~~~~~~~~
 

@@ -176,8 +176,10 @@ TB_TEST(mutants_skew_fraction) {
 
 // Lane 0 alone is skewed, so lanes 1 to 15 all step the same way on the
 // first skew update, with a leak, while lane 0 keeps its reset value. The
-// fraction of c from reset then no longer cancels in the re-centering, and
-// with a step of 2^13 a wrong reset fraction moves c of every lane by one.
+// fraction of c from reset then no longer cancels in the re-centering. The
+// step of 2^20 makes c large enough that a change of one LSB moves the
+// rounding of c d on some samples, so a wrong reset fraction shows at the
+// output as well as in ACT_TRIM.
 TB_TEST(mutants_skew_fraction_lane0) {
   quiet_lanes(bench);
   bench.adc.lane[0].skew_fs = 300.0;
@@ -185,16 +187,19 @@ TB_TEST(mutants_skew_fraction_lane0) {
   bench.hardware_reset();
   bench.write(reg::kCalCtrl, 0x0C0F);
   bench.write(reg::kGainStep, (12u << 8) | 12u);
-  bench.write(reg::kSkewStep, (4u << 16) | (13u << 8) | 13u);
+  bench.write(reg::kSkewStep, (4u << 16) | (20u << 8) | 20u);
   bench.write(reg::kSkewGear, 0);
   const CommitTicket ticket = commit_now(bench);
   bench.check(ticket.accepted, "step commit refused");
   finish_commit(bench, ticket);
-  wait_windows(bench, 4);
 
-  const ActiveCoefficients active = read_active(bench);
   int moved = 0;
-  for (int k = 1; k < kLanes; ++k) moved += active.digital[k] != 0 || active.code[k] != 0;
+  for (int window = 0; window < 4; ++window) {
+    wait_windows(bench, 1);
+    const ActiveCoefficients active = read_active(bench);
+    moved = 0;
+    for (int k = 1; k < kLanes; ++k) moved += active.digital[k] != 0 || active.code[k] != 0;
+  }
   bench.figure("lanes_moved", std::to_string(moved));
   bench.check(moved > 0, "no skew coefficient moved");
 }

@@ -4,9 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan, and later by a second reading of the plan. Each
 finding below was worked as a concrete failing case. The table gives the case,
-its severity, the fix, and the test or run that covers it. A test named as
-planned belongs to the skew loop, the trim handover or the snapshot buffer,
-which are not built yet (see the known issues in the README).
+its severity, the fix, and the test or run that covers it. Tests run in
+``make test`` unless ``make test-long`` is named.
 
 First review
 ------------
@@ -34,7 +33,8 @@ First review
      - c is clamped to its range after every update and commit, so T stays
        within q Q plus or minus the digital range
      - ``commit_skew_far``, ``handover_limits`` (lanes driven to +63 and -64
-       with the skews reversing), ``skew_converge`` (acquisition from 2 ps)
+       with the skews reversing), ``skew_converge`` (acquisition from 2 ps),
+       ``skew_large_step`` (start exponent 31)
    * - With lane 0 at +2 % gain and another lane at -2 %, the lane-0
        reference needed 4.08 % of a 3.125 % range
      - serious
@@ -54,8 +54,8 @@ First review
      - serious
      - comparators work on cycle numbers, and an unaligned commit lands on two
        consecutive beats with one event per lane
-     - ``commit_lanes`` (every N mod 16, L_apply of 0, 1 and 127); planned:
-       the formal proof over all lane offsets
+     - ``commit_lanes`` (every N mod 16, L_apply of 0, 1 and 127), ``make
+       formal`` (every lane offset)
    * - A shadow write after firing landed digitally but missed the DTC
      - serious
      - a commit's contents are frozen at the end of the firing cycle, and a
@@ -69,16 +69,19 @@ First review
    * - Trim-only hunted between two codes forever, each toggle a 50 fs step
      - serious
      - the trim-only bracket-and-hold rule
-     - planned: trim-only on a stationary tone between two codes
+     - ``trim_settle`` (codes settle and are not strobed again over 40
+       updates), ``trim_events``
    * - Gain error from variance matching read as about 100 fs of false skew
      - serious
-     - out-of-band mode takes gain and skew from the residual correlations
-     - planned: residual skew on noise with injected gains
+     - out-of-band mode takes gain and skew from the residual correlations.
+       Built, it does not converge either (see the later finding below)
+     - ``oob_residual`` (``make test-long``, misses listed in the README)
    * - Trim-only cannot reach 10 fs rms or -78 dBFS with 50 fs steps
      - serious
      - midrange re-centering keeps the codes in range, and the misses are
        listed with their figures
-     - planned: trim-only residual-skew and spur runs
+     - ``skew_converge`` trim_only (15.1 fs rms, listed),
+       ``spur_sweep_skew`` trim_only (-81.2 dBFS)
    * - Sustained overrange on one lane froze every lane
      - minor
      - lane-local freezing, with the statistics counting each sample's own
@@ -102,7 +105,7 @@ First review
      - minor
      - the filter is designed in the model against the residual-skew target
        before its taps are frozen
-     - planned: the model's residual-skew run on noise
+     - ``make model-study`` and the residual filter study, ``oob_residual``
 
 Findings from verification
 --------------------------
@@ -158,9 +161,10 @@ Second reading
    * - The statistics-mode skew detector misses 10 fs on noise from reset
        defaults
      - serious
-     - planned with the skew loop: out-of-band mode as the corrector's reset
-       default
-     - planned: residual skew on noise from reset defaults without mode writes
+     - out-of-band mode was built for this, but misses the target further
+       than statistics mode, so statistics mode stays the default
+     - ``oob_residual`` seed 3 in statistics mode from reset defaults
+       (``make test-long``, 705 fs rms, listed)
    * - A weak tone at a multiple of 450 MHz passed the mean-spread rule and
        the offset loop cancelled it
      - serious
@@ -170,12 +174,127 @@ Second reading
    * - Trim-only lanes stopped with almost 1 ps of skew, because each lane's
        error compares it with its neighbours only
      - serious
-     - planned with the skew loop: in trim-only, lane k's error is the running
+     - in both variants, lane k's error is the running
        sum of D_i minus their mean for i = 1 to k
-     - planned: trim-only with a bowed skew profile
+     - ``skew_bowed`` (both variants)
    * - A fixed gap put every window at the same ripple phase of some tones,
        giving a 0.096 % false gain pattern
      - serious
      - a pseudo-random gap of 512 to 1023 beats from a specified LFSR
      - ``gap_dither``, ``gap_dither_slow_alias``, ``gap_dither_alias_10``,
        ``gap_dither_alias_20``
+
+Code review of the landed design
+--------------------------------
+
+The landed RTL was read against the plan, and the faults below were worked
+as cases. Each fix keeps the latencies of 16 and 6 cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 34 28
+
+   * - case
+     - severity
+     - fix
+     - covered by
+   * - The corrector's skew error D_k - D_{k+1} measured 2 t_k - t_{k-1} -
+       t_{k+1}, so a bowed residual profile had an error only at its bends
+       (13.0 fs rms left after 600 windows, -77.6 dBFS spurs)
+     - serious
+     - the running-sum error of trim-only in both variants, formed serially
+       and ready by the decision cycle with L_apply = 127 and the shortest
+       gap
+     - ``skew_converge`` (0.90 fs rms), ``skew_bowed``, ``spur_sweep_skew``
+       (-98.8 dBFS), the readiness assertion in the loop checker,
+       ``make unit-loop``
+   * - The skew and acquisition tests programmed steps and gears, so the
+       targets were not shown from reset defaults
+     - serious
+     - the reset gears were checked in the model (``make model-acquire``)
+       and kept, and the acquisition tests now write no register
+     - ``cal_converge``, ``skew_converge``, ``spur_sweep_skew``; on noise
+       the target is missed (``oob_residual``, listed)
+   * - ``dtc_update`` and ``dtc_code`` reached the pins through gates after
+       the flops, so a glitch could load a DTC
+     - serious
+     - the strobe request is formed one cycle earlier and both ports are
+       driven straight from flops
+     - ``commit_lanes`` (L_apply 0, 1 and 127), ``handover_*``,
+       ``reset_midtraffic``, the strobe assertion in the trim checker
+   * - A commit firing in the cycle of a handover strobe or decision would
+       lose the strobe or the step
+     - serious
+     - none needed: the schedule stop 1024 cycles ahead of firing keeps them
+       apart, as the specification now states under Commits
+     - assertions in the trim checker, run in every top-level test
+   * - bdl_front and bdl_skewfir were past 40,000 cells with no reduced size
+       for layout
+     - minor
+     - lane modules, so each unit can be laid out whole or as one lane
+     - ``make pnr`` (bdl_front_lane and bdl_skewfir_lane routed)
+   * - Each constant tap of bdl_skewfir was built as two partial products
+       with a register rank between them
+     - minor
+     - pre-subtraction, signed-digit terms and one carry-save tree
+     - ``make synth`` (bdl_skewfir from 173,093 to 87,344 cells, unit run),
+       ``make unit-skewfir``, ``skew_commit``
+   * - bdl_stats failed timing after synthesis on the window-load net into
+       the overrange counters of all sixteen lanes
+     - serious
+     - the window controls are registered in every lane and accumulator
+     - ``make synth``
+   * - Flop blocks were enabled by a constant, and the statistics
+       accumulators kept control state without reset
+     - minor
+     - plain ``else`` branches, and the accumulator control state is reset
+     - ``make lint``, ``reset_midtraffic``
+
+Findings from verification of the skew loop, trim and snapshot
+--------------------------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 34 28
+
+   * - case
+     - severity
+     - fix
+     - covered by
+   * - Out-of-band mode does not reach the residual-skew target: lane
+       patterns m = 7 and 8 put almost no image above 3.2 GHz, and for the
+       other patterns the gain and skew images come from the same narrow band,
+       so only one combination of gain and skew is seen and the gain loop
+       follows the skew error (about 880 fs rms and 9000 ppm rms left)
+     - serious
+     - none in the filter, which a longer design does not change. Statistics
+       mode stays the reset default, and the miss is listed
+     - ``oob_residual``, ``oob_drift`` (``make test-long``), ``make
+       model-study``
+   * - A skew step of 2^31 let the total skew T pass 32 bits, and the RTL
+       and the model re-centred different values
+     - serious
+     - T is 32 bits, saturated after the step and after the midrange, and
+       the step is sent exactly
+     - ``skew_large_step``
+   * - The realignment status bit and its counter showed to a read one cycle
+       later than specified
+     - minor
+     - the events reach the status one cycle earlier
+     - ``snap_realign``, ``sysref_commit``
+   * - The snapshot registers as first placed overlapped event counters 8 and
+       9
+     - minor
+     - the snapshot registers moved to 0x0E8 to 0x0FC
+     - ``reg_reset_values``, ``reg_random``
+   * - The reset fraction of c cancelled in the re-centering whenever the
+       lanes moved both ways, so no test saw a wrong reset value
+     - minor
+     - a test in which lanes 1 to 15 all step one way with a leak
+     - ``mutants_skew_fraction_lane0``
+   * - In trim-only a calibration restart steps every lane once toward its
+       other code and back, and a noisy sign reversal during a seek can leave
+       a lane one code from its best
+     - minor
+     - none yet, listed in the README
+     - ``trim_events``

@@ -49,6 +49,17 @@ UNITS = {
     "bdl_regs_cfg": ("regs", None),
     "bdl_regs_status": ("regs", None),
     "bdl_reset_sync": ("reset", None),
+    "bdl_front_lane": ("front", None),
+    "bdl_skewfir_lane": ("skewfir", "unit-skewfir"),
+    "bdl_skewfir_csa": ("skewfir", "unit-skewfir"),
+    "bdl_stats_oob": ("stats", "oob_readback.corrector.1"),
+    "bdl_stats_oob_slice": ("stats", "oob_readback.corrector.1"),
+    "bdl_loop_skew": ("loop", "unit-loop"),
+    "bdl_loop_square": ("loop", "unit-loop"),
+    "bdl_trim_seek": ("trim", "trim_settle.trim_only.1"),
+    "bdl_snap": ("snapshot", "snap_index.corrector.1"),
+    "bdl_regs_snap": ("snapshot", "snap_cancel.corrector.1"),
+    "bdl_ram_sp": ("snapshot", "snap_immediate.corrector.1"),
 }
 
 # Top-level runs for units without a unit testbench, as name.variant.seed

@@ -28,7 +28,7 @@ UNIT_BUILD = {
                        "-Wno-SYNCASYNCNET --x-initial unique --x-assign unique "
                        "--top-module bdl_timebase --Mdir $(UNIT_TIMEBASE_BUILD) -o Vtb_timebase "
                        "-CFLAGS \"-O1 -std=c++17\""]),
-    "unit-loop": (["build/unit/loop/Vbdl_loop"], []),
+    "unit-loop": (["build/unit/loop/Vbdl_loop", "build/unit/loop_trim_only/Vbdl_loop"], []),
     "unit-skewfir": (["build/unit/skewfir/Vbdl_skewfir"], []),
 }
 
@@ -38,7 +38,8 @@ SKEWFIR_BUILD = ["verilator", "--cc", "--exe", "--build", "-j", "1", "--assert",
                  "--top-module", "bdl_skewfir", "--x-assign", "unique", "--x-initial", "unique",
                  "-O2", "--Mdir", "build/unit/skewfir", "-CFLAGS", "-O1",
                  "-MAKEFLAGS", " ".join(LIGHT_OPT), "rtl/bdl_pkg.sv",
-                 "rtl/bdl_skewfir.sv", "dv/checkers/bdl_skewfir_chk.sv",
+                 "rtl/bdl_skewfir_csa.sv", "rtl/bdl_skewfir_lane.sv", "rtl/bdl_skewfir.sv",
+                 "dv/checkers/bdl_skewfir_chk.sv",
                  "dv/unit/skewfir/skewfir_test.cpp"]
 
 COPIED = ["rtl", "dv", "Makefile"]

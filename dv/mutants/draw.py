@@ -290,7 +290,11 @@ def main():
         return 1
 
     # FAULT PER LINE
-    first = len(existing) + 1
+    # Numbering goes on after the highest id ever drawn, rows that left the
+    # table included, so that no id is given twice.
+    with open(table) as handle:
+        used = [int(match) for match in re.findall(r"^#? ?m(\d+)\b", handle.read(), re.M)]
+    first = max(used, default=0) + 1
     rows = []
     drawn.sort(key=lambda entry: (entry[0], entry[1]))
     for offset, (path, number, text, kind, unit) in enumerate(drawn):

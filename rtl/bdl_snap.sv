@@ -150,7 +150,7 @@ module bdl_snap
       count_compare <= '0;
       reload_compare <= '0;
       realign_previous <= 1'b0;
-    end else if (1'b1) begin
+    end else begin
       count_previous <= tb_snap_valid_s1 ? tb_snap_count[INDEX_W-1:LANE_BITS] : '1;
       count_compare <= compare_start(count_previous, 2'd2, count_target);
       reload_compare <= compare_start(reload_cycle, 2'd1, regs_snap_n[INDEX_W-1:LANE_BITS]);
@@ -194,7 +194,7 @@ module bdl_snap
       capturing <= 1'b0;
       done <= 1'b0;
       age <= '0;
-    end else if (1'b1) begin
+    end else begin
       if (regs_snap_arm) begin
         armed <= 1'b1;
       end else if (fire || cancel_realign || cancel_write) begin
@@ -260,7 +260,7 @@ module bdl_snap
     if (!rst_n) begin
       write_valid <= 1'b0;
       write_addr  <= '0;
-    end else if (1'b1) begin
+    end else begin
       write_valid <= load;
       if (write_valid) write_addr <= write_addr + SNAP_ADDR_W'(1);
     end
@@ -280,7 +280,7 @@ module bdl_snap
       read_pending <= 1'b0;
       read_beat <= '0;
       read_word <= '0;
-    end else if (1'b1) begin
+    end else begin
       read_pending <= regs_snap_read_start;
       if (regs_snap_read_start) begin
         read_beat <= regs_snap_read_beat;

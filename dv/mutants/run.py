@@ -169,6 +169,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=420)
     parser.add_argument("--only", nargs="*", default=[])
+    parser.add_argument("--skip", nargs="*", default=[])
     parser.add_argument("--baseline", action="store_true",
                         help="run every test of the table on the unchanged RTL")
     args = parser.parse_args()
@@ -177,7 +178,7 @@ def main():
     out = os.path.abspath(args.out)
     os.makedirs(out, exist_ok=True)
     rows = [row for row in read_table(os.path.join(root, args.table))
-            if not args.only or row["id"] in args.only]
+            if (not args.only or row["id"] in args.only) and row["id"] not in args.skip]
     if args.baseline:
         unique = {}
         for row in rows:

@@ -111,8 +111,8 @@ write.
 | residual skew on a -1 dBFS tone from +-2 ps, statistics mode (`skew_converge`) | 0.90 fs rms corrector (under 10 fs from window 160, about 780,000 cycles), 15.1 fs rms trim-only | 10 fs rms |
 | residual skew, bowed profile 20 k (16 - k) fs (`skew_bowed`) | 1.08 fs rms corrector, 15.2 fs rms trim-only | |
 | acquisition with the largest start step, 2^31 (`skew_large_step`, corrector) | 0.54 fs rms, 1124 handovers | |
-| residual skew on white noise band-limited to 3.2 GHz, 2^21 cycles, skews, gains and offsets injected (`oob_residual`, `make test-long`) | 705 fs rms in statistics mode (reset default, seed 3), 883 and 985 fs rms in out-of-band mode (seeds 2 and 4) | 10 fs rms |
-| residual skew under a drift of 1 fs per 2^16 cycles on noise (`oob_drift`, `make test-long`) | 861 fs rms worst, out-of-band mode | 15 fs |
+| residual skew on white noise band-limited to 3.2 GHz, 2^21 cycles, skews, gains and offsets injected (`oob_residual`, `make test-long`) | corrector 705 fs rms in statistics mode (reset default, seed 3), 883 and 985 fs rms in out-of-band mode (seeds 2 and 4); trim-only 1284 fs rms | 10 fs rms |
+| residual skew under a drift of 1 fs per 2^16 cycles on noise, after 2^21 cycles (`oob_drift`, `make test-long`) | corrector 705 fs rms worst in statistics mode, 861 fs rms in out-of-band mode; trim-only 1211 fs rms | 15 fs |
 | output step at a trim handover, 3.2 GHz tone under drift (`handover_drift`, `handover_lapply127`) | 0.37 LSB worst over 16 handovers, 0.35 LSB over 15 with L_apply = 127 | under 1 LSB |
 | trim-only code between two DTC steps (`trim_settle`) | last code move on update 9, no strobe over the next 40 updates | no hunting |
 | false gain pattern, tones not coherent with the windows (`gap_dither`, `gap_dither_alias_10`, `gap_dither_alias_20`) | 63 ppm, 34 ppm, 32 ppm | |
@@ -134,9 +134,10 @@ SYNTH_SUMMARY
 ## Known issues
 
 - The residual-skew target of 10 fs rms on band-limited noise within 2^21
-  cycles is missed in both modes (705 fs rms in statistics mode, 883 to
-  985 fs rms in out-of-band mode, `oob_residual` in `make test-long`), and so
-  is the drift target of 15 fs (861 fs rms). In statistics mode the
+  cycles is missed in both modes and both variants (corrector 705 fs rms in
+  statistics mode and 883 to 985 fs rms in out-of-band mode, trim-only
+  1284 fs rms, `oob_residual` in `make test-long`), and so is the drift
+  target of 15 fs (705, 861 and 1211 fs rms, `oob_drift`). In statistics mode the
   variance-matching gain error on noise (about 2700 ppm rms at the reset
   gears) reads as false skew. In out-of-band mode the band above 3.2 GHz
   hardly sees the lane patterns m = 7 and 8, and sees only one combination of

@@ -113,11 +113,12 @@ write.
 | acquisition with the largest start step, 2^31 (`skew_large_step`, corrector) | 0.54 fs rms, 1124 handovers | |
 | residual skew on white noise band-limited to 3.2 GHz, 2^21 cycles, skews, gains and offsets injected (`oob_residual`, `make test-long`) | corrector 705 fs rms in statistics mode (reset default, seed 3), 883 and 985 fs rms in out-of-band mode (seeds 2 and 4); trim-only 1284 fs rms | 10 fs rms |
 | residual skew under a drift of 1 fs per 2^16 cycles on noise, after 2^21 cycles (`oob_drift`, `make test-long`) | corrector 705 fs rms worst in statistics mode, 861 fs rms in out-of-band mode; trim-only 1211 fs rms | 15 fs |
-| output step at a trim handover, 3.2 GHz tone under drift (`handover_drift`, `handover_lapply127`) | 0.37 LSB worst over 16 handovers, 0.35 LSB over 15 with L_apply = 127 | under 1 LSB |
+| output step at a trim handover, 3.2 GHz tone under drift, corrector (`handover_drift`, `handover_lapply127`) | 0.37 LSB worst over 16 handovers, 0.35 LSB over 15 with L_apply = 127 | under 1 LSB |
 | trim-only code between two DTC steps (`trim_settle`) | last code move on update 9, no strobe over the next 40 updates | no hunting |
 | false gain pattern, tones not coherent with the windows (`gap_dither`, `gap_dither_alias_10`, `gap_dither_alias_20`) | 63 ppm, 34 ppm, 32 ppm | |
 
-The handover runs drift at 16 fs per 2^16 cycles to get handovers in a short
+Trim-only has no digital part to hand over, so each of its code moves is an
+uncompensated step of one DTC step at the output. The handover runs drift at 16 fs per 2^16 cycles to get handovers in a short
 run. `spur_sweep` programs acquisition gears (windows of 4096 beats, offset
 and gain start exponents of 18 and 24, a gear step every 6 windows) to keep
 its run short.

@@ -56,6 +56,8 @@ module bdl_regs_status
   logic [STATUS_W-1:0] status_set;
   logic [STATUS_W-1:0] status_clear;
   logic [COUNTERS-1:0] count_event;
+  logic [COUNTERS-1:0][COUNT_W-1:0] count_plus;  // event_count + 1, for the early reads
+  logic [COUNTERS-1:0] count_full;
 
   // EVENTS
   always_comb begin
@@ -111,13 +113,19 @@ module bdl_regs_status
   assign irq = rst_n && |(status_read & irq_enable);
 
   // COUNTERS
+  // The next value and the full flag are kept in flops, so that an early
+  // read selects a value instead of adding in the read path.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       event_count <= '0;
+      count_plus <= {COUNTERS{COUNT_W'(1)}};
+      count_full <= '0;
     end else begin
       for (int i = 0; i < COUNTERS; i++) begin
-        if (count_event[i] && event_count[i] != '1) begin
-          event_count[i] <= event_count[i] + COUNT_W'(1);
+        if (count_event[i] && !count_full[i]) begin
+          event_count[i] <= count_plus[i];
+          count_plus[i] <= count_plus[i] + COUNT_W'(1);
+          count_full[i] <= count_plus[i] == '1;
         end
       end
     end
@@ -126,9 +134,7 @@ module bdl_regs_status
   always_comb begin
     for (int i = 0; i < COUNTERS; i++) begin
       count_read[i] = event_count[i];
-      if (EARLY_COUNT[i] && count_event[i] && event_count[i] != '1) begin
-        count_read[i] = event_count[i] + COUNT_W'(1);
-      end
+      if (EARLY_COUNT[i] && count_event[i] && !count_full[i]) count_read[i] = count_plus[i];
     end
   end
 

@@ -87,8 +87,7 @@ module bdl_timebase
   logic [LANES-1:0] commit_mask_s1;
 
   // SYSREF AND PHASE
-  logic [PERIOD_W-1:0] phase;  // p of the previous cycle
-  logic [PERIOD_W:0] phase_plus;
+  logic [PERIOD_W:0] phase_plus;  // p of the previous cycle, plus one
   logic [PERIOD_W-1:0] phase_next;
   logic sysref_edge;
   logic one_shot_armed;
@@ -188,7 +187,6 @@ module bdl_timebase
   // Realignment and the marker are decided on the stage-1 beat, so that a
   // configuration write acting on cycle t already governs beat t.
   always_comb begin
-    phase_plus = {1'b0, phase} + 1'b1;
     phase_next = (phase_plus >= {1'b0, regs_tb_sysref_period}) ? '0 : phase_plus[PERIOD_W-1:0];
     sysref_edge = tb_front_valid_s1 && sysref_s1 && !sysref_previous;
     one_shot_armed = bdl_sysref_mode_e'(regs_tb_sysref_mode) == SYSREF_ONE_SHOT &&
@@ -198,15 +196,17 @@ module bdl_timebase
     realign = sysref_edge && (one_shot_armed || continuous_due);
   end
 
-  // The phase resets to all ones so that cycle 0 computes p = 0 for any period
+  // The phase is kept plus one, so that no increment sits in front of the
+  // realignment, which reaches PRDATA and irq in the cycle it is decided. It
+  // resets to 2^24 so that cycle 0 computes p = 0 for any period.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      phase <= '1;
+      phase_plus <= {1'b1, {PERIOD_W{1'b0}}};
       sysref_previous <= 1'b0;
       realign_d1 <= 1'b0;
       realign_d2 <= 1'b0;
     end else if (tb_front_valid_s1) begin
-      phase <= realign ? '0 : phase_next;
+      phase_plus <= realign ? (PERIOD_W + 1)'(1) : {1'b0, phase_next} + 1'b1;
       sysref_previous <= sysref_s1;
       realign_d1 <= realign;
       realign_d2 <= realign_d1;

@@ -45,6 +45,9 @@ Tests in the suite
    * - ``freeze_fs32``, ``freeze_zero``
      - tones at multiples of fs/32 and zero input freeze the loops, with the
        freeze counters and status
+   * - ``freeze_nyquist``
+     - a tone 20 MHz below Nyquist sets FRZ_SENS on every window and holds
+       the skew loop, which then moves on a tone at 1.3 GHz
    * - ``overrange_lane7``, ``overrange_lane0``
      - sustained overrange freezes its own lane, or every lane for lane 0
    * - ``cal_converge``

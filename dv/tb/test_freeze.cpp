@@ -86,6 +86,30 @@ TB_TEST(freeze_zero) {
   bench.check((read_status(bench) >> reg::kStFrzPower) & 1u, "FRZ_POWER not set again");
 }
 
+// A tone 20 MHz below Nyquist has almost no energy where the difference
+// statistics see skew, so the sensitivity rule freezes the skew loop. The
+// gain loop is disabled, so that the skew loop does not wait for its gear.
+TB_TEST(freeze_nyquist) {
+  mismatch(bench, 3.0, 0.0);
+  for (int k = 0; k < kLanes; ++k) bench.adc.lane[k].skew_fs = (k % 3 - 1) * 400.0;
+  bench.adc.tones = {{kSampleRate / 2 - 20e6, -1.0, 0.3}};
+  bench.hardware_reset();
+  commit_config(bench, reg::kCalCtrl, reg::kCalCtrlReset & ~0x2u);
+  wait_windows(bench, 8);
+  const ActiveCoefficients active = read_active(bench);
+  bench.check(all_zero(active.total), "skew moved on a tone near Nyquist");
+  bench.check(all_zero(active.code), "a DTC code moved on a tone near Nyquist");
+  bench.check((read_status(bench) >> reg::kStFrzSens) & 1u, "FRZ_SENS not set");
+  expect_counter(bench, reg::kCntFrzSens, "sens", true);
+
+  // The same mismatch on a tone at 1.3 GHz moves the skew loop
+  bench.adc.tones = {{1.3e9, -1.0, 0.3}};
+  bench.adc.prepare();
+  wait_windows(bench, 8);
+  const ActiveCoefficients moved = read_active(bench);
+  bench.check(!all_zero(moved.total), "skew did not move on a tone at 1.3 GHz");
+}
+
 // Sustained clipping of the peaks of one lane freezes that lane, or every
 // lane for lane 0. The lane clips on every period but keeps its mean and
 // stays inside the power spread, so that only the overrange rule acts.

@@ -114,6 +114,7 @@ write.
 | residual skew on white noise band-limited to 3.2 GHz, 2^21 cycles, skews, gains and offsets injected (`oob_residual`, `make test-long`) | corrector 705 fs rms in statistics mode (reset default, seed 3), 883 and 985 fs rms in out-of-band mode (seeds 2 and 4); trim-only 1284 fs rms | 10 fs rms |
 | residual skew under a drift of 1 fs per 2^16 cycles on noise, after 2^21 cycles (`oob_drift`, `make test-long`) | corrector 705 fs rms worst in statistics mode, 861 fs rms in out-of-band mode; trim-only 1211 fs rms | 15 fs |
 | output step at a trim handover, 3.2 GHz tone under drift, corrector (`handover_drift`, `handover_lapply127`) | 0.37 LSB worst over 16 handovers, 0.35 LSB over 15 with L_apply = 127 | under 1 LSB |
+| handover under the specified drift of 1 fs per 2^16 cycles, 3.2 GHz tone, corrector (`handover_drift` seed 2, `make test-long`) | 17 handovers, 0.35 LSB worst step, residual 18.4 fs rms worst over the run and 2.5 fs rms at its end | under 1 LSB |
 | trim-only code between two DTC steps (`trim_settle`) | last code move on update 9, no strobe over the next 40 updates | no hunting |
 | false gain pattern, tones not coherent with the windows (`gap_dither`, `gap_dither_alias_10`, `gap_dither_alias_20`) | 63 ppm, 34 ppm, 32 ppm | |
 
@@ -128,9 +129,46 @@ every commit fires once on its cycle, lands on lanes f to 15 of cycle n and
 lanes 0 to f-1 of cycle n+1 exactly once each, strobes the DTCs L_apply cycles
 ahead, and never fires after a cancel or a realignment up to its firing cycle.
 
-MUTANTS_SUMMARY
+`make mutants` runs the 30 active rows of the mutant table in `dv/mutants`,
+which are deliberate test bugs, each planted in a copy of the RTL: 25 are
+killed, m01 is proved equivalent with eqy, m11 and m13 are waived with their
+reasons in the table, and m37 and m38 survive. Both are argued equivalent in
+the table but not proved, so `make mutants` fails on them, and `make ci` runs
+the other 28 rows (`make mutants-ci`).
 
-SYNTH_SUMMARY
+`make synth` (ASAP7, 2,222 ps, slow corner after synthesis, data pins
+only) gives the following. The trim-only column is the shipped RTL. The
+corrector column was measured one change earlier, before the SYSREF phase and
+the early counter reads were taken into flops, when its top level missed by
+108 ps on the path from the realignment to PRDATA. That change took the same
+path in trim-only from -220 ps to +65 ps.
+
+| unit | corrector cells | corrector slack | trim-only cells | trim-only slack |
+| --- | --- | --- | --- | --- |
+| bdl_stats | 233,179 | 354 ps | 151,167 | 309 ps |
+| bdl_skewfir | 131,442 | 1308 ps | | |
+| bdl_trim | 40,939 | 947 ps | 66,981 | 691 ps |
+| bdl_loop | 44,982 | 261 ps | 44,789 | 316 ps |
+| bdl_front | 40,374 | 829 ps | 40,374 | 829 ps |
+| bdl_regs | 17,079 | 386 ps | 17,536 | 386 ps |
+| bdl_snap | 5,884 | 584 ps | 5,814 | 556 ps |
+| bdl_timebase | 4,674 | 339 ps | 4,696 | 426 ps |
+| bdl_egress | 2,218 | 1901 ps | 2,218 | 1901 ps |
+| top level (paths between units and ports) | | -108 ps | | 65 ps |
+| total | 520,776 | -108 ps | 333,581 | 65 ps |
+
+Before this release the corrector held 172,244 cells in bdl_skewfir and
+failed by 218 ps in bdl_stats (trim-only by 199 ps) on the window-load net.
+Synthesized alone (`make synth SYN_UNIT=bdl_skewfir`), bdl_skewfir now takes
+87,344 cells. The out-of-band correlations add about 90,000 cells to the
+corrector's bdl_stats, and the trim-only bracket-and-hold adds about 26,000
+to its bdl_trim.
+
+`make pnr` lays out every unit whole, or bdl_front, bdl_skewfir and bdl_stats
+as one lane module each plus the out-of-band filter slice, from the one
+config and SDC. Of these, bdl_egress, bdl_front_lane (303 ps setup and 13 ps
+hold slack at the slow corner) and bdl_skewfir_lane (697 ps and 18 ps) have
+been routed with every net routed and no router DRC violation.
 
 ## Known issues
 
@@ -163,11 +201,23 @@ SYNTH_SUMMARY
   mean-spread limit has not been swept.
 - Coverage is not set up, and the formal proofs cover commits only, not
   handovers, snapshot triggers or window progress.
+- Timing after synthesis leaves less than 15 % of the period (333 ps) on
+  the path from the realignment decision to PRDATA and irq (65 ps in
+  trim-only after two attempts; the corrector was last measured before the
+  second at -108 ps), in bdl_loop (261 ps corrector, 316 ps trim-only) and in
+  trim-only bdl_stats (309 ps). The realignment must reach a read on the next
+  cycle, which keeps that path within one cycle. See the synthesis table.
 - `make pnr` has routed bdl_egress, bdl_front_lane and bdl_skewfir_lane
   only. bdl_front_lane keeps 303 ps of setup slack after layout at the slow
-  corner, below the 15 % margin (333 ps), on the path from its coefficient
-  event input, which the SDC budgets as a port. No gate-level simulation has
+  corner, below the 15 % margin, on the path from its coefficient event
+  input, which the SDC budgets as a port. bdl_loop (about 45,000 cells) is
+  past 40,000 cells and has no reduced size. No gate-level simulation has
   been run.
+- The out-of-band statistics cost about 90,000 cells in the corrector for a
+  mode that misses its target and is not the default.
+- Mutants m37 and m38 survive. They are argued equivalent in the table but
+  not proved with eqy, so `make mutants` fails and `make ci` leaves them
+  out.
 - The SDC gives a two-cycle path from the APB request signals (not PENABLE)
   to PRDATA, PREADY and PSLVERR, with its reason in the file.
 - `make test-long` holds the runs over a minute or two (2^21-cycle noise

@@ -137,25 +137,24 @@ the table but not proved, so `make mutants` fails on them, and `make ci` runs
 the other 28 rows (`make mutants-ci`).
 
 `make synth` (ASAP7, 2,222 ps, slow corner after synthesis, data pins
-only) gives the following. The trim-only column is the shipped RTL. The
-corrector column was measured one change earlier, before the SYSREF phase and
-the early counter reads were taken into flops, when its top level missed by
-108 ps on the path from the realignment to PRDATA. That change took the same
-path in trim-only from -220 ps to +65 ps.
+only) gives the following for the shipped RTL. Taking the SYSREF phase and
+the early counter reads into flops moved the path from the realignment to
+PRDATA from -108 ps to +19 ps in the corrector and from -220 ps to +65 ps in
+trim-only.
 
 | unit | corrector cells | corrector slack | trim-only cells | trim-only slack |
 | --- | --- | --- | --- | --- |
-| bdl_stats | 233,179 | 354 ps | 151,167 | 309 ps |
+| bdl_stats | 230,283 | 273 ps | 151,167 | 309 ps |
 | bdl_skewfir | 131,442 | 1308 ps | | |
-| bdl_trim | 40,939 | 947 ps | 66,981 | 691 ps |
-| bdl_loop | 44,982 | 261 ps | 44,789 | 316 ps |
+| bdl_trim | 41,003 | 936 ps | 66,981 | 691 ps |
+| bdl_loop | 44,982 | 469 ps | 44,789 | 316 ps |
 | bdl_front | 40,374 | 829 ps | 40,374 | 829 ps |
-| bdl_regs | 17,079 | 386 ps | 17,536 | 386 ps |
-| bdl_snap | 5,884 | 584 ps | 5,814 | 556 ps |
-| bdl_timebase | 4,674 | 339 ps | 4,696 | 426 ps |
+| bdl_regs | 17,409 | 360 ps | 17,536 | 386 ps |
+| bdl_snap | 5,873 | 505 ps | 5,814 | 556 ps |
+| bdl_timebase | 4,696 | 547 ps | 4,696 | 426 ps |
 | bdl_egress | 2,218 | 1901 ps | 2,218 | 1901 ps |
-| top level (paths between units and ports) | | -108 ps | | 65 ps |
-| total | 520,776 | -108 ps | 333,581 | 65 ps |
+| top level (paths between units and ports) | | 19 ps | | 65 ps |
+| total | 518,285 | 19 ps | 333,581 | 65 ps |
 
 Before this release the corrector held 172,244 cells in bdl_skewfir and
 failed by 218 ps in bdl_stats (trim-only by 199 ps) on the window-load net.
@@ -202,10 +201,9 @@ been routed with every net routed and no router DRC violation.
 - Coverage is not set up, and the formal proofs cover commits only, not
   handovers, snapshot triggers or window progress.
 - Timing after synthesis leaves less than 15 % of the period (333 ps) on
-  the path from the realignment decision to PRDATA and irq (65 ps in
-  trim-only after two attempts; the corrector was last measured before the
-  second at -108 ps), in bdl_loop (261 ps corrector, 316 ps trim-only) and in
-  trim-only bdl_stats (309 ps). The realignment must reach a read on the next
+  the path from the realignment decision to PRDATA and irq (19 ps in the
+  corrector and 65 ps in trim-only, after two attempts), in bdl_stats
+  (273 ps corrector, 309 ps trim-only) and in trim-only bdl_loop (316 ps). The realignment must reach a read on the next
   cycle, which keeps that path within one cycle. See the synthesis table.
 - `make pnr` has routed bdl_egress, bdl_front_lane and bdl_skewfir_lane
   only. bdl_front_lane keeps 303 ps of setup slack after layout at the slow

@@ -28,7 +28,8 @@ lint-slang:
 	done
 
 # ELABORATION
-# Latches, logic loops, undriven and multiply driven nets fail the build.
+# Latches, logic loops, undriven and multiply driven nets fail the build, and
+# so does any cell other than a flop driving the DTC port.
 elab:
 	@mkdir -p $(BUILD)/elab
 	@for f in $(VARIANT_FILES); do \
@@ -37,7 +38,10 @@ elab:
 	  yosys -q -l $(BUILD)/elab/$$name.log -p "read_slang --top bdl_top -F $$f; \
 	    hierarchy -check -top bdl_top; proc; flatten; opt_clean; \
 	    check -assert; \
-	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr" || exit 1; \
+	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
+	    opt_clean -purge; \
+	    select -assert-none o:dtc_update o:dtc_code %u %ci1 t:* %i t:*dff* %d; \
+	    select -assert-count 2 o:dtc_update o:dtc_code %u %ci1 t:*dff* %i" || exit 1; \
 	done
 
 -include dv/dv.mk

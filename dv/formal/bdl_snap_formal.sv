@@ -6,20 +6,20 @@ module bdl_snap_formal
 ) (
     input logic clk,
 
-    input logic                              realign,
-    input logic                              marker,
-    input logic         [       INDEX_W-1:0] count,     // idx of the stage-1 beat
-    input logic         [       INDEX_W-1:0] reload,
-    input code_t        [         LANES-1:0] code,
-    input logic         [LANES*SAMPLE_W-1:0] tdata,
-    input logic         [       INDEX_W-1:0] snap_n,
-    input logic                              write_arm,
-    input logic                              write_cancel,
-    input logic                              write_source,
-    input bdl_snap_trig_e                    write_trigger,
-    input logic                              read_start,
-    input logic         [   SNAP_ADDR_W-1:0] read_beat,
-    input logic         [    WORD_SEL_W-1:0] read_word
+    input logic                                realign,
+    input logic                                marker,
+    input logic           [       INDEX_W-1:0] count,          // idx of the stage-1 beat
+    input logic           [       INDEX_W-1:0] reload,
+    input code_t          [         LANES-1:0] code,
+    input logic           [LANES*SAMPLE_W-1:0] tdata,
+    input logic           [       INDEX_W-1:0] snap_n,
+    input logic                                write_arm,
+    input logic                                write_cancel,
+    input logic                                write_source,
+    input bdl_snap_trig_e                      write_trigger,
+    input logic                                read_start,
+    input logic           [   SNAP_ADDR_W-1:0] read_beat,
+    input logic           [    WORD_SEL_W-1:0] read_word
 );
 
   localparam int LATENCY = TRIM_ONLY ? LAT_TRIM_ONLY : LAT_CORRECTOR;
@@ -49,7 +49,7 @@ module bdl_snap_formal
   cycle_t cycle_last;  // cyc(c - 1)
   cycle_t cycle_compare;  // cyc(c - 1) + 1
   cycle_t cycle_now;
-  tag_t beat;  // c, used to tag the data of beat c
+  tag_t   beat;  // c, used to tag the data of beat c
 
   always_comb begin
     cycle_compare = cycle_last + 1'b1;
@@ -160,9 +160,9 @@ module bdl_snap_formal
   tag_t write_tag;
 
   always_comb begin
-    ref_distance = cycle_compare - ref_target;
+    ref_distance  = cycle_compare - ref_target;
     fire_distance = count[INDEX_W-1:LANE_BITS] - ref_target;
-    ref_reached = !ref_distance[CYCLE_W-1];
+    ref_reached   = !ref_distance[CYCLE_W-1];
     case (ref_trigger)
       SNAP_TRIG_INDEX: ref_hit = ref_reached && !realign;
       SNAP_TRIG_MARKER: ref_hit = marker && !realign;

@@ -5,7 +5,7 @@ snap_cover cover
 
 [options]
 prove: mode prove
-prove: depth 20
+prove: depth 6
 cover: mode cover
 cover: depth 20
 

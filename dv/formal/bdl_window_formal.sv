@@ -188,7 +188,8 @@ module bdl_window_formal
 
       // The next window starts G + 1 beats after the last beat of the one
       // before, with G = 512 + (l & 511) from the gap LFSR
-      if (gap_open && !held && !restart_s1) assert (start_s1 == (quiet == quiet_t'(gap_reg) + 1'b1));
+      if (gap_open && !held && !restart_s1)
+        assert (start_s1 == (quiet == quiet_t'(gap_reg) + 1'b1));
 
       // Without a commit holding it, a window closes within W + 1023 beats
       // of the last close, restart or hold

@@ -197,6 +197,112 @@ module bdl_loop_chk
   a_last_not_aborted :
   assert property (@(posedge clk) disable iff (!rst_n) win_last_next |-> !win_abort_next);
 
+  // PROGRESS
+  // Windows as the statistics see them on the stage-1 beat. Quiet counts the
+  // beats since the last window closed, the schedule restarted, or a commit
+  // stopped it, and stays 0 until that commit lands or is cancelled. The
+  // first cycle out of reset is the one before cycle 0.
+  localparam int QUIET_W = WIN_LOG2_MAX + 2;
+  localparam int GAP_W = GAP_DITHER_W + 1;
+
+  typedef logic [QUIET_W-1:0] quiet_t;
+
+  logic running;
+  logic start_s1;
+  logic last_s1;
+  logic abort_s1;
+  logic stop_s1;
+  logic restart_s1;
+  logic held_reg;
+  logic held;  // a commit holds the schedule on this beat
+  logic window_open;
+  logic window_now;
+  logic [WIN_LOG2_W-1:0] window_log2_reg;
+  logic [WIN_LOG2_W-1:0] window_log2;
+  logic [SINCE_W-1:0] window_pos_reg;
+  logic [SINCE_W-1:0] window_pos;
+  logic [SINCE_W-1:0] window_final;
+  logic gap_open;
+  logic [15:0] gap_lfsr;
+  logic [GAP_W-1:0] gap_reg;
+  logic [GAP_W-1:0] gap;
+  quiet_t quiet_reg;
+  quiet_t quiet;
+  quiet_t quiet_bound;
+
+  always_comb begin
+    held = held_reg || stop_s1;
+    window_now = !abort_s1 && (start_s1 || window_open);
+    window_log2 = start_s1 ? win_log2 : window_log2_reg;
+    window_pos = start_s1 ? '0 : window_pos_reg + 1'b1;
+    window_final = (SINCE_W'(1) << window_log2) - 1'b1;
+    gap = start_s1 ? GAP_W'(GAP_BASE) + GAP_W'(gap_lfsr[GAP_DITHER_W-1:0]) : gap_reg;
+    quiet = (held || restart_s1 || (window_now && last_s1)) ? '0 : quiet_reg + 1'b1;
+    quiet_bound = window_now ? quiet_t'(window_final) + quiet_t'(2 * GAP_BASE) :
+        quiet_t'(2 * GAP_BASE - 1);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running <= 1'b0;
+      start_s1 <= 1'b0;
+      last_s1 <= 1'b0;
+      abort_s1 <= 1'b0;
+      stop_s1 <= 1'b0;
+      restart_s1 <= 1'b0;
+      held_reg <= 1'b0;
+      window_open <= 1'b0;
+      window_log2_reg <= '0;
+      window_pos_reg <= '0;
+      gap_open <= 1'b0;
+      gap_lfsr <= GAP_LFSR_SEED;
+      gap_reg <= '0;
+      quiet_reg <= quiet_t'(-2);
+    end else begin
+      running <= 1'b1;
+      start_s1 <= win_start_next;
+      last_s1 <= win_last_next;
+      abort_s1 <= win_abort_next;
+      stop_s1 <= stop_next;
+      restart_s1 <= restart_next;
+      held_reg <= held && !resume_next && !resume_lead;
+      window_open <= window_now && !last_s1;
+      window_log2_reg <= window_log2;
+      window_pos_reg <= window_pos;
+      gap_reg <= gap;
+      quiet_reg <= quiet;
+      if (win_start_next) begin
+        gap_lfsr <= {gap_lfsr[14:0], gap_lfsr[15] ^ gap_lfsr[13] ^ gap_lfsr[12] ^ gap_lfsr[10]};
+      end
+      if (start_s1 || held || restart_s1) gap_open <= 1'b0;
+      else if (window_now && last_s1) gap_open <= 1'b1;
+    end
+  end
+
+  // A window that is not abandoned closes on its beat W - 1
+  a_window_closes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      running && window_now && window_pos == window_final |-> last_s1);
+
+  a_window_closes_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      running && last_s1 |-> window_now && window_pos == window_final);
+
+  // The next window starts G + 1 beats after the last beat of the one before
+  a_gap_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      running && gap_open && !held && !restart_s1 |->
+      start_s1 == (quiet == quiet_t'(gap_reg) + 1'b1));
+
+  // Unless a commit holds the schedule, a window starts within 1024 beats
+  // and closes within W + 1023 beats of the last close or restart
+  a_window_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) running && !held |-> quiet <= quiet_bound);
+
+  a_held_no_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      held_reg && !resume_next |-> !win_start_next);
+
   // UPDATES
   a_ready_at_decision :
   assert property (@(posedge clk) disable iff (!rst_n) decide |-> !window_owed);

@@ -5,7 +5,12 @@ create_clock -name clk -period $clk_period [get_ports clk]
 
 # PORT BUDGETS
 set input_delay_max [expr {round(0.30 * $clk_period)}]
-set input_delay_min [expr {round(0.05 * $clk_period)}]
+# A neighbouring unit launches every input from a flop on the same clock tree,
+# so its clock arrives about one insertion delay after the edge at the port.
+# The minimum input delay adds 10 % of the period for that tree to the 5 % for
+# clock-to-Q and wire. Only hold checks read it.
+set clock_tree_min [expr {round(0.10 * $clk_period)}]
+set input_delay_min [expr {round(0.05 * $clk_period) + $clock_tree_min}]
 set output_delay_max [expr {round(0.30 * $clk_period)}]
 set output_delay_min [expr {round(0.05 * $clk_period)}]
 

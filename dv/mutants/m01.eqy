@@ -1,3 +1,6 @@
+[options]
+insbuf off
+
 [gold]
 read_slang --top bdl_egress ../../../rtl/bdl_pkg.sv ../../../rtl/bdl_egress.sv
 prep -top bdl_egress

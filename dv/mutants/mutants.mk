@@ -1,9 +1,6 @@
 MUTANTS_JOBS ?= 4
 MUTANTS_ARGS ?=
 
-# Rows whose survivors are still open are left out of the CI run
-MUTANTS_OPEN ?= m37 m38
-
 .PHONY: mutants mutants-ci mutants-baseline
 
 mutants:
@@ -13,5 +10,6 @@ mutants:
 mutants-baseline:
 	python3 dv/mutants/run.py --baseline --jobs $(MUTANTS_JOBS)
 
+# Every row, equivalence proofs included, with a longer time-out for a busy machine
 mutants-ci:
-	python3 dv/mutants/run.py --jobs $(MUTANTS_JOBS) --timeout 1200 --skip $(MUTANTS_OPEN)
+	python3 dv/mutants/run.py --jobs $(MUTANTS_JOBS) --timeout 1200

@@ -35,17 +35,47 @@ chosen from its operator sites by a hash of the row id.
 
 ## Running
 
-`make mutants` runs every row, at most four at a time, and fails when a
-mutant survives without a waiver or a passing eqy proof, or when a row does
-not build. The runner checks that the old text is still on its line, or
-exactly once elsewhere in the file, before it replaces it. A failing test,
-assertion or cycle watchdog counts as a kill. A build error or a wall-clock
-time-out does not.
+`make mutants` runs every row and fails when a mutant survives without a
+waiver, when an eqy proof fails or is undecided, when a row does not build,
+or when more than two rows are waived. `make ci` runs the same rows through
+`make mutants-ci`, which only allows the tests a longer time-out. The runner
+checks that the old text is still on its line, or exactly once elsewhere in
+the file, before it replaces it. A failing test, assertion or cycle watchdog
+counts as a kill. A build error or a wall-clock time-out does not.
 
-Builds use `-O1` for the C++ and one job per mutant, so that a run takes
-about 10 minutes on 8 cores. `make mutants-baseline` runs every test of the
-table on the unchanged RTL with the same flags, and should be run after a
-test changes.
+Builds use `-O1` for the C++ and one job per mutant. The unchanged top-level
+testbench of each variant that a row needs is built once, in
+`build/mutants/base/`, and a mutant build verilates its own copy and takes
+every object whose generated source came out identical, so it compiles only
+the few files that hold the changed module. When a generated header differs,
+nothing is shared. The full loop unit is built and run before the trim-only
+one, which is built only when the first run passes. `results.tsv` gives the
+build and run seconds of every row. `make mutants-baseline` runs every test
+of the table on the unchanged RTL with the same flags, and should be run
+after a test changes.
 
-Waivers are limited to two. An equivalence proof is an `.eqy` file in this
-folder, run from the mutant copy, and it is proved again on every run.
+| figure | before | after |
+| --- | --- | --- |
+| `make mutants-ci`, 4 jobs, 8 cores | about 11 min | see below |
+
+## Equivalent mutants
+
+An equivalence note names an `.eqy` file in this folder. Such a row is not
+simulated. Its mutant is planted as usual and eqy runs from the copy, with
+the unchanged RTL as gold, on every run. A partition that eqy cannot prove,
+including an undecided induction, fails the row.
+
+| row | mutant | proof |
+| --- | --- | --- |
+| m01 | TUSER default of the egress | combinational, sat |
+| m37 | write_data of the snapshot loaded on every armed cycle | temporal induction of length 1 on the write partition |
+| m38 | reset value of remaining_low_zero in the timebase | k-induction of depth 3 on the partition of armed |
+
+A register that differs between the copies is left unmatched, and the
+partition that reads it is grouped with the state that tells when its value
+is used, so that the induction can see it. For m37 the buffer macro is a
+black box whose write data is masked to the cycles that write
+(`fakeram_write_port.sv`), which is the behaviour of the macro and of its
+simulation model, so only data that reaches the buffer is compared.
+
+Waivers are limited to two.

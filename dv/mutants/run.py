@@ -189,7 +189,7 @@ def share_objects(base, mdir):
     return shared
 
 
-def build(folder, verilate, mdir, log, base, jobs=1):
+def build(folder, verilate, mdir, log, base, jobs):
     # Verilate, put in the shared objects, and compile the rest. Verilator
     # makes only the last level of its folder.
     os.makedirs(os.path.join(folder, mdir), exist_ok=True)
@@ -200,6 +200,9 @@ def build(folder, verilate, mdir, log, base, jobs=1):
         shared = share_objects(os.path.join(base, os.path.relpath(mdir, folder)), mdir)
         with open(log, "a") as handle:
             handle.write(f"{shared} objects taken from the unchanged build\n")
+        # A full build gets the jobs of an unchanged one
+        if shared:
+            jobs = 1
     makefile = [name for name in glob.glob(os.path.join(mdir, "V*.mk"))
                 if not name.endswith("_classes.mk")]
     if len(makefile) != 1:
@@ -214,14 +217,14 @@ def verdict_of(code):
     return "survived" if code == 0 else "killed"
 
 
-def build_and_test(root, folder, test, log, timeout, base):
+def build_and_test(root, folder, test, log, timeout, base, jobs):
     # Returns the verdict (build-error, killed, survived or time-out) and the
     # seconds spent building and running
     build_seconds = run_seconds = 0.0
     os.makedirs(os.path.join(folder, "out"), exist_ok=True)
     for verilate, mdir, runs in binaries(test, root):
         start = time.time()
-        ok = build(folder, verilate, mdir, log, base)
+        ok = build(folder, verilate, mdir, log, base, jobs)
         build_seconds += time.time() - start
         if not ok:
             return "build-error", build_seconds, run_seconds
@@ -248,7 +251,7 @@ def copy_tree(root, folder):
         source = os.path.join(root, name)
         target = os.path.join(folder, name)
         if os.path.isdir(source):
-            shutil.copytree(source, target, ignore=shutil.ignore_patterns("__pycache__", "build"))
+            shutil.copytree(source, target, ignore=shutil.ignore_patterns("__pycache__"))
         else:
             shutil.copy(source, target)
 
@@ -284,7 +287,7 @@ def equivalent(root, row, out):
     return "equivalent", time.time() - start
 
 
-def run_one(root, out, row, timeout, baseline, bases):
+def run_one(root, out, row, timeout, baseline, bases, jobs):
     label = f"baseline.{row['test']}" if baseline else row["id"]
     if not baseline and row["note"].startswith("equivalent:"):
         verdict, seconds = equivalent(root, row, out)
@@ -301,7 +304,7 @@ def run_one(root, out, row, timeout, baseline, bases):
     ok, _ = bases[build_key(row["test"])].result()
     base = os.path.join(out, "base") if ok else None
     verdict, build_seconds, run_seconds = build_and_test(root, folder, row["test"], log, timeout,
-                                                         base)
+                                                         base, jobs if base else 1)
     if verdict != "build-error":
         shutil.rmtree(os.path.join(folder, "build"), ignore_errors=True)
     return row, verdict, time.time() - start, build_seconds, run_seconds
@@ -365,8 +368,8 @@ def main():
             copy_tree(root, os.path.join(out, "base"))
         for key in sorted(keys, key=lambda key: -rank.index(key) if key in rank else 0):
             bases[key] = pool.submit(build_base, root, out, key, keys[key], base_jobs)
-        futures = [pool.submit(run_one, root, out, row, args.timeout, args.baseline, bases)
-                   for row in rows]
+        futures = [pool.submit(run_one, root, out, row, args.timeout, args.baseline, bases,
+                               base_jobs) for row in rows]
         for key, future in bases.items():
             ok, seconds = future.result()
             print(f"{'base':8} {'built' if ok else 'build-error':11} {key:30} ({seconds:.0f} s)",

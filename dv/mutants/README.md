@@ -43,20 +43,23 @@ checks that the old text is still on its line, or exactly once elsewhere in
 the file, before it replaces it. A failing test, assertion or cycle watchdog
 counts as a kill. A build error or a wall-clock time-out does not.
 
-Builds use `-O1` for the C++ and one job per mutant. The unchanged top-level
-testbench of each variant that a row needs is built once, in
-`build/mutants/base/`, and a mutant build verilates its own copy and takes
-every object whose generated source came out identical, so it compiles only
-the few files that hold the changed module. When a generated header differs,
-nothing is shared. The full loop unit is built and run before the trim-only
-one, which is built only when the first run passes. `results.tsv` gives the
-build and run seconds of every row. `make mutants-baseline` runs every test
-of the table on the unchanged RTL with the same flags, and should be run
-after a test changes.
+Builds use `-O1` for the C++ and one job per row. Every binary that a
+row needs is built once from the unchanged RTL, in `build/mutants/base/`,
+with its generated files split and not grouped. A mutant build verilates its
+own copy the same way and takes every object whose generated source, and
+every generated file that source includes, came out identical, so it
+compiles only the few files that hold the changed module and links. When a
+generated header differs (m18 changes one), nothing is shared and the
+mutant is built in full, with the jobs of an unchanged build. The full loop
+unit is built and run before the trim-only one, which is built only when the
+first run passes.
 
-| figure | before | after |
-| --- | --- | --- |
-| `make mutants-ci`, 4 jobs, 8 cores | about 11 min | see below |
+A top-level row now builds in about 20 s after the shared build, against
+200 s or more for a build of its own, and a loop row in about 3 s against
+about 35 s per binary. The unchanged builds take a few minutes and are the
+longest path of a run. `results.tsv` gives the build and run seconds of
+every row. `make mutants-baseline` runs every test of the table on the
+unchanged RTL with the same flags, and should be run after a test changes.
 
 ## Equivalent mutants
 

@@ -1,17 +1,27 @@
 FORMAL_BUILD ?= build/formal
-FORMAL_TASKS ?= prove_full prove_small cover_small prove_early_start
 FORMAL_KNOWN ?= dv/known_failures.txt
+FORMAL_JOBS ?= 2
 
-.PHONY: formal
+# One entry per task as <sby file>:<task>. Task names are unique across files.
+FORMAL_TASKS ?= \
+	bdl_timebase_commit:prove_full \
+	bdl_timebase_commit:prove_small \
+	bdl_timebase_commit:cover_small \
+	bdl_timebase_commit:prove_early_start \
+	bdl_trim_handover:prove_handover
+
+formal_task_names := $(foreach entry,$(FORMAL_TASKS),$(lastword $(subst :, ,$(entry))))
+formal_file_of = $(firstword $(subst :, ,$(filter %:$(1),$(FORMAL_TASKS))))
+
+.PHONY: formal formal-run $(addprefix formal-task-,$(formal_task_names))
 
 # A task listed in the known failures as "<task> formal <reason>" is excused
 # when it fails. Any other failed, undecided or broken task fails the target.
 formal:
 	@mkdir -p $(FORMAL_BUILD)
+	@$(MAKE) --no-print-directory -j$(FORMAL_JOBS) formal-run
 	@failed=0; \
-	for task in $(FORMAL_TASKS); do \
-	  (cd dv/formal && sby -f -d $(abspath $(FORMAL_BUILD))/$$task bdl_timebase_commit.sby $$task) \
-	    > $(FORMAL_BUILD)/$$task.log 2>&1; \
+	for task in $(formal_task_names); do \
 	  status=$$(cut -d' ' -f1 $(FORMAL_BUILD)/$$task/status 2>/dev/null || echo ERROR); \
 	  seconds=$$(cut -d' ' -f3 $(FORMAL_BUILD)/$$task/status 2>/dev/null); \
 	  reason=$$(awk -v task=$$task '$$1 == task && $$2 == "formal" { $$1 = ""; $$2 = ""; sub(/^ +/, ""); print }' \
@@ -25,3 +35,11 @@ formal:
 	  fi; \
 	done; \
 	exit $$failed
+
+formal-run: $(addprefix formal-task-,$(formal_task_names))
+
+# A failing run leaves its status for the summary above
+formal-task-%:
+	@rm -f $(FORMAL_BUILD)/$*/status
+	@(cd dv/formal && sby -f -d $(abspath $(FORMAL_BUILD))/$* $(call formal_file_of,$*).sby $*) \
+	  > $(FORMAL_BUILD)/$*.log 2>&1 || true

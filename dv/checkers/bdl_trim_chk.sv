@@ -566,6 +566,182 @@ module bdl_trim_chk
   a_fire_no_strobe_request :
   assert property (@(posedge clk) disable iff (!rst_n) tb_fire |-> request_expected == '0);
 
+  // LANDINGS
+  // The trim sees neither L_apply nor the beats, so these checks take both
+  // from the top level. A lane lands on stage 1 where the update or its
+  // commit mask bit is set, and on the skew multiply 11 cycles later.
+  localparam int TO_FILTER = 11;
+
+  logic [L_APPLY_W-1:0] land_l_apply;
+  logic land_valid_s1;
+  logic land_update_s1;
+  logic [LANES-1:0] land_mask_s1;
+  logic [LANES-1:0] land_s1;
+  logic [LANES-1:0][TO_FILTER:1] land_delay;
+  logic [LANES-1:0] land_s12;
+
+  assign land_l_apply   = bdl_top.regs_l_apply;
+  assign land_valid_s1  = bdl_top.tb_front_valid_s1;
+  assign land_update_s1 = bdl_top.tb_front_side_s1.upd_land;
+  assign land_mask_s1   = bdl_top.tb_front_side_s1.commit_mask;
+
+  for (genvar k = 0; k < LANES; k++) begin : g_landing
+    assign land_s1[k]  = land_valid_s1 && (land_update_s1 || land_mask_s1[k]);
+    assign land_s12[k] = land_delay[k][TO_FILTER];
+  end
+
+  // Moves owed to a landing, set on the decision or the firing
+  logic [LANES-1:0] code_owed;  // the code changes on the next landing
+  logic [LANES-1:0] coef_owed;  // c lands on the next landing
+  logic [LANES-1:0] total_owed;  // q Q + c holds across the next landing
+  int coef_owed_value[LANES];
+  longint total_owed_value[LANES];
+
+  // DTC model, the strobed code in effect L_apply + 1 cycles after the port
+  logic [LANES-1:0] strobe_live;
+  logic [LANES-1:0][L_APPLY_W-1:0] strobe_count;
+  logic [LANES-1:0] strobe_lands;  // the strobed code takes effect on this beat
+  int code_effect[LANES];
+  int code_landed[LANES];
+
+  // The c written to the filter lane, and the c and q Q + c that landed
+  int c_written[LANES];
+  int c_taken[LANES];
+  longint total_landed[LANES];
+
+  always_comb begin
+    for (int k = 0; k < LANES; k++) begin
+      strobe_lands[k] = strobe_live[k] && strobe_count[k] == '0;
+      total_landed[k] = longint'(code_landed[k]) * longint'(trim_regs_q_step) +
+          longint'(c_taken[k]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int k = 0; k < LANES; k++) begin
+        c_written[k] <= 0;
+        c_taken[k]   <= 0;
+      end
+    end else begin
+      for (int k = 0; k < LANES; k++) begin
+        if (trim_skewfir_c_wr[k]) c_written[k] <= int'($signed(trim_skewfir_c_val[k]));
+        if (skewfir_trim_c_pending[k] && !trim_skewfir_c_wr[k] && land_s12[k]) begin
+          c_taken[k] <= c_written[k];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      land_delay <= '0;
+      code_owed <= '0;
+      coef_owed <= '0;
+      total_owed <= '0;
+      strobe_live <= '0;
+      strobe_count <= '0;
+      for (int k = 0; k < LANES; k++) begin
+        coef_owed_value[k] <= 0;
+        total_owed_value[k] <= 0;
+        code_effect[k] <= 0;
+        code_landed[k] <= 0;
+      end
+    end else begin
+      for (int k = 0; k < LANES; k++) begin
+        automatic int code_now = int'($signed(trim_regs_q[k]));
+        automatic int coef_now = int'($signed(trim_regs_c[k]));
+        automatic
+        longint
+        total_now = longint'(code_now) * longint'(trim_regs_q_step) + longint'(coef_now);
+        land_delay[k] <= {land_delay[k][TO_FILTER-1:1], land_s1[k]};
+
+        if (loop_trim_decide) begin
+          code_owed[k] <= step_expected[k];
+          coef_owed[k] <= 1'b1;
+          total_owed[k] <= 1'b1;
+          coef_owed_value[k] <= coef_after[k];
+          total_owed_value[k] <= total_now;
+        end else if (tb_fire && (regs_dirty_skew[k] || regs_dirty_dtc[k])) begin
+          automatic
+          int
+          step_new = regs_dirty_cfg[TRIM_Q_DIRTY] ?
+              int'(regs_shadow_cfg.trim_q) : int'(trim_regs_q_step);
+          automatic int code_new = regs_dirty_dtc[k] ? int'($signed(regs_shadow_dtc[k])) : code_now;
+          automatic
+          longint
+          target = regs_dirty_skew[k] ? longint'($signed(
+              regs_shadow_skew[k]
+          )) : total_now;
+          automatic longint difference = target - longint'(code_new) * longint'(step_new);
+          code_owed[k] <= regs_dirty_dtc[k] && code_new != code_now;
+          coef_owed[k] <= 1'b1;
+          coef_owed_value[k] <= clamp_c(int'(difference));
+          total_owed[k] <= !regs_dirty_skew[k] && difference >= longint'(C_MIN) &&
+              difference <= longint'(C_MAX);
+          total_owed_value[k] <= total_now;
+        end else begin
+          if (land_s1[k]) code_owed[k] <= 1'b0;
+          if (land_s12[k]) begin
+            coef_owed[k]  <= 1'b0;
+            total_owed[k] <= 1'b0;
+          end
+        end
+
+        if (dtc_update[k] && clock >= 2) begin
+          strobe_live[k]  <= 1'b1;
+          strobe_count[k] <= land_l_apply;
+        end else if (strobe_lands[k]) begin
+          strobe_live[k] <= 1'b0;
+        end else if (strobe_live[k]) begin
+          strobe_count[k] <= strobe_count[k] - 1'b1;
+        end
+        if (strobe_lands[k]) code_effect[k] <= strobed_code[k];
+        if (land_s1[k]) code_landed[k] <= strobe_lands[k] ? strobed_code[k] : code_effect[k];
+      end
+    end
+  end
+
+  for (genvar k = 0; k < LANES; k++) begin : g_land
+    // 1. A code move is strobed exactly L_apply ahead of its landing
+    a_strobe_lands :
+    assert property (@(posedge clk) disable iff (!rst_n) strobe_lands[k] |-> land_s1[k]);
+
+    a_move_strobed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      land_s1[k] && code_owed[k] |-> strobe_lands[k]);
+
+    a_one_strobe_in_flight :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      dtc_update[k] && clock >= 2 |-> !strobe_live[k] || strobe_lands[k]);
+
+    // 2. c changes on the landing sample of the lane and on no other. The
+    // filter lane takes its pending c on a coefficient event, which clears
+    // the pending flag, and a_write_free keeps a write off a pending lane.
+    a_c_only_on_landing :
+    assert property (@(posedge clk) disable iff (!rst_n) !TRIM_ONLY && $fell(
+        skewfir_trim_c_pending[k]
+    ) |-> $past(
+        land_s12[k]
+    ));
+
+    a_c_on_landing :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !TRIM_ONLY && land_s12[k] && coef_owed[k] |=>
+          $fell(
+        skewfir_trim_c_pending[k]
+    ) && c_taken[k] == coef_owed_value[k]);
+
+    a_c_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !TRIM_ONLY && land_s12[k] && !coef_owed[k] |=> !$fell(skewfir_trim_c_pending[k]));
+
+    // 3. q Q + c holds across the landing
+    a_total_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !TRIM_ONLY && land_s12[k] && total_owed[k] |=> total_landed[k] == total_owed_value[k]);
+  end
+
   // RESET STROBE
   a_no_strobe_at_e0 :
   assert property (@(posedge clk) disable iff (!rst_n) clock == 0 |-> dtc_update == '0);

@@ -351,10 +351,18 @@ variants start in statistics mode, so the tone needed no change. Out-of-band
 mode could not be used on it, because a single tone puts images above
 3.2 GHz for only one or two lane patterns.
 
-Planned with the skew loop and the handover
--------------------------------------------
+Formal proofs
+-------------
 
-- the proof that every commit and handover lands on its sample in all lanes
+``make formal`` proves, by k-induction at the shipped sizes, that every commit
+lands on its sample in all lanes, and that every handover does. For a
+handover, and for a commit that moves a lane's DTC code, the proof covers
+every lane, every L_apply from 0 to 127 and every lane offset f. The lane's
+DTC is strobed exactly L_apply cycles ahead of the landing, its c changes on
+the landing sample and on no other, and q Q + c is the same before and after.
+A handover always lands from lane 0 of its update beat, so the offsets other
+than 0 come from commits. The same three properties run as assertions of the
+trim checker in every simulation.
 
 Snapshot buffer
 ---------------

@@ -2,13 +2,14 @@ FORMAL_BUILD ?= build/formal
 FORMAL_KNOWN ?= dv/known_failures.txt
 FORMAL_JOBS ?= 2
 
-# One entry per task as <sby file>:<task>. Task names are unique across files.
+# One entry per task as <sby file>:<task>, longest first so that the two jobs
+# finish together. Task names are unique across files.
 FORMAL_TASKS ?= \
+	bdl_trim_handover:prove_handover \
 	bdl_timebase_commit:prove_full \
-	bdl_timebase_commit:prove_small \
-	bdl_timebase_commit:cover_small \
 	bdl_timebase_commit:prove_early_start \
-	bdl_trim_handover:prove_handover
+	bdl_timebase_commit:prove_small \
+	bdl_timebase_commit:cover_small
 
 formal_task_names := $(foreach entry,$(FORMAL_TASKS),$(lastword $(subst :, ,$(entry))))
 formal_file_of = $(firstword $(subst :, ,$(filter %:$(1),$(FORMAL_TASKS))))
@@ -39,7 +40,7 @@ formal:
 formal-run: $(addprefix formal-task-,$(formal_task_names))
 
 # A failing run leaves its status for the summary above
-formal-task-%:
+$(addprefix formal-task-,$(formal_task_names)): formal-task-%:
 	@rm -f $(FORMAL_BUILD)/$*/status
 	@(cd dv/formal && sby -f -d $(abspath $(FORMAL_BUILD))/$* $(call formal_file_of,$*).sby $*) \
 	  > $(FORMAL_BUILD)/$*.log 2>&1 || true

@@ -43,9 +43,12 @@ They make the properties inductive within the length of one access.
 
 ## Tasks
 
-`make formal` runs the tasks of `bdl_timebase_commit.sby` in turn and fails on
-any task that does not pass, unless it is listed in `dv/known_failures.txt` as
-`<task> formal <reason>`. Logs are placed in `build/formal/<task>.log`.
+`make formal` runs every task listed in `FORMAL_TASKS` of `dv/formal/formal.mk`,
+one line per task as `<sby file>:<task>`, two at a time (`FORMAL_JOBS`). It
+fails on any task that does not pass, unless it is listed in
+`dv/known_failures.txt` as `<task> formal <reason>`. Logs are placed in
+`build/formal/<task>.log`. The list runs the longest task first, and the whole
+target took about three minutes on two busy cores.
 
 | task | sizes | engine | result | time |
 | --- | --- | --- | --- | --- |
@@ -53,6 +56,7 @@ any task that does not pass, unless it is listed in `dv/known_failures.txt` as
 | `prove_small` | LOW_W = 8, MIN_LEAD = 4 | smtbmc bitwuzla, k-induction, depth 6 | proven, unbounded | 43 s |
 | `cover_small` | LOW_W = 8, MIN_LEAD = 4 | smtbmc yices, steps 20 to 24 | all 8 covers reached | 5 s |
 | `prove_early_start` | shipped, access may begin before cycle 0 | smtbmc bitwuzla, k-induction, depth 6 | proven, unbounded | 61 s |
+| `prove_handover` | shipped, every lane, L_apply and f | smtbmc yices, k-induction, depth 1 | proven, unbounded | 80 to 110 s |
 
 The covers reach a landing with f not 0, a landing with f = 0 and L_apply not
 0, a NOW commit, a realignment of an armed commit (also on F itself), a CANCEL
@@ -70,3 +74,85 @@ of reset, with `tb_front_valid_s1` low) sees a counter that has not started.
 The timebase takes the cycle number of that start pulse as -1, so now is
 exact and the commit lands on N. `prove_early_start` lets accesses begin on
 that cycle, and the other tasks start them from cycle 0 on.
+
+# Trim handover proofs
+
+The harness `bdl_trim_formal.sv` wraps the corrector's `bdl_trim` and the
+coefficient stage of sixteen `bdl_skewfir_lane` instances. The sample path of
+the filter lanes has no load and drops out of the model. The decision, the
+firing with its lane offset f, the restart, the configuration, the shadows and
+dirty bits and the skew commands are free inputs. The harness drives
+`tb_trim_strobe_next` and the coefficient events of the filter lanes itself,
+on the cycles the timebase and the sideband deliver them (the commit proof
+above covers the timebase side). It comes out of reset once.
+
+A handover lands with its update on X = D + L_apply + 3, D being the decision
+cycle, from lane 0 of beat X on (Coefficient events in the specification).
+Its landing sample is therefore always a multiple of 16, and every lane takes
+it on the same beat. The only landing at another lane offset is a commit, so
+the proof also covers a commit that moves a lane's DTC code (firing on F,
+lanes f to 15 on n = F + L_apply + 8 and lanes 0 to f-1 on n + 1). With SKEW
+clean such a commit is a handover made by software, T is held, and c takes up
+the code step. The beat reaches the skew multiply 11 cycles after stage 1.
+
+The watched lane and L_apply are free values held for the run, and f is free
+on every firing, so one proof covers all sixteen lanes, every L_apply from 0
+to 127 and every lane offset. A small DTC model loads the port code on a strobe
+and applies it L_apply + 1 cycles later, which is input cycle c + L_apply for
+a strobe at E_c.
+
+## Properties
+
+| property | harness | checker |
+| --- | --- | --- |
+| 1. the port strobes a lane whose code moves exactly L_apply + 1 cycles before its landing beat reaches stage 1 (E_(X - L_apply)), with the new code, and never otherwise, and the code in effect is the old one before the landing beat and the new one from it | `port_strobe == strobe_expected`, `dtc_now` | `a_strobe_lands`, `a_move_strobed`, `a_one_strobe_in_flight` |
+| 2. the c applied to the lane's stage-12 sample is the old c before the landing sample and the new c from it, and changes on no other sample | `c_use[watch] == c_expected` | `a_c_only_on_landing`, `a_c_on_landing`, `a_c_kept` |
+| 3. for a handover, (q' - q) Q + (c' - c) = 0 for the landed q' and c' and the q and c of the decision cycle, and for a committed code move with SKEW clean and no clamp, q' Q' + c' = q Q + c | `total_moved`, `total_landed` | `a_total_held` |
+
+The c that lands with an update is the one the trim sends to the filter lane
+on the cycle after the decision, and property 3 ties it to the decision's q
+and c, so with the code rule of property 1 it is c - sgn(c) Q for a lane that
+hands over and c otherwise. The c of a commit is checked against
+clamp(T' - q' Q') for a lane with SKEW or DTC dirty and is the c in effect
+otherwise. In the checker the landing of c is seen as the fall of the
+filter's pending flag, because the trim-only build has no filter lane to
+name. The checker takes L_apply and the stage-1 sideband from `bdl_top` by
+hierarchical name, since the trim sees neither.
+
+## Assumptions
+
+Each restates a rule of the specification on the inputs of the trim.
+
+- L_apply and the watched lane do not change during the run.
+- A decision or a firing comes only when no update or commit is in flight and
+  the reset code of the DTC is in effect. The first update lands long after
+  E_1 + L_apply, updates are at least W + 512 cycles apart, the schedule stops
+  1024 cycles before a firing, and the next window starts after the commit
+  has landed. A firing never meets a decision.
+- A decision or a firing comes at least five cycles after a restart. The
+  schedule stops on the restart cycle, so an update still in flight was
+  decided on it or earlier, and a restart is refused while a commit is armed.
+- No restart while a commit is in flight. A restart during an update in
+  flight is allowed and keeps that update.
+- Skew commands come only outside flights, and the trim has finished them on
+  every decision and firing. The loop sends them right after a window
+  completes, thousands of cycles ahead of the decision, and the trim checker
+  checks this in simulation (`a_commands_before_decision`,
+  `a_command_settled`).
+
+## Proof notes
+
+Invariants tie the trim's port, strobe and recompute state, the filter lane's
+pending flag and value, and the DTC model to the reference through a flight,
+so induction closes at depth 1. The products q Q and q' Q' of a commit are
+read from the trim's pipeline registers (`product_s2`, `subtrahend_s3`), and
+the harness checks the multiplier's operands on the cycles they are formed.
+The multiply itself is taken as correct. A second multiplier on equal operands
+would make the solver prove the multiply again, which it does not manage in
+useful time. The handover check of property 3 needs no multiply, because a
+handover moves q by one at most. T is formed in 20 bits as the trim forms it,
+which is exact because abs(q Q + c) < 64 x 4095 + 32768 < 2^19.
+
+`cover_handover` is not part of `make formal`, because its traces need 40
+cycles or more and take several minutes. Run it with
+`make formal FORMAL_TASKS=bdl_trim_handover:cover_handover`.

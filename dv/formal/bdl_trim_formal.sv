@@ -395,7 +395,8 @@ module bdl_trim_formal
       // (X_1 > 1024 + 4096), and updates are at least W + 512 cycles apart,
       // far more than an update takes to land. A commit stops the schedule
       // 1024 cycles ahead of firing, and the next window starts after it
-      // has landed.
+      // has landed. A restart stops the schedule too, so the next decision
+      // is the reload one, 1024 - L_apply - 3 cycles later.
       if (loop_trim_decide) assume (quiet && restart_age > age_t'(RESTART_QUIET));
 
       // An update still in flight at the stop lands before F, and the
@@ -436,6 +437,7 @@ module bdl_trim_formal
     if (code_step == -1) moved = moved - wide_t'({1'b0, step_size});
     return moved;
   endfunction
+
   wide_t total_landed;
 
   always_comb begin

@@ -153,6 +153,10 @@ useful time. The handover check of property 3 needs no multiply, because a
 handover moves q by one at most. T is formed in 20 bits as the trim forms it,
 which is exact because abs(q Q + c) < 64 x 4095 + 32768 < 2^19.
 
-`cover_handover` is not part of `make formal`, because its traces need 40
-cycles or more and take several minutes. Run it with
+`cover_handover` reaches a handover landing with L_apply not 0, an update
+landing with no handover, a restart while an update is in flight, committed
+code moves on lanes below and above a nonzero f, a clamped SKEW commit and a
+commit that leaves the lane alone. All seven were reached, the handover at
+step 42 after a commit has set c, in about half an hour. It is therefore not
+part of `make formal`. Run it with
 `make formal FORMAL_TASKS=bdl_trim_handover:cover_handover`.

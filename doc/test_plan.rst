@@ -364,6 +364,15 @@ A handover always lands from lane 0 of its update beat, so the offsets other
 than 0 come from commits. The same three properties run as assertions of the
 trim checker in every simulation.
 
+Two more proofs cover the snapshot trigger and the window schedule. One shows
+that a capture fires on the cycle the specification gives for each trigger,
+that an index capture starts on the beat holding sample N, that a cancelled
+capture never starts, and that buffer beat 0 holds the firing beat. The other
+shows that every window that is not abandoned closes on its beat W - 1, that
+the next starts G + 1 beats later, and that without a commit holding the
+schedule a window closes within W + 1023 beats. Both are unbounded, and their
+assertions run in every simulation as well.
+
 Snapshot buffer
 ---------------
 

@@ -9,7 +9,12 @@ FORMAL_TASKS ?= \
 	bdl_timebase_commit:prove_full \
 	bdl_timebase_commit:prove_early_start \
 	bdl_timebase_commit:prove_small \
-	bdl_timebase_commit:cover_small
+	bdl_timebase_commit:cover_small \
+	bdl_snap_trigger:snap_prove_corrector \
+	bdl_snap_trigger:snap_prove_trim_only \
+	bdl_snap_trigger:snap_cover \
+	bdl_window_progress:window_prove \
+	bdl_window_progress:window_cover
 
 formal_task_names := $(foreach entry,$(FORMAL_TASKS),$(lastword $(subst :, ,$(entry))))
 formal_file_of = $(firstword $(subst :, ,$(filter %:$(1),$(FORMAL_TASKS))))

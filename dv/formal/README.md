@@ -160,3 +160,35 @@ commit that leaves the lane alone. All seven were reached, the handover at
 step 42 after a commit has set c, in about half an hour. It is therefore not
 part of `make formal`. Run it with
 `make formal FORMAL_TASKS=bdl_trim_handover:cover_handover`.
+
+# Snapshot trigger and window schedule proofs
+
+`bdl_snap_formal.sv` wraps `bdl_snap` alone. The stage-1 counter is a free
+input constrained to count as in the Timebase section, and realignment,
+marker, RELOAD and SNAP_N are free on every cycle. SNAP_CTRL requests follow
+the register rules. Lane 0 of the raw codes and of TDATA carries the input
+cycle number, and the buffer RAM is replaced by a module with free read data.
+A reference written from the Snapshot buffer section fixes the firing cycle,
+SNAP_FIRST, the status bits and every buffer write. It proves that a capture
+fires on the cycle given for each trigger, that an index capture starts on the
+beat holding sample N, that a capture dropped by CANCEL or a realignment never
+starts, and that buffer beat j holds beat s + j.
+
+`bdl_window_formal.sv` wraps `bdl_loop_seq`, which owns the window schedule,
+with a free WIN_LOG2 (12 to 24), L_APPLY, stop, resume and restart requests. It
+tracks windows as the statistics see them and proves that a window that is not
+abandoned closes on its beat W - 1 and on no other, that the next starts G + 1
+beats later with G from the gap LFSR, and that without a commit holding the
+schedule a window closes within W + 1023 beats of the last close, restart or
+hold. It assumes that a cancel never falls on the cycle of a new commit's stop,
+which the timebase rules out.
+
+Each property has a twin in `bdl_snap_chk` or `bdl_loop_chk`.
+
+| task | sizes | engine | result | time |
+| --- | --- | --- | --- | --- |
+| `snap_prove_corrector` | shipped, latency 16 | smtbmc bitwuzla, k-induction, depth 6 | proven, unbounded | 8 s |
+| `snap_prove_trim_only` | shipped, latency 6 | smtbmc bitwuzla, k-induction, depth 6 | proven, unbounded | 8 s |
+| `snap_cover` | shipped | smtbmc yices, depth 20 | all 10 covers reached | 2 s |
+| `window_prove` | shipped, WIN_LOG2 12 to 24 | smtbmc bitwuzla, k-induction, depth 4 | proven, unbounded | 2 s |
+| `window_cover` | shipped | smtbmc yices, depth 12 | all 4 covers reached | 1 s |

@@ -24,9 +24,9 @@ First review
      - serious
      - a gap of at least 512 beats, and the readiness assertion in the loop
        checker (results complete by the decision cycle X - L_apply - 3)
-     - ``commit_lanes`` with L_apply = 127, ``handover_lapply127`` (handovers
-       at L_apply = 127 with 4096-beat windows), with the readiness assertion
-       on
+     - ``handover_lapply127`` (handovers at L_apply = 127 with 4096-beat
+       windows), ``review_stop_at_decision`` (handovers and trim-only code
+       steps at L_apply = 127), the readiness assertion of the loop checker
    * - A large first skew step let the digital coefficient saturate, after
        which a handover moved the DTC with no digital counter-step
      - serious
@@ -48,7 +48,9 @@ First review
      - serious
      - a realignment cancels an unfired commit and restarts a stopped
        schedule, and the reload value's low four bits are ignored
-     - ``sysref_commit``
+     - ``sysref_commit``, ``review_cancel_restart`` (restart 1024 cycles after
+       the realignment, a commit at N mod 16 = 11 after a reload with its low
+       bits set)
    * - A commit at N = 1000 with L_apply = 10 fired one beat late, and an
        unaligned commit needed two events in flight
      - serious
@@ -60,7 +62,8 @@ First review
      - serious
      - a commit's contents are frozen at the end of the firing cycle, and a
        later write belongs to the next commit
-     - ``commit_shadow_after_fire``
+     - ``commit_shadow_after_fire`` (offsets), ``review_dtc_after_fire`` (DTC
+       and SKEW writes acting on F and F + 1)
    * - A commit of one setting after convergence reloaded every coefficient
        from stale shadows
      - serious
@@ -128,13 +131,16 @@ Findings from verification
        rules froze every lane, not only the stuck one
      - minor
      - lanes with an overrange sample are left out of the spreads
-     - ``unit-loop`` (random readout banks with overrange lanes)
+     - ``review_stuck_lane`` (lane 7 at +2047 while the other lanes
+       converge), ``make unit-loop`` (random readout banks with overrange
+       lanes)
    * - With the skew loop running from reset, gain errors of 2 % read as
        false skew in the MSD detector, and the coarse skew steps ran away
        before the gain loop settled (-66 dBFS spurs)
      - serious
      - the skew loop waits until the gain gear is final
-     - ``spur_sweep``, ``skew_converge``
+     - ``review_skew_waits_gain`` (no total skew moves before the final gain
+       gear), ``spur_sweep``, ``skew_converge``
    * - A tone 293 kHz from 3 fs/16 aliases to a slow sinusoid in every lane,
        and sign-LMS settled on a 3.5 % false gain pattern
      - serious
@@ -157,7 +163,8 @@ Second reading
      - serious
      - windows keep running until 1024 cycles before firing, and CANCEL
        removes an armed commit
-     - ``commit_far_future``
+     - ``commit_far_future``, ``review_cancel_restart`` (a CANCEL after the
+       stop restarts the schedule 1024 cycles later)
    * - The statistics-mode skew detector misses 10 fs on noise from reset
        defaults
      - serious
@@ -220,14 +227,16 @@ as cases. Each fix keeps the latencies of 16 and 6 cycles.
      - serious
      - the strobe request is formed one cycle earlier and both ports are
        driven straight from flops
-     - ``commit_lanes`` (L_apply 0, 1 and 127), ``handover_*``,
-       ``reset_midtraffic``, the strobe assertion in the trim checker
+     - the values in ``commit_lanes`` (L_apply 0, 1 and 127),
+       ``handover_*``, ``reset_midtraffic`` and the strobe assertion in the
+       trim checker. No run in CI checks the flop drive itself
    * - A commit firing in the cycle of a handover strobe or decision would
        lose the strobe or the step
      - serious
      - none needed: the schedule stop 1024 cycles ahead of firing keeps them
        apart, as the specification now states under Commits
-     - assertions in the trim checker, run in every top-level test
+     - ``review_stop_at_decision`` (commits armed on and around the decision
+       cycle with strobes in flight), with the assertions of the trim checker
    * - bdl_front and bdl_skewfir were past 40,000 cells with no reduced size
        for layout
      - minor
@@ -281,7 +290,8 @@ Findings from verification of the skew loop, trim and snapshot
        later than specified
      - minor
      - the events reach the status one cycle earlier
-     - ``snap_realign``, ``sysref_commit``
+     - ``snap_realign`` (STATUS on the next cycle), ``review_cancel_restart``
+       (the counter on the next cycle)
    * - The snapshot registers as first placed overlapped event counters 8 and
        9
      - minor

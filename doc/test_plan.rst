@@ -120,6 +120,28 @@ Tests in the suite
    * - ``mutants_skew_fraction_lane0``
      - a first skew update with a leak in which lanes 1 to 15 all step one
        way and lane 0 stays, so the reset fraction of c shows in every c
+   * - ``review_cancel_restart``
+     - a CANCEL and a realignment each cancel a commit that has stopped the
+       schedule, and the next window starts exactly 1024 cycles later. The
+       REALIGN counter is read on the cycle after the realignment, and a
+       commit at N mod 16 = 11 after a reload with its low bits set changes
+       each lane's output exactly on its landing beat
+   * - ``review_dtc_after_fire``
+     - a DTC write acting on F is strobed L_apply ahead of its lane's landing
+       beat, and DTC and SKEW writes acting on F + 1 keep their dirty bits
+       and go out with the next commit, with q and c read back
+   * - ``review_stuck_lane``
+     - a lane stuck at +2047 with its overrange flag freezes only its own
+       loops, and the other lanes converge to 0.25 LSB and 200 ppm
+   * - ``review_skew_waits_gain``
+     - with gain gears that are final after four windows, no total skew or
+       DTC code moves before the fifth window, and the skew loop moves on it
+   * - ``review_stop_at_decision``
+     - commit-now armed on the decision cycle of an update, one cycle before
+       it and just before the landing, with L_apply of 0, 40 and 127. The
+       update lands with its strobes when X - s <= L_apply + 3 and is
+       otherwise dropped and counted, and every undisturbed window starts
+       where the gap LFSR puts it
 
 Skew loop and handover
 ----------------------

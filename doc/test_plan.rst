@@ -137,11 +137,35 @@ Tests in the suite
      - with gain gears that are final after four windows, no total skew or
        DTC code moves before the fifth window, and the skew loop moves on it
    * - ``review_stop_at_decision``
-     - commit-now armed on the decision cycle of an update, one cycle before
-       it and just before the landing, with L_apply of 0, 40 and 127. The
-       update lands with its strobes when X - s <= L_apply + 3 and is
-       otherwise dropped and counted, and every undisturbed window starts
-       where the gap LFSR puts it
+     - the schedule stopped by commit-now, by an armed commit's stop point
+       and by CAL_RESTART on the decision cycle of an update, one cycle
+       before it and just before the landing, with L_apply of 0, 5, 40 and
+       127. The update lands with its strobes when X - s <= L_apply + 3 and
+       is otherwise dropped and counted, the schedule restarts where the stop
+       says, and every undisturbed window starts where the gap LFSR puts it
+   * - ``review_restart_at_decision``
+     - the same with CAL_RESTART acting on the decision cycle itself
+   * - ``cover_restart_pending``, ``cover_restart_on_decision``
+     - a second CAL_RESTART acting one cycle before the decision cycle of
+       the first restart's reload drops it and counts the drop, and one
+       acting on that cycle lets it land on t + 1024. The schedule starts
+       again 1024 cycles after the second restart
+   * - ``cover_first_access_commit``
+     - COMMIT_CTRL as the first access after a reset in mid-traffic, in its
+       setup phase on the last synchronizer edge: ARM is refused because
+       COMMIT_N is zero, and NOW arms at 16 (1035) and lands there
+   * - ``cover_leak``
+     - offset and gain leak shifts of 6 and 10. With every lane alike the
+       first window only leaks lanes 1 to 15, and the coefficients are
+       checked against a calculation of the leak and the gain midrange.
+       Twenty windows of acquisition with the same leaks follow
+   * - ``cover_trim_hold_zero`` (trim-only)
+     - with TRIM_HOLD = 0 a held lane whose skew moves by 1.5 steps leaves
+       hold on the first counting window and settles on its new code
+   * - ``cover_run_saturation`` (trim-only)
+     - a lane held at code +63 with its skew far past the range: every step
+       from the fourth counting window on is refused with TRIM_LIMIT, on
+       every window to the 275th, so the run count saturates at 255
 
 Skew loop and handover
 ----------------------

@@ -450,11 +450,23 @@ TB_TEST(review_skew_waits_gain) {
 }
 
 // A SCHEDULE STOP AROUND THE DECISION CYCLE
-// Commit-now stops the schedule on its arming cycle s. An update landing on
-// X still lands when X - s <= L_apply + 3, with its strobes L_apply ahead,
-// and is dropped one cycle earlier, with no strobe. The skew loop runs from
-// the first window with 2 ps of skew, so codes move on most updates.
-TB_TEST(review_stop_at_decision) {
+// The schedule is stopped on cycle s by commit-now acting on s, by an armed
+// commit whose stop point F - 1024 is s, or by CAL_RESTART acting on s. An
+// update landing on X still lands when X - s <= L_apply + 3, with its
+// strobes L_apply ahead, and is dropped and counted one cycle earlier, with
+// no strobe. The skew loop runs from the first window with 2 ps of skew, so
+// codes move on most updates.
+namespace {
+
+enum class Stop { kNow, kArm, kRestart };
+
+struct StopTrial {
+  Stop stop;
+  int l_apply;
+  int offset;  // stop cycle against the decision cycle X - L_apply - 3
+};
+
+void stop_trials(Bench& bench, const std::vector<StopTrial>& trials) {
   Random& random = bench.random();
   for (int k = 0; k < kLanes; ++k) {
     bench.adc.lane[k].skew_fs = random.uniform(-2000.0, 2000.0);
@@ -467,31 +479,43 @@ TB_TEST(review_stop_at_decision) {
   commit_config(bench, reg::kCalCtrl, 0x0C0Du);
   recorder.disturb();
 
-  struct Trial {
-    int l_apply;
-    int offset;  // arming cycle against the decision cycle X - L_apply - 3
-  };
-  const Trial trials[] = {{127, 0}, {127, -1}, {127, 129}, {0, 0}, {0, -1}, {40, 2}};
+  const char* const names[] = {"commit-now", "armed commit", "CAL_RESTART"};
   int landed_strobes = 0, dropped = 0;
-  for (const Trial& trial : trials) {
+  for (const StopTrial& trial : trials) {
     set_l_apply(bench, trial.l_apply);
     // A window that started with the schedule undisturbed
     const size_t seen = recorder.starts.size();
     while (recorder.starts.size() == seen || !recorder.clean) bench.step(16);
     const uint64_t landing = recorder.predicted;
     const uint64_t decision = landing - trial.l_apply - 3;
-    const uint64_t arming = decision + trial.offset;
-    const bool lands = landing - arming <= static_cast<uint64_t>(trial.l_apply) + 3;
-    const std::string what = "L_apply " + std::to_string(trial.l_apply) + ", arming " +
-                             std::to_string(static_cast<int64_t>(arming) - static_cast<int64_t>(landing)) +
+    const uint64_t stop = decision + trial.offset;
+    const bool lands = landing - stop <= static_cast<uint64_t>(trial.l_apply) + 3;
+    const std::string what = std::string(names[static_cast<int>(trial.stop)]) + ", L_apply " +
+                             std::to_string(trial.l_apply) + ", stop " +
+                             std::to_string(static_cast<int64_t>(landing) - static_cast<int64_t>(stop)) +
                              " cycles before the update";
 
     clear_status(bench);
     const uint32_t drops = read_counter(bench, reg::kCntUpdateDropped);
     bench.dtc.log.clear();
-    commit_write_at(bench, arming, reg::kNow);
+    uint64_t resume = 0;  // the cycle the schedule restarts on
+    if (trial.stop == Stop::kNow) {
+      commit_write_at(bench, stop, reg::kNow);
+      resume = stop + 1024 + trial.l_apply + reg::kCommitPrep + 1;
+    } else if (trial.stop == Stop::kArm) {
+      // n - L_apply - 8 - 1024 is the cycle number of s
+      const int64_t delta = counter_delta(bench);
+      const uint64_t n = static_cast<uint64_t>(static_cast<int64_t>(stop) + delta) + 1024 +
+                         trial.l_apply + reg::kCommitPrep;
+      const CommitTicket ticket = commit_at(bench, 16 * n);
+      bench.check(ticket.accepted && ticket.arm_cycle < stop, what + ": arming refused or late");
+      resume = ticket.first_landing + 1;
+    } else {
+      const ApbRecord restart = access_at(bench, stop, write_access(reg::kCtrl, 1));
+      bench.check(restart.cycle == stop && !restart.result.slverr, what + ": CAL_RESTART");
+      resume = stop + 1024;
+    }
     recorder.disturb();
-    const uint64_t commit_landing = arming + 1024 + trial.l_apply + reg::kCommitPrep;
     recorder.wait_beat(landing + 2);
 
     bench.check(Recorder::has(recorder.updates, landing) == lands,
@@ -503,20 +527,36 @@ TB_TEST(review_stop_at_decision) {
     bench.check(read_counter(bench, reg::kCntUpdateDropped) == drops + (lands ? 0u : 1u),
                 what + ": UPDATE_DROPPED counter");
     for (const auto& strobe : bench.dtc.log) {
+      if (strobe.cycle > landing) continue;
       bench.check(lands && strobe.cycle == landing - static_cast<uint64_t>(trial.l_apply),
                   what + ": strobe of lane " + std::to_string(strobe.lane) + " on input cycle " +
                       std::to_string(strobe.cycle));
+      ++landed_strobes;
     }
-    if (lands) landed_strobes += static_cast<int>(bench.dtc.log.size());
     dropped += !lands;
 
-    while (bench.cycle() < commit_landing + bench.latency() + 4) bench.step(16);
+    // The schedule comes back where the stop says
+    expect_restart(bench, recorder, landing, resume, what);
     bench.check((bench.read(reg::kCommitCtrl) & (reg::kArmed | reg::kFired)) == 0,
                 what + ": commit did not land");
   }
   bench.figure("strobes_with_stop", std::to_string(landed_strobes));
   bench.figure("dropped", std::to_string(dropped));
   bench.figure("window_predictions", std::to_string(recorder.predictions_checked));
+}
+
+}  // namespace
+
+TB_TEST(review_stop_at_decision) {
+  stop_trials(bench, {{Stop::kNow, 127, 0}, {Stop::kNow, 127, -1}, {Stop::kNow, 127, 129},
+                      {Stop::kNow, 0, 0}, {Stop::kNow, 0, -1}, {Stop::kNow, 40, 2},
+                      {Stop::kArm, 0, 0}, {Stop::kArm, 0, -1}, {Stop::kArm, 5, 0},
+                      {Stop::kArm, 5, -1}, {Stop::kRestart, 0, -1}, {Stop::kRestart, 5, -1}});
+}
+
+// CAL_RESTART acting on the decision cycle itself
+TB_TEST(review_restart_at_decision) {
+  stop_trials(bench, {{Stop::kRestart, 0, 0}, {Stop::kRestart, 5, 0}});
 }
 
 }  // namespace tb

@@ -166,6 +166,29 @@ Tests in the suite
      - a lane held at code +63 with its skew far past the range: every step
        from the fourth counting window on is refused with TRIM_LIMIT, on
        every window to the 275th, so the run count saturates at 255
+   * - ``cover_commit_around_fire``
+     - with L_apply = 127, ARM between firing and landing is refused and
+       CANCEL does nothing. With nothing pending, ARM acting one, two or
+       three cycles after a realignment is refused and taken five cycles
+       after it
+   * - ``cover_sysref_modes``
+     - SYSREF edges in mode 3 and in one-shot mode after ARM has cleared
+       capture the index of their cycle and do not realign
+   * - ``cover_trim_recentre`` (trim-only)
+     - a lane walking down twenty codes re-centres the codes upward, and with
+       TRIM_HOLD = 2 a held lane leaves hold after two counting windows
+   * - ``cover_trim_limits`` (trim-only)
+     - lanes 3.5 ps either side walk to codes +63 and -64, where their next
+       steps are refused with TRIM_LIMIT
+   * - ``cover_restart_clamp``
+     - committed totals of 100,000 and -200,000 with code 0 clamp c, and a
+       calibration restart recomputes c, clamps it again and sets INT_LIMIT
+   * - ``cover_skew_saturation`` (corrector)
+     - a lane committed to code 63 and the largest total, still late, so a
+       skew step of 2^31 saturates T and c stays clamped at 32767
+   * - ``cover_gain_saturation``
+     - gains committed to both ends of the range that the loop drives
+       further out, so the integrators and then the gain midrange saturate
 
 Skew loop and handover
 ----------------------

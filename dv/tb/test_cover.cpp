@@ -333,3 +333,289 @@ TB_TEST(cover_run_saturation) {
 }
 
 }  // namespace tb
+
+namespace tb {
+
+namespace {
+
+// A COMMIT_CTRL write acting on input cycle t, three wait states after its
+// setup phase
+ApbRecord commit_write_at(Bench& bench, uint64_t t, uint32_t command) {
+  bench.apb_wait();
+  bench.check(bench.cycle() + 4 <= t, "COMMIT_CTRL write wanted on input cycle " +
+                                          std::to_string(t) + ", already at " +
+                                          std::to_string(bench.cycle()));
+  while (bench.cycle() + 4 < t) bench.step();
+  const ApbRecord record = bench.apb({true, reg::kCommitCtrl, command, 0xF});
+  bench.check(record.cycle == t, "COMMIT_CTRL write acted on input cycle " +
+                                     std::to_string(record.cycle) + ", planned " +
+                                     std::to_string(t));
+  return record;
+}
+
+struct Realigns {
+  explicit Realigns(Bench& bench) {
+    bench.sysref = [this](uint64_t cycle) { return cycle >= rise && cycle < rise + 3; };
+    bench.observer = [this](const Observed& beat) {
+      if (bit(beat.tuser, reg::kTuserRealign)) cycles.push_back(beat.cycle);
+    };
+  }
+  uint64_t rise = ~0ull;
+  std::vector<uint64_t> cycles;
+};
+
+}  // namespace
+
+// COMMIT_CTRL AROUND FIRING AND REALIGNMENT
+// Between firing and landing, with L_apply = 127, ARM is refused and CANCEL
+// does nothing. With nothing pending, ARM acting one, two or three cycles
+// after a realignment is refused, and the same arming five cycles later is
+// taken.
+TB_TEST(cover_commit_around_fire) {
+  busy_lanes(bench, 5.0, 0.005);
+  Realigns realigns(bench);
+  bench.hardware_reset();
+  set_l_apply(bench, 127);
+  clear_status(bench);
+
+  // Fired, not landed
+  bench.write(reg::shadow_ofs(1), 0x20);
+  const int64_t delta = counter_delta(bench);
+  const uint64_t landing = bench.cycle() + 1500;
+  const CommitTicket ticket =
+      commit_at(bench, 16 * static_cast<uint64_t>(static_cast<int64_t>(landing) + delta));
+  bench.check(ticket.accepted && ticket.first_landing == landing, "commit refused or misplaced");
+  const uint64_t firing = landing - 127 - reg::kCommitPrep;
+  while (bench.cycle() < firing + 20) bench.step();
+  bench.check(bench.read(reg::kCommitCtrl) & reg::kFired, "commit not fired");
+  const ApbRecord again = bench.apb({true, reg::kCommitCtrl, reg::kArm, 0xF});
+  bench.check(again.result.slverr, "ARM after firing taken");
+  bench.check(bit(read_status(bench), reg::kStCommitRefused), "no COMMIT_REFUSED after firing");
+  const ApbRecord cancel = bench.apb({true, reg::kCommitCtrl, reg::kCancel, 0xF});
+  bench.check(!cancel.result.slverr && cancel.cycle < landing, "CANCEL after firing");
+  finish_commit(bench, ticket);
+  const uint32_t status = read_status(bench);
+  bench.check(!bit(status, reg::kStCommitCancelled) && bit(status, reg::kStCommitLanded),
+              "CANCEL after firing acted, STATUS " + hex(status));
+  bench.check(read_counter(bench, reg::kCntCommitCancelled) == 0, "cancel counted after firing");
+  bench.check(bench.read(reg::active_ofs(1)) == 0x20, "commit did not land after the CANCEL");
+
+  // Realignment on t - 1, t - 2 and t - 3
+  bench.write64(reg::kReloadLo, 0x1000);
+  bench.write64(reg::kCommitNLo, 16ull << 22);
+  for (int distance = 1; distance <= 3; ++distance) {
+    bench.write(reg::kSysrefCtrl, reg::kSysrefOneShot | reg::kSysrefArm);
+    clear_status(bench);
+    const uint64_t acts = bench.cycle() + 20;
+    realigns.rise = acts - distance;
+    const ApbRecord refused = commit_write_at(bench, acts, reg::kArm);
+    bench.check(refused.result.slverr, "ARM " + std::to_string(distance) +
+                                           " cycles after a realignment taken");
+    const ApbRecord taken = commit_write_at(bench, acts + 5, reg::kArm);
+    bench.check(!taken.result.slverr, "ARM after the realignment window refused");
+    bench.check(bit(read_status(bench), reg::kStCommitRefused), "no COMMIT_REFUSED");
+    bench.write(reg::kCommitCtrl, reg::kCancel);
+    bench.step(40);
+    bench.check(!realigns.cycles.empty() && realigns.cycles.back() == realigns.rise,
+                "no realignment on the SYSREF edge");
+  }
+  bench.check(realigns.cycles.size() == 3, "realignments");
+}
+
+// SYSREF IN MODE 3 AND ONE-SHOT AFTER ARM HAS CLEARED
+// Neither realigns, and both capture the index the edge's cycle has.
+TB_TEST(cover_sysref_modes) {
+  busy_lanes(bench, 5.0, 0.005);
+  Realigns realigns(bench);
+  bench.hardware_reset();
+  const uint64_t reload = 0x0000ABCD00001230ull;
+  bench.write64(reg::kReloadLo, reload);
+
+  auto edge = [&](uint32_t control, const std::string& what) {
+    bench.write(reg::kSysrefCtrl, control);
+    const int64_t delta = counter_delta(bench);
+    realigns.rise = bench.cycle() + 30;
+    while (bench.cycle() < realigns.rise + 40) bench.step();
+    const uint64_t captured = bench.read64(reg::kSysrefCaptLo);
+    const uint64_t expected = 16 * static_cast<uint64_t>(static_cast<int64_t>(realigns.rise) + delta);
+    bench.check(captured == expected, what + ": SYSREF_CAPT " + hex(captured, 16) + ", expected " +
+                                          hex(expected, 16));
+  };
+
+  edge(3, "mode 3");
+  bench.check(realigns.cycles.empty(), "mode 3 realigned");
+  edge(reg::kSysrefOneShot | reg::kSysrefArm, "one-shot with ARM");
+  bench.check(realigns.cycles.size() == 1 && realigns.cycles[0] == realigns.rise, "no realignment");
+  bench.check(bench.read(reg::kSysrefCtrl) == reg::kSysrefOneShot, "ARM not cleared");
+  edge(reg::kSysrefOneShot, "one-shot after ARM cleared");
+  bench.check(realigns.cycles.size() == 1, "one-shot realigned without ARM");
+  bench.check(read_counter(bench, reg::kCntRealign) == 1, "REALIGN counter");
+  const uint64_t index = bench.read64(reg::kTbCountLo);
+  bench.check((index >> 32) == (reload >> 32), "counter left the reload");
+}
+
+// TRIM-ONLY RE-CENTERING UPWARD AND TRIM_HOLD = 2
+// Lane 5 walks down twenty codes with the others near zero, so the codes
+// are re-centred upward and lane 0, which never steps, ends well above zero.
+// Then a held lane whose skew moves by 1.5 steps leaves hold after two
+// counting windows.
+TB_TEST(cover_trim_recentre) {
+  bench.check(bench.trim_only(), "cover_trim_recentre runs on trim-only");
+  const double step_fs = kDtcStep * 1e15;
+  for (int k = 0; k < kLanes; ++k) {
+    bench.adc.lane[k].skew_fs = k == 0 ? 0.0 : bench.random().uniform(-5.0, 5.0);
+    bench.adc.lane[k].noise_rms = 0.3;
+  }
+  bench.adc.lane[5].skew_fs = -20.3 * step_fs;
+  bench.adc.lane[9].skew_fs = 0.35 * step_fs;
+  bench.adc.tones = {{coherent(1.3e9), -1.0, 0.0}};
+  UpdateWatch watch(bench);
+  bench.hardware_reset();
+  bench.write(reg::kCalCtrl, 0x0C0Du);
+  bench.write(reg::kTrimHold, 2);
+  const CommitTicket ticket = commit_now(bench);
+  bench.check(ticket.accepted, "commit refused");
+  finish_commit(bench, ticket);
+  for (int w = 0; w < 28; ++w) watch.next_update();
+  const ActiveCoefficients walked = read_trim(bench, kResetQ);
+  bench.figure("lane0_code", std::to_string(walked.code[0]));
+  bench.check(walked.code[5] - walked.code[0] == -20, "lane 5 at " +
+                                                          std::to_string(walked.code[5] - walked.code[0]) +
+                                                          " codes from lane 0, not -20");
+  bench.check(walked.code[0] >= 5, "codes not re-centred upward, lane 0 at " +
+                                       std::to_string(walked.code[0]));
+
+  const int before = walked.code[9] - walked.code[0];
+  bench.adc.lane[9].skew_fs += 1.5 * step_fs;
+  bench.adc.prepare();
+  int moved_at = -1;
+  for (int w = 1; w <= 6 && moved_at < 0; ++w) {
+    watch.next_update();
+    const ActiveCoefficients active = read_trim(bench, kResetQ);
+    if (active.code[9] - active.code[0] != before) moved_at = w;
+  }
+  bench.figure("hold_moved_at", std::to_string(moved_at));
+  bench.check(moved_at == 2 || moved_at == 3, "lane 9 left hold on update " + std::to_string(moved_at));
+}
+
+// TRIM-ONLY AT BOTH CODE LIMITS
+// Lanes 4 and 12 sit 3.5 ps either side, more than the 127 codes of the
+// DTC, so each walks to its limit and the next step is refused with
+// TRIM_LIMIT.
+TB_TEST(cover_trim_limits) {
+  bench.check(bench.trim_only(), "cover_trim_limits runs on trim-only");
+  const double step_fs = kDtcStep * 1e15;
+  for (int k = 0; k < kLanes; ++k) {
+    bench.adc.lane[k].skew_fs = bench.random().uniform(-5.0, 5.0);
+    bench.adc.lane[k].noise_rms = 0.3;
+  }
+  bench.adc.lane[4].skew_fs = 70.0 * step_fs;
+  bench.adc.lane[12].skew_fs = -70.0 * step_fs;
+  bench.adc.tones = {{coherent(1.3e9), -1.0, 0.0}};
+  UpdateWatch watch(bench);
+  bench.hardware_reset();
+  bench.write(reg::kCalCtrl, 0x0C0Du);
+  bench.write(reg::shadow_dtc(4), 58);
+  bench.write(reg::shadow_dtc(12), static_cast<uint32_t>(-59) & 0x7Fu);
+  const CommitTicket ticket = commit_now(bench);
+  bench.check(ticket.accepted, "commit refused");
+  finish_commit(bench, ticket);
+  clear_status(bench);
+  for (int w = 0; w < 16; ++w) watch.next_update();
+  const ActiveCoefficients active = read_trim(bench, kResetQ);
+  bench.check(active.code[4] == 63 && active.code[12] == -64,
+              "lanes 4 and 12 at codes " + std::to_string(active.code[4]) + " and " +
+                  std::to_string(active.code[12]));
+  bench.check(bit(read_status(bench), reg::kStTrimLimit), "TRIM_LIMIT not set");
+}
+
+// CALIBRATION RESTART THAT CLAMPS C
+// Committed totals far from code 0 clamp c, and the restart recomputes c
+// from them and clamps again, with INT_LIMIT. The skew loop and the trim
+// are off, so nothing else moves c.
+TB_TEST(cover_restart_clamp) {
+  busy_lanes(bench, 5.0, 0.005);
+  bench.hardware_reset();
+  bench.write(reg::kCalCtrl, reg::win_log2(12) | reg::kOfsEn | reg::kGainEn);
+  bench.write(reg::shadow_skew(3), 100000);
+  bench.write(reg::shadow_skew(9), static_cast<uint32_t>(-200000) & 0xFFFFFu);
+  clear_status(bench);
+  const CommitTicket ticket = commit_now(bench);
+  bench.check(ticket.accepted, "commit refused");
+  finish_commit(bench, ticket);
+  bench.check(bit(read_status(bench), reg::kStIntLimit), "INT_LIMIT not set by the commit");
+
+  auto expect = [&](const std::string& what) {
+    const ActiveCoefficients active = read_active(bench);
+    bench.check(active.code[3] == 0 && active.digital[3] == 32767 && active.total[3] == 32767,
+                what + ": lane 3 q " + std::to_string(active.code[3]) + " c " +
+                    std::to_string(active.digital[3]));
+    bench.check(active.code[9] == 0 && active.digital[9] == -32768 && active.total[9] == -32768,
+                what + ": lane 9 q " + std::to_string(active.code[9]) + " c " +
+                    std::to_string(active.digital[9]));
+  };
+  expect("after the commit");
+  wait_windows(bench, 1);
+  clear_status(bench);
+  const ApbRecord restart = bench.apb({true, reg::kCtrl, 1u, 0xF});
+  bench.check(!restart.result.slverr, "CAL_RESTART refused");
+  while (bench.cycle() < restart.cycle + 1024 + 40) bench.step(16);
+  bench.check(bit(read_status(bench), reg::kStIntLimit), "INT_LIMIT not set by the restart");
+  expect("after the restart");
+}
+
+// SATURATION OF T
+// Lane 6 is committed to code 63 and the largest total, and sits 6 ps late,
+// so a skew step of 2^31 saturates its T at 32 bits. The c clamp keeps it at
+// code 63 and c = 32767.
+TB_TEST(cover_skew_saturation) {
+  bench.check(!bench.trim_only(), "cover_skew_saturation runs on the corrector");
+  for (int k = 0; k < kLanes; ++k) {
+    bench.adc.lane[k].skew_fs = bench.random().uniform(-50.0, 50.0);
+    bench.adc.lane[k].noise_rms = 0.3;
+  }
+  bench.adc.lane[6].skew_fs = 6000.0;
+  bench.adc.tones = {{coherent(1.3e9), -1.0, 0.0}};
+  bench.hardware_reset();
+  bench.write(reg::kCalCtrl, 0x0C0Du);
+  bench.write(reg::kSkewStep, (31u << 8) | 31u);
+  bench.write(reg::kSkewGear, 0);
+  bench.write(reg::shadow_dtc(6), 63);
+  bench.write(reg::shadow_skew(6), 0x7FFFF);
+  const CommitTicket ticket = commit_now(bench);
+  bench.check(ticket.accepted, "commit refused");
+  finish_commit(bench, ticket);
+  clear_status(bench);
+  wait_windows(bench, 3);
+  bench.step(1100);
+  const uint32_t trim = bench.read(reg::active_trim(6));
+  bench.check(sign_extend(trim & 0xFFFFu, 16) == 63 && sign_extend(trim >> 16, 16) == 32767,
+              "lane 6 ACT_TRIM " + hex(trim));
+  bench.check(bit(read_status(bench), reg::kStIntLimit), "INT_LIMIT not set");
+}
+
+// SATURATION IN THE GAIN RE-CENTERING
+// Lane 2 is committed to the top of the gain range and needs more gain, and
+// lane 7 to the bottom and needs less. Both integrators saturate on the
+// update, the midrange is then -1, and subtracting it saturates lane 2 again.
+TB_TEST(cover_gain_saturation) {
+  for (int k = 0; k < kLanes; ++k) bench.adc.lane[k].noise_rms = 0.3;
+  bench.adc.lane[2].gain = -0.04;
+  bench.adc.lane[7].gain = 0.04;
+  bench.adc.tones = {{coherent(1.3e9), -3.0, 0.0}};
+  bench.hardware_reset();
+  bench.write(reg::shadow_gain(2), 0x7FFF);
+  bench.write(reg::shadow_gain(7), 0x8000);
+  const CommitTicket ticket = commit_now(bench);
+  bench.check(ticket.accepted, "commit refused");
+  finish_commit(bench, ticket);
+  clear_status(bench);
+  wait_windows(bench, 2);
+  bench.step(1100);
+  const ActiveCoefficients active = read_active(bench);
+  bench.check(active.gain[2] == 32767 && active.gain[7] == -32768,
+              "gains " + std::to_string(active.gain[2]) + " and " + std::to_string(active.gain[7]));
+  bench.check(bit(read_status(bench), reg::kStIntLimit), "INT_LIMIT not set");
+}
+
+}  // namespace tb

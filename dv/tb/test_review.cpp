@@ -252,7 +252,6 @@ TB_TEST(review_cancel_restart) {
                                        (after ? " with the committed offset" : " with the old offset"));
     }
   }
-  bench.figure("window_predictions", std::to_string(recorder.predictions_checked));
 }
 
 // SHADOW DTC AND SKEW WRITES AROUND THE FIRING CYCLE

@@ -619,3 +619,84 @@ TB_TEST(cover_gain_saturation) {
 }
 
 }  // namespace tb
+
+namespace tb {
+
+// SNAPSHOT INDEX TRIGGERS ACROSS A 2^30 CYCLE BOUNDARY AND ON A REALIGNMENT
+// After a realignment to 200 cycles below cycle number 3 x 2^30, raw index
+// captures at 10 cycles below the boundary and 50 above it fire exactly
+// where the reloaded count reaches N. An index capture armed by a write
+// acting on a realigning cycle is cancelled by that realignment, with N
+// below the reloaded index and with N after it.
+TB_TEST(cover_snap_index_boundary) {
+  busy_lanes(bench, 5.0, 0.005);
+  constexpr int kKeep = 4096;
+  std::vector<bdl::InBeat> codes(kKeep);
+  bench.source = [&bench, &codes](uint64_t cycle, bdl::InBeat& in) {
+    bench.adc.sample(cycle, bench.dtc, in);
+    codes[cycle % kKeep] = in;
+  };
+  Realigns realigns(bench);
+  bench.hardware_reset();
+  const uint64_t boundary = 3ull << 30;  // cycle number
+  const uint64_t reload = (boundary - 200) * 16;
+  bench.write64(reg::kReloadLo, reload);
+  const uint32_t index_raw = reg::kSnapArm | reg::snap_trigger(reg::kSnapIndex) | reg::kSnapRaw;
+
+  auto realign_soon = [&]() {
+    bench.write(reg::kSysrefCtrl, reg::kSysrefOneShot | reg::kSysrefArm);
+    realigns.rise = bench.cycle() + 30;
+    return realigns.rise;
+  };
+  auto word = [](const bdl::InBeat& beat, int pair) {
+    return (static_cast<uint32_t>(static_cast<uint16_t>(beat.code[2 * pair]))) |
+           (static_cast<uint32_t>(static_cast<uint16_t>(beat.code[2 * pair + 1])) << 16);
+  };
+
+  // Across the boundary
+  for (const int64_t offset : {-10, 50}) {
+    const uint64_t rise = realign_soon();
+    while (bench.cycle() < rise + 5) bench.step();
+    const uint64_t target = boundary + offset;
+    bench.write64(reg::kSnapNLo, target * 16 + 9);
+    const ApbRecord arm = bench.apb({true, reg::kSnapCtrl, index_raw, 0xF});
+    bench.check(!arm.result.slverr, "index capture refused");
+    const uint64_t fire = rise + 200 + offset;
+    bench.check(arm.cycle < fire, "arming too late");
+    const uint64_t done = fire + reg::kSnapBeats + 1;
+    while (bench.cycle() < done + 2) bench.step(8);
+    const std::string what = "N " + std::to_string(offset) + " cycles from the boundary";
+    bench.check(realigns.cycles.back() == rise, what + ": no realignment on the edge");
+    bench.check(bench.read64(reg::kSnapFirstLo) == target * 16, what + ": SNAP_FIRST");
+    bench.check(bench.read(reg::kSnapStatus) == reg::kSnapDone, what + ": SNAP_STATUS");
+    for (const int beat : {0, 1, 511, 1023}) {
+      for (const int pair : {0, 7}) {
+        const uint32_t got = bench.read(reg::snap_data(beat, pair));
+        const uint32_t want = word(codes[(fire + beat) % kKeep], pair);
+        bench.check(got == want, what + ": beat " + std::to_string(beat) + " pair " +
+                                     std::to_string(pair) + " holds " + hex(got) + ", driven " +
+                                     hex(want));
+      }
+    }
+  }
+
+  // Armed on a realigning cycle
+  const uint64_t first = bench.read64(reg::kSnapFirstLo);
+  for (const int64_t offset : {-5, 30}) {
+    const uint64_t rise = realign_soon();
+    bench.write64(reg::kSnapNLo, reload + 16 * offset);
+    clear_status(bench);
+    const ApbRecord arm = write_at(bench, rise, reg::kSnapCtrl, index_raw);
+    bench.check(arm.cycle == rise && !arm.result.slverr, "arming on the realigning cycle");
+    const ApbRecord seen = bench.apb({false, reg::kStatus, 0, 0});
+    bench.check(seen.cycle == rise + 2 && bit(seen.result.rdata, reg::kStSnapCancelled),
+                "no SNAP_CANCELLED after arming on the realigning cycle");
+    bench.check(bench.read(reg::kSnapStatus) == 0, "capture still armed");
+    bench.step(reg::kSnapBeats + 40);
+    bench.check(!bit(read_status(bench), reg::kStSnapDone), "a cancelled capture completed");
+    bench.check(bench.read64(reg::kSnapFirstLo) == first, "SNAP_FIRST moved");
+    bench.check(realigns.cycles.back() == rise, "no realignment on the arming cycle");
+  }
+}
+
+}  // namespace tb

@@ -476,7 +476,8 @@ back must complete every four cycles.
        with SNAP_STATUS or SNAP_DATA as the first access after the release,
        and a capture after the reset
    * - ``cover_snap_index_boundary``
-     - raw index captures at 10 cycles below and 50 above cycle number
-       3 x 2^30, after a realignment to 200 cycles below it, fire where the
-       reloaded count reaches N, and index captures armed by a write acting
+     - raw index captures at 10 cycles below, exactly on and 50 above cycle
+       number 3 x 2^30, after a realignment to 200 cycles below it, fire
+       where the reloaded count reaches N, and so do captures armed on the
+       cycle after the realignment. Index captures armed by a write acting
        on a realigning cycle are cancelled with SNAP_CANCELLED

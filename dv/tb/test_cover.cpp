@@ -624,10 +624,11 @@ namespace tb {
 
 // SNAPSHOT INDEX TRIGGERS ACROSS A 2^30 CYCLE BOUNDARY AND ON A REALIGNMENT
 // After a realignment to 200 cycles below cycle number 3 x 2^30, raw index
-// captures at 10 cycles below the boundary and 50 above it fire exactly
-// where the reloaded count reaches N. An index capture armed by a write
-// acting on a realigning cycle is cancelled by that realignment, with N
-// below the reloaded index and with N after it.
+// captures at 10 cycles below the boundary, on it and 50 above it fire
+// exactly where the reloaded count reaches N, and so do captures armed on
+// the cycle after the realignment. An index capture armed by a write acting
+// on a realigning cycle is cancelled by that realignment, with N below the
+// reloaded index and with N after it.
 TB_TEST(cover_snap_index_boundary) {
   busy_lanes(bench, 5.0, 0.005);
   constexpr int kKeep = 4096;
@@ -653,21 +654,20 @@ TB_TEST(cover_snap_index_boundary) {
            (static_cast<uint32_t>(static_cast<uint16_t>(beat.code[2 * pair + 1])) << 16);
   };
 
-  // Across the boundary
-  for (const int64_t offset : {-10, 50}) {
+  // A raw index capture armed on cycle rise + delay at N = idx(rise) + 16 ahead,
+  // with the fire cycle, SNAP_FIRST and buffer words checked
+  auto capture = [&](uint64_t delay, int64_t ahead, const std::string& what) {
     const uint64_t rise = realign_soon();
-    while (bench.cycle() < rise + 5) bench.step();
-    const uint64_t target = boundary + offset;
+    const uint64_t target = boundary - 200 + ahead;
     bench.write64(reg::kSnapNLo, target * 16 + 9);
-    const ApbRecord arm = bench.apb({true, reg::kSnapCtrl, index_raw, 0xF});
-    bench.check(!arm.result.slverr, "index capture refused");
-    const uint64_t fire = rise + 200 + offset;
-    bench.check(arm.cycle < fire, "arming too late");
+    const ApbRecord arm = write_at(bench, rise + delay, reg::kSnapCtrl, index_raw);
+    bench.check(arm.cycle == rise + delay && !arm.result.slverr, what + ": arming");
+    const uint64_t fire = std::max(arm.cycle, rise + static_cast<uint64_t>(ahead));
     const uint64_t done = fire + reg::kSnapBeats + 1;
     while (bench.cycle() < done + 2) bench.step(8);
-    const std::string what = "N " + std::to_string(offset) + " cycles from the boundary";
     bench.check(realigns.cycles.back() == rise, what + ": no realignment on the edge");
-    bench.check(bench.read64(reg::kSnapFirstLo) == target * 16, what + ": SNAP_FIRST");
+    const uint64_t first = bench.read64(reg::kSnapFirstLo);
+    bench.check(first == reload + 16 * (fire - rise), what + ": SNAP_FIRST " + hex(first, 16));
     bench.check(bench.read(reg::kSnapStatus) == reg::kSnapDone, what + ": SNAP_STATUS");
     for (const int beat : {0, 1, 511, 1023}) {
       for (const int pair : {0, 7}) {
@@ -678,7 +678,16 @@ TB_TEST(cover_snap_index_boundary) {
                                      hex(want));
       }
     }
-  }
+  };
+
+  // Across the boundary, on it and just below it
+  capture(12, 190, "N 10 cycles below the boundary");
+  capture(12, 200, "N on the boundary");
+  capture(12, 250, "N 50 cycles above the boundary");
+
+  // Armed on the cycle after a realignment, against the reloaded count
+  capture(1, 40, "armed after the realignment, N 40 cycles ahead");
+  capture(1, 0, "armed after the realignment, N at the reloaded index");
 
   // Armed on a realigning cycle
   const uint64_t first = bench.read64(reg::kSnapFirstLo);

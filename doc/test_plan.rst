@@ -120,6 +120,75 @@ Tests in the suite
    * - ``mutants_skew_fraction_lane0``
      - a first skew update with a leak in which lanes 1 to 15 all step one
        way and lane 0 stays, so the reset fraction of c shows in every c
+   * - ``review_cancel_restart``
+     - a CANCEL and a realignment each cancel a commit that has stopped the
+       schedule, and the next window starts exactly 1024 cycles later. The
+       REALIGN counter is read on the cycle after the realignment, and a
+       commit at N mod 16 = 11 after a reload with its low bits set changes
+       each lane's output exactly on its landing beat
+   * - ``review_dtc_after_fire``
+     - a DTC write acting on F is strobed L_apply ahead of its lane's landing
+       beat, and DTC and SKEW writes acting on F + 1 keep their dirty bits
+       and go out with the next commit, with q and c read back
+   * - ``review_stuck_lane``
+     - a lane stuck at +2047 with its overrange flag freezes only its own
+       loops, and the other lanes converge to 0.25 LSB and 200 ppm
+   * - ``review_skew_waits_gain``
+     - with gain gears that are final after four windows, no total skew or
+       DTC code moves before the fifth window, and the skew loop moves on it
+   * - ``review_stop_at_decision``
+     - the schedule stopped by commit-now, by an armed commit's stop point
+       and by CAL_RESTART on the decision cycle of an update, one cycle
+       before it and just before the landing, with L_apply of 0, 5, 40 and
+       127. The update lands with its strobes when X - s <= L_apply + 3 and
+       is otherwise dropped and counted, the schedule restarts where the stop
+       says, and every undisturbed window starts where the gap LFSR puts it
+   * - ``review_restart_at_decision``
+     - the same with CAL_RESTART acting on the decision cycle itself
+   * - ``cover_restart_pending``, ``cover_restart_on_decision``
+     - a second CAL_RESTART acting one cycle before the decision cycle of
+       the first restart's reload drops it and counts the drop, and one
+       acting on that cycle lets it land on t + 1024. The schedule starts
+       again 1024 cycles after the second restart
+   * - ``cover_first_access_commit``
+     - COMMIT_CTRL as the first access after a reset in mid-traffic, in its
+       setup phase on the last synchronizer edge: ARM is refused because
+       COMMIT_N is zero, and NOW arms at 16 (1035) and lands there
+   * - ``cover_leak``
+     - offset and gain leak shifts of 6 and 10. With every lane alike the
+       first window only leaks lanes 1 to 15, and the coefficients are
+       checked against a calculation of the leak and the gain midrange.
+       Twenty windows of acquisition with the same leaks follow
+   * - ``cover_trim_hold_zero`` (trim-only)
+     - with TRIM_HOLD = 0 a held lane whose skew moves by 1.5 steps leaves
+       hold on the first counting window and settles on its new code
+   * - ``cover_run_saturation`` (trim-only)
+     - a lane held at code +63 with its skew far past the range: every step
+       from the fourth counting window on is refused with TRIM_LIMIT, on
+       every window to the 275th, so the run count saturates at 255
+   * - ``cover_commit_around_fire``
+     - with L_apply = 127, ARM between firing and landing is refused and
+       CANCEL does nothing. With nothing pending, ARM acting one, two or
+       three cycles after a realignment is refused and taken five cycles
+       after it
+   * - ``cover_sysref_modes``
+     - SYSREF edges in mode 3 and in one-shot mode after ARM has cleared
+       capture the index of their cycle and do not realign
+   * - ``cover_trim_recentre`` (trim-only)
+     - a lane walking down twenty codes re-centres the codes upward, and with
+       TRIM_HOLD = 2 a held lane leaves hold after two counting windows
+   * - ``cover_trim_limits`` (trim-only)
+     - lanes 3.5 ps either side walk to codes +63 and -64, where their next
+       steps are refused with TRIM_LIMIT
+   * - ``cover_restart_clamp``
+     - committed totals of 100,000 and -200,000 with code 0 clamp c, and a
+       calibration restart recomputes c, clamps it again and sets INT_LIMIT
+   * - ``cover_skew_saturation`` (corrector)
+     - a lane committed to code 63 and the largest total, still late, so a
+       skew step of 2^31 saturates T and c stays clamped at 32767
+   * - ``cover_gain_saturation``
+     - gains committed to both ends of the range that the loop drives
+       further out, so the integrators and then the gain midrange saturate
 
 Skew loop and handover
 ----------------------
@@ -423,3 +492,9 @@ back must complete every four cycles.
      - hardware reset during a capture and while an index capture is armed,
        with SNAP_STATUS or SNAP_DATA as the first access after the release,
        and a capture after the reset
+   * - ``cover_snap_index_boundary``
+     - raw index captures at 10 cycles below, exactly on and 50 above cycle
+       number 3 x 2^30, after a realignment to 200 cycles below it, fire
+       where the reloaded count reaches N, and so do captures armed on the
+       cycle after the realignment. Index captures armed by a write acting
+       on a realigning cycle are cancelled with SNAP_CANCELLED

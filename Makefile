@@ -44,5 +44,6 @@ elab:
 -include dv/model/model.mk
 -include $(wildcard dv/unit/*/unit.mk)
 -include syn/syn.mk
+-include syn/gate.mk
 -include dv/formal/formal.mk
 -include dv/mutants/mutants.mk

@@ -29,8 +29,13 @@ GATE_RESET_VVP := $(GATE_DIR)/reset.vvp
 GATE_FUNCTIONAL := $(GATE_DIR)/netlist_functional.v
 GATE_VERILATOR := $(GATE_DIR)/verilator/Vbdl_top
 
-# The bench flags of dv.mk, without checkers, and with fewer jobs
-GATE_VFLAGS = $(TB_VFLAGS) -j $(GATE_JOBS) --build-jobs $(GATE_JOBS)
+# The bench flags of dv.mk without checkers. Verilation and the C++ build run
+# one after the other, to keep the peak memory of the two apart, and the
+# generated code is grouped into files of about 2 MB.
+GATE_VFLAGS = $(subst -j $(TB_JOBS) --build-jobs $(TB_JOBS),-j $(GATE_JOBS),\
+	$(filter-out --build,$(TB_VFLAGS))) --output-groups $(GATE_GROUPS)
+GATE_GROUPS ?= 100
+GATE_OPT ?= OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O1
 
 .PHONY: gate-reset gate-test gate
 
@@ -71,6 +76,10 @@ $(GATE_VERILATOR): $(GATE_FUNCTIONAL) $(GATE_RAM_MODEL) $(TB_SRC) $(TB_HDR) \
 		$(abspath $(TB_SRC) $(DV_MODEL_SRC)) > $(GATE_DIR)/verilator.log 2>&1 \
 		|| { tail -n 30 $(GATE_DIR)/verilator.log; false; }
 	@tail -n 1 $(GATE_DIR)/verilator.log
+	$(GATE_TIME) $(MAKE) --no-print-directory -C $(GATE_DIR)/verilator -f Vbdl_top.mk \
+		-j $(GATE_JOBS) $(GATE_OPT) > $(GATE_DIR)/compile.log 2>&1 \
+		|| { tail -n 30 $(GATE_DIR)/compile.log; false; }
+	@tail -n 1 $(GATE_DIR)/compile.log
 
 gate-test: $(GATE_VERILATOR)
 	@mkdir -p $(GATE_DIR)/out

@@ -3,7 +3,7 @@
 module bdl_gate_reset_tb #(
     parameter bit TRIM_ONLY   = 1'b1,
     parameter int RESET_EDGES = 5,
-    parameter int RUN_EDGES   = 256
+    parameter int RUN_EDGES   = 1100
 );
 
   // Icarus cannot read bdl_pkg, so the port widths are repeated here

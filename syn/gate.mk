@@ -6,7 +6,6 @@ GATE_DIR ?= $(BUILD)/gate/$(GATE_VARIANT)
 GATE_JOBS ?= 3
 GATE_TEST ?= passthrough
 GATE_SEED ?= 1
-GATE_RESET_ARGS ?=
 
 GATE_DESIGN := bdl_top_$(GATE_VARIANT)
 GATE_NETLIST ?= $(SYN_DIR)/$(GATE_DESIGN)/results/asap7/$(GATE_DESIGN)/base/1_2_yosys.v
@@ -56,7 +55,7 @@ $(GATE_RESET_VVP): $(GATE_NETLIST) $(GATE_RESET_TB) $(GATE_RAM_MODEL) syn/gate.m
 	@test -s $@
 
 gate-reset: $(GATE_RESET_VVP)
-	$(GATE_TIME) vvp -n $(GATE_RESET_VVP) $(GATE_RESET_ARGS) | tee $(GATE_DIR)/reset.log
+	$(GATE_TIME) vvp -n $(GATE_RESET_VVP) | tee $(GATE_DIR)/reset.log
 	@grep -q "^PASS" $(GATE_DIR)/reset.log
 
 # VERILATOR

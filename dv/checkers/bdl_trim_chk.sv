@@ -186,7 +186,10 @@ module bdl_trim_chk
         limit_expected <= limit;
       end else if (loop_trim_restart) begin
         automatic logic limit = 1'b0;
-        restart_open <= 1'b1;
+        // A restart on a decision cycle or just after one lets that update
+        // land and write first, which this reference does not model. The
+        // model comparison covers that case, so no settle check is opened.
+        restart_open <= !loop_trim_decide && decide_delay == '0;
         open_clock <= clock;
         commit_lanes <= '0;
         written_lanes <= '0;
@@ -303,8 +306,11 @@ module bdl_trim_chk
     end
   end
 
+  // Trim-only refusals come from the seek decision, which is not modelled
+  // here. The model comparison checks TRIM_LIMIT in that variant.
   a_trim_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) trim_regs_trim_limit == refuse_held);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !TRIM_ONLY |-> trim_regs_trim_limit == refuse_held);
 
   a_strobe_before_next_decision :
   assert property (@(posedge clk) disable iff (!rst_n) loop_trim_decide |-> strobe_owed == '0);

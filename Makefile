@@ -6,11 +6,11 @@ VARIANT_FILES := $(RTL_CORRECTOR_F) $(RTL_TRIM_ONLY_F)
 BUILD := build
 export TMPDIR := /tmp
 
-.PHONY: all ci lint lint-verilator lint-slang elab
+.PHONY: all ci lint lint-verilator lint-slang elab unit
 
 all: ci
 
-ci: lint elab test formal mutants-ci
+ci: lint elab test unit formal mutants-ci
 
 # LINT
 lint: lint-verilator lint-slang
@@ -51,3 +51,6 @@ elab:
 -include syn/gate.mk
 -include dv/formal/formal.mk
 -include dv/mutants/mutants.mk
+
+# UNIT TESTBENCHES
+unit: unit-stats unit-loop unit-timebase unit-skewfir

@@ -10,7 +10,7 @@ TB_RUN_ARGS ?=
 VERILATOR ?= verilator
 PYTHON ?= python3
 
-TB_SRC := $(wildcard dv/tb/*.cpp)
+TB_SRC := $(wildcard dv/tb/*.cpp) dv/coverage/coverage_write.cpp
 TB_HDR := $(wildcard dv/tb/*.h)
 DV_MODEL_SRC ?= $(filter-out dv/model/model_test.cpp,$(wildcard dv/model/*.cpp))
 DV_MODEL_HDR := $(wildcard dv/model/*.h)
@@ -19,11 +19,17 @@ TB_VLT := $(wildcard rtl/verilator.vlt)
 
 tb_rtl_files = $(addprefix $(dir $(1)),$(filter %.sv %.v %.svh,$(shell cat $(1) 2>/dev/null)))
 
-# A checker named after a unit binds only where that unit is built
-tb_checkers = $(foreach c,$(DV_CHECKERS),$(if $(filter $(patsubst %_chk.sv,%.sv,$(notdir $(c))),\
-	$(notdir $(call tb_rtl_files,$(1)))),$(c),$(if $(filter %_chk.sv,$(c)),,$(c))))
+# A checker or cover module named after a unit binds only where that unit is built
+tb_unit_of = $(patsubst %_cov.sv,%.sv,$(patsubst %_chk.sv,%.sv,$(notdir $(1))))
+tb_checkers = $(foreach c,$(DV_CHECKERS),$(if $(filter $(call tb_unit_of,$(c)),\
+	$(notdir $(call tb_rtl_files,$(1)))),$(c),$(if $(filter %_chk.sv %_cov.sv,$(c)),,$(c))))
 
-TB_VFLAGS := --cc --exe --build -O3 --assert --output-split 4000 --output-split-cfuncs 4000 \
+# Line, branch and cover-statement coverage is on in the suite build, and every
+# run writes coverage.dat into its own output folder. The mutant runs override
+# TB_VFLAGS and so build without it.
+TB_COVERAGE_VFLAGS := --coverage-line --coverage-user
+
+TB_VFLAGS := --cc --exe --build -O3 --assert $(TB_COVERAGE_VFLAGS) --output-split 4000 --output-split-cfuncs 4000 \
 	--x-assign unique --x-initial unique \
 	-Wno-fatal -Wno-lint -Wno-style \
 	--top-module bdl_top --prefix Vbdl_top \
@@ -66,3 +72,16 @@ test: sim
 
 test-long: sim
 	$(TB_RUN) --suite long dv/tb/suite.txt
+
+# COVERAGE
+# Reports on the data that the last make test wrote, and fails when a run of
+# the suite has no data or data older than its testbench.
+COVERAGE_DIR ?= build/coverage
+
+.PHONY: coverage
+
+coverage:
+	$(PYTHON) dv/scripts/coverage.py dv/tb/suite.txt --suite ci --out $(TB_DIR)/out \
+		--corrector $(TB_CORRECTOR) --trim-only $(TB_TRIM_ONLY) \
+		--variants $(RTL_CORRECTOR_F) $(RTL_TRIM_ONLY_F) \
+		--exclusions dv/coverage/exclusions.txt --report $(COVERAGE_DIR)

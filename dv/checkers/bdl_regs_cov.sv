@@ -1,0 +1,96 @@
+// Cover points of APB wait states, errors and refusals.
+module bdl_regs_cov
+  import bdl_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic       access_done,
+    input logic       pwrite,
+    input logic [3:0] pstrb,
+    input logic       pslverr,
+    input logic       irq,
+    input logic [1:0] access_waits,
+    input logic       addr_mapped,
+    input logic       addr_read_only,
+    input logic       in_active,
+    input logic       in_stats,
+    input logic       win_log2_bad,
+    input logic       marker_bad,
+    input logic       l_apply_locked,
+    input logic       snap_control_refused,
+    input logic       snap_data_hit,
+    input logic       snap_data_refused,
+    input logic       restart_refused,
+    input logic       restart_request,
+    input logic       commit_op_multiple,
+    input logic       commit_refused,
+    input logic       commit_write,
+    input logic       stats_low
+);
+
+  logic read_done;
+  logic write_done;
+
+  assign read_done  = access_done && !pwrite;
+  assign write_done = access_done && pwrite;
+
+  // WAIT STATES
+  c_read_no_wait :
+  cover property (@(posedge clk) read_done && access_waits == 2'd0 && !pslverr);
+  c_read_one_wait :
+  cover property (@(posedge clk) read_done && access_waits == 2'd1 && !pslverr);
+  c_read_one_wait_error :
+  cover property (@(posedge clk) read_done && access_waits == 2'd1 && pslverr);
+  c_snap_read_two_waits :
+  cover property (@(posedge clk) read_done && snap_data_hit && access_waits == 2'd2);
+  c_commit_three_waits :
+  cover property (@(posedge clk) commit_write && access_done && !pslverr);
+  c_write_no_wait :
+  cover property (@(posedge clk) write_done && access_waits == 2'd0 && !pslverr);
+
+  // ERRORS
+  c_read_unmapped :
+  cover property (@(posedge clk) read_done && !addr_mapped);
+  c_write_unmapped :
+  cover property (@(posedge clk) write_done && !addr_mapped);
+  c_write_read_only :
+  cover property (@(posedge clk) write_done && addr_mapped && addr_read_only);
+  c_write_active_block :
+  cover property (@(posedge clk) write_done && in_active);
+  c_write_stats_block :
+  cover property (@(posedge clk) write_done && in_stats);
+  c_write_snap_data :
+  cover property (@(posedge clk) write_done && snap_data_hit);
+  c_win_log2_refused :
+  cover property (@(posedge clk) write_done && win_log2_bad);
+  c_marker_refused :
+  cover property (@(posedge clk) write_done && marker_bad);
+  c_l_apply_locked :
+  cover property (@(posedge clk) write_done && l_apply_locked);
+  c_snap_ctrl_refused :
+  cover property (@(posedge clk) write_done && snap_control_refused);
+  c_snap_read_refused :
+  cover property (@(posedge clk) read_done && snap_data_refused);
+  c_commit_refused :
+  cover property (@(posedge clk) access_done && commit_refused);
+  c_commit_multiple :
+  cover property (@(posedge clk) access_done && commit_op_multiple);
+  c_restart :
+  cover property (@(posedge clk) write_done && restart_request && !restart_refused);
+  c_restart_refused :
+  cover property (@(posedge clk) access_done && restart_refused);
+
+  // STROBES, LATCH AND INTERRUPT
+  c_write_partial_strobe :
+  cover property (@(posedge clk) write_done && pstrb != 4'hF && pstrb != 4'h0 && !pslverr);
+  c_write_no_strobe :
+  cover property (@(posedge clk) write_done && pstrb == 4'h0);
+  c_stats_low_read :
+  cover property (@(posedge clk) read_done && stats_low);
+  c_irq :
+  cover property (@(posedge clk) irq);
+
+endmodule
+
+bind bdl_regs bdl_regs_cov u_bdl_regs_cov (.*);

@@ -10,7 +10,7 @@ export TMPDIR := /tmp
 
 all: ci
 
-ci: lint elab test formal mutants-ci
+ci: lint elab test coverage formal mutants-ci
 
 # LINT
 lint: lint-verilator lint-slang

@@ -406,3 +406,145 @@ back must complete every four cycles.
      - hardware reset during a capture and while an index capture is armed,
        with SNAP_STATUS or SNAP_DATA as the first access after the release,
        and a capture after the reset
+
+Cover points
+------------
+
+The cover points are SVA ``cover property`` statements in bound modules,
+one per unit, next to the checkers in ``dv/checkers``. They are compiled into
+both testbenches together with line and branch coverage, so every run of
+``make test`` writes its own coverage file. ``make coverage`` merges the
+files of the CI suite over both variants and reports, for every unit, the
+lines and branches hit against a target of 90 % each, and every cover point
+as hit or missed. A missed point, a unit under target, a run with no data
+and data older than its testbench all fail the report. A point that only
+one variant can reach counts when that variant hits it.
+
+Lines that no legal stimulus can reach are listed in
+``dv/coverage/exclusions.txt``, each with its reason. No pragma in the RTL
+switches coverage off.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - point
+     - what it shows
+     - where
+   * - ``c_land_strobed``, ``c_land_plain`` (for every f)
+     - a commit landing with N mod 16 = f, with and without DTC strobes
+     - ``bdl_top_cov``
+   * - ``c_reset_mid_traffic``, ``c_reset_access_first``
+     - a hardware reset after traffic, and an access completing on the
+       first cycle after the release
+     - ``bdl_top_cov``
+   * - ``c_restart_alone``, ``c_realign_alone``
+     - a calibration restart and a realignment with no commit and no
+       capture pending
+     - ``bdl_top_cov``
+   * - ``c_sysref_off``, ``c_sysref_mode3``, ``c_sysref_one_shot``,
+       ``c_sysref_one_shot_unarmed``, ``c_sysref_continuous``,
+       ``c_sysref_continuous_in_phase``
+     - a SYSREF edge in every mode, realigning or not
+     - ``bdl_timebase_cov``
+   * - ``c_commit_arm``, ``c_commit_now``, ``c_commit_lead_minimum``
+     - arming at an index, with NOW, and at exactly the minimum lead
+     - ``bdl_timebase_cov``
+   * - ``c_refuse_busy_armed``, ``c_refuse_busy_fired``, ``c_refuse_lead``,
+       ``c_refuse_realign_t1`` to ``t3``
+     - each refusal of the timebase: a commit armed or fired, a lead under
+       1024 cycles, and a realignment on each of the three cycles before
+       the access
+     - ``bdl_timebase_cov``
+   * - ``c_cancel_armed``, ``c_cancel_after_stop``, ``c_cancel_idle``,
+       ``c_cancel_after_fire``
+     - CANCEL of an armed commit, after it stopped the schedule, with
+       nothing armed and after firing
+     - ``bdl_timebase_cov``
+   * - ``c_realign_armed``, ``c_realign_armed_stopped``, ``c_realign_fired``
+     - a realignment with a commit armed, after its stop, and after firing
+     - ``bdl_timebase_cov``
+   * - ``c_fire_l_apply_0``, ``c_fire_l_apply_max``
+     - a commit firing at L_apply of 0 and 127
+     - ``bdl_timebase_cov``
+   * - ``c_frz_ovr`` to ``c_frz_ofs_delta``
+     - each of the seven freeze reasons on a completed window
+     - ``bdl_loop_cov``
+   * - ``c_ovr_one_lane``, ``c_ovr_lane0_only``
+     - overrange on one lane other than 0, and on lane 0 alone
+     - ``bdl_loop_cov``
+   * - ``c_skew_waits_gain``, ``c_oob_window``
+     - the skew loop held for the gain gear, and a window in out-of-band
+       mode
+     - ``bdl_loop_cov``
+   * - ``c_update_dropped``, ``c_restart_discard``, ``c_gear_restart``
+     - an update dropped by a stop, a restart that discards a completed
+       window, and a gear restart
+     - ``bdl_loop_cov``
+   * - ``c_ofs_gear_step``, ``c_gain_gear_step``, ``c_skew_gear_step``,
+       and the ``_gear_commit`` points
+     - a gear step of each loop, and a gear restarted by a commit of its
+       step or gear register
+     - ``bdl_loop_cov``
+   * - ``c_ofs_saturated``, ``c_gain_saturated``, ``c_recenter_saturated``
+     - saturation of an offset or gain integrator, and of the gain
+       re-centering
+     - ``bdl_loop_cov``
+   * - ``c_handover_up``, ``c_handover_down``, ``c_handover_to_max``,
+       ``c_handover_to_min``, ``c_handover_two_lanes``
+     - a handover in each direction, onto each code limit, and in two lanes
+       on one update
+     - ``bdl_trim_cov``
+   * - ``c_handover_refused_max``, ``c_handover_refused_min``
+     - a handover refused at each code limit
+     - ``bdl_trim_cov``
+   * - ``c_commit_c_clamped``, ``c_restart_c_clamped``,
+       ``c_update_c_clamped``, ``c_midrange_saturated``,
+       ``c_update_t_saturated``, ``c_commit_code_lanes``
+     - c clamped by a commit, a restart and an update, T saturated by the
+       midrange and by a lane update, and a commit loading every lane
+     - ``bdl_trim_cov``
+   * - ``c_seek_*``, ``c_hold_*``, ``c_recentre_up``, ``c_recentre_down``
+     - the trim-only seek and hold rules: a step away, entering hold, a
+       step back, a hold that counts and steps (also at TRIM_HOLD = 0), a
+       step refused at a limit, re-centering both ways, and lanes returned
+       to seek by a commit or a restart
+     - ``bdl_trim_seek_cov``
+   * - ``c_acc_saturated``, ``c_ovr_one_lane``, ``c_ovr_all_lanes``,
+       ``c_window_abort``, ``c_window_done``
+     - accumulator saturation, overrange samples on one and on all lanes,
+       and a window aborted and completed
+     - ``bdl_stats_cov``
+   * - ``c_fire_now_*``, ``c_fire_index_*``, ``c_fire_marker_*``
+     - a capture firing on each trigger from each source
+     - ``bdl_snap_cov``
+   * - ``c_fire_on_realign``, ``c_cancel_realign_index``,
+       ``c_cancel_realign_marker``, ``c_cancel_write``,
+       ``c_cancel_write_on_realign``, ``c_cancel_while_capturing``,
+       ``c_realign_while_capturing``, ``c_capture_done``, ``c_read_served``
+     - a capture firing on a realigning cycle, cancels by realignment and by
+       CANCEL (also on the same cycle), a CANCEL and a realignment during a
+       capture, a completed capture and a served read
+     - ``bdl_snap_cov``
+   * - ``c_read_no_wait``, ``c_read_one_wait``, ``c_read_one_wait_error``,
+       ``c_snap_read_two_waits``, ``c_commit_three_waits``,
+       ``c_write_no_wait``
+     - every number of wait states, and a one-wait read that ends in an
+       error
+     - ``bdl_regs_cov``
+   * - ``c_read_unmapped``, ``c_write_unmapped``, ``c_write_read_only``,
+       ``c_write_active_block``, ``c_write_stats_block``,
+       ``c_write_snap_data``, ``c_win_log2_refused``, ``c_marker_refused``,
+       ``c_l_apply_locked``, ``c_snap_ctrl_refused``
+     - every cause of PSLVERR with APB_ERR
+     - ``bdl_regs_cov``
+   * - ``c_snap_read_refused``, ``c_commit_refused``, ``c_commit_multiple``,
+       ``c_restart``, ``c_restart_refused``
+     - a snapshot read refused while busy, refused commits (also with more
+       than one op bit) and an accepted and a refused restart
+     - ``bdl_regs_cov``
+   * - ``c_write_partial_strobe``, ``c_write_no_strobe``,
+       ``c_stats_low_read``, ``c_irq``
+     - writes with some and with no byte strobes, a read of a statistic's
+       low word, and ``irq``
+     - ``bdl_regs_cov``

@@ -27,7 +27,7 @@ tb_checkers = $(foreach c,$(DV_CHECKERS),$(if $(filter $(call tb_unit_of,$(c)),\
 # Line, branch and cover-statement coverage is on in the suite build, and every
 # run writes coverage.dat into its own output folder. The mutant runs override
 # TB_VFLAGS and so build without it.
-TB_COVERAGE_VFLAGS := --coverage-line --coverage-user
+TB_COVERAGE_VFLAGS := --coverage-line --coverage-user $(CURDIR)/dv/coverage/coverage.vlt
 
 TB_VFLAGS := --cc --exe --build -O3 --assert $(TB_COVERAGE_VFLAGS) --output-split 4000 --output-split-cfuncs 4000 \
 	--x-assign unique --x-initial unique \
@@ -41,7 +41,8 @@ TB_CFLAGS := -O2 -std=c++17 -I$(CURDIR)/dv/tb -I$(CURDIR)/dv/model
 TB_CORRECTOR := $(TB_DIR)/corrector/Vbdl_top
 TB_TRIM_ONLY := $(TB_DIR)/trim_only/Vbdl_top
 
-TB_COMMON_DEPS := $(TB_SRC) $(TB_HDR) $(DV_MODEL_SRC) $(DV_MODEL_HDR) $(DV_CHECKERS) dv/dv.mk
+TB_COMMON_DEPS := $(TB_SRC) $(TB_HDR) $(DV_MODEL_SRC) $(DV_MODEL_HDR) $(DV_CHECKERS) dv/dv.mk \
+	dv/coverage/coverage.vlt
 
 $(TB_CORRECTOR): $(RTL_CORRECTOR_F) $(call tb_rtl_files,$(RTL_CORRECTOR_F)) $(TB_COMMON_DEPS)
 	@mkdir -p $(TB_DIR)/corrector

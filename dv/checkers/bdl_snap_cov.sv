@@ -52,8 +52,10 @@ module bdl_snap_cov
   cover property (@(posedge clk) cancel_realign && trigger == SNAP_TRIG_MARKER);
   c_cancel_write :
   cover property (@(posedge clk) cancel_write);
+  // A CANCEL is applied on the stage-1 beat before the cycle it acts on, so
+  // a realignment on that cycle shows on the next beat.
   c_cancel_write_on_realign :
-  cover property (@(posedge clk) regs_snap_cancel && cancel_realign);
+  cover property (@(posedge clk) $past(cancel_write) && tb_snap_realign_s1);
   c_cancel_while_capturing :
   cover property (@(posedge clk) regs_snap_cancel && capturing);
   c_realign_while_capturing :

@@ -480,18 +480,26 @@ Cover points
 ------------
 
 The cover points are SVA ``cover property`` statements in bound modules,
-one per unit, next to the checkers in ``dv/checkers``. They are compiled into
-both testbenches together with line and branch coverage, so every run of
-``make test`` writes its own coverage file. ``make coverage`` merges the
-files of the CI suite over both variants and reports, for every unit, the
-lines and branches hit against a target of 90 % each, and every cover point
-as hit or missed. A missed point, a unit under target, a run with no data
-and data older than its testbench all fail the report. A point that only
-one variant can reach counts when that variant hits it.
+one per unit, next to the checkers in ``dv/checkers``. The cover statements
+of the checkers count as well. They are compiled into both testbenches
+together with line and branch coverage, so every run of ``make test`` writes
+its own coverage file. ``make coverage`` merges the files of the CI suite over
+both variants and reports, for every unit, the lines and branches hit against
+a target of 90 % each, and every cover point as hit or missed. A missed point,
+a unit under target, a run with no data and data older than its testbench all
+fail the report. A point that only one variant can reach counts when that
+variant hits it.
 
-Lines that no legal stimulus can reach are listed in
-``dv/coverage/exclusions.txt``, each with its reason. No pragma in the RTL
-switches coverage off.
+``dv/coverage/exclusions.txt`` lists the lines and branches left out of the
+figures, each with its reason. They are of two kinds:
+
+- unreachable: constant functions that run only during elaboration, and
+  branches that no legal stimulus can take at the shipped parameters
+- uncounted: functions that return from inside a branch, which Verilator
+  5.052 counts wrongly (the branch that returns always reads zero). Each
+  such entry names the cover points that measure the same behaviour instead
+
+No pragma in the RTL switches coverage off.
 
 .. list-table::
    :header-rows: 1
@@ -505,7 +513,7 @@ switches coverage off.
      - ``bdl_top_cov``
    * - ``c_reset_mid_traffic``, ``c_reset_access_first``
      - a hardware reset after traffic, and an access completing on the
-       first cycle after the release
+       first or second edge after the release
      - ``bdl_top_cov``
    * - ``c_restart_alone``, ``c_realign_alone``
      - a calibration restart and a realignment with no commit and no
@@ -555,6 +563,11 @@ switches coverage off.
      - a gear step of each loop, and a gear restarted by a commit of its
        step or gear register
      - ``bdl_loop_cov``
+   * - ``c_ofs_step_up`` to ``c_skew_step_down``, ``c_ofs_leak``,
+       ``c_gain_leak``
+     - steps of both signs in each loop, and a nonzero offset and gain
+       leak
+     - ``bdl_loop_cov``
    * - ``c_ofs_saturated``, ``c_gain_saturated``, ``c_recenter_saturated``
      - saturation of an offset or gain integrator, and of the gain
        re-centering
@@ -569,9 +582,10 @@ switches coverage off.
      - ``bdl_trim_cov``
    * - ``c_commit_c_clamped``, ``c_restart_c_clamped``,
        ``c_update_c_clamped``, ``c_midrange_saturated``,
-       ``c_update_t_saturated``, ``c_commit_code_lanes``
+       ``c_update_t_saturated``, ``c_commit_code_lanes``, ``c_skew_leak``
      - c clamped by a commit, a restart and an update, T saturated by the
-       midrange and by a lane update, and a commit loading every lane
+       midrange and by a lane update, a commit loading every lane, and a
+       nonzero skew leak
      - ``bdl_trim_cov``
    * - ``c_seek_*``, ``c_hold_*``, ``c_recentre_up``, ``c_recentre_down``
      - the trim-only seek and hold rules: a step away, entering hold, a
@@ -579,13 +593,18 @@ switches coverage off.
        step refused at a limit, re-centering both ways, and lanes returned
        to seek by a commit or a restart
      - ``bdl_trim_seek_cov``
-   * - ``c_acc_saturated``, ``c_ovr_one_lane``, ``c_ovr_all_lanes``,
-       ``c_window_abort``, ``c_window_done``
-     - accumulator saturation, overrange samples on one and on all lanes,
-       and a window aborted and completed
+   * - ``c_acc_saturated``, ``c_ovr_one_lane``, ``c_window_abort``,
+       ``c_window_done``, ``c_read_field`` (for every field)
+     - accumulator saturation, an overrange sample on one lane, a window
+       aborted and completed, and a read of every statistic field
      - ``bdl_stats_cov``
    * - ``c_fire_now_*``, ``c_fire_index_*``, ``c_fire_marker_*``
      - a capture firing on each trigger from each source
+     - ``bdl_snap_cov``
+   * - ``c_index_carry_zero``, ``c_index_carry_plus``,
+       ``c_index_carry_minus``, ``c_index_after_realign``
+     - every carry of the low half of the index comparison, and an index
+       compared against RELOAD on the cycle after a realignment
      - ``bdl_snap_cov``
    * - ``c_fire_on_realign``, ``c_cancel_realign_index``,
        ``c_cancel_realign_marker``, ``c_cancel_write``,

@@ -158,7 +158,11 @@ def main():
             os.remove(stale)
     for command in (["verilator_coverage", "--write", merged] + data,
                     ["verilator_coverage", "--write-info", info, merged]):
-        if subprocess.run(command, stdout=subprocess.DEVNULL).returncode != 0:
+        try:
+            code = subprocess.run(command, stdout=subprocess.DEVNULL).returncode
+        except OSError as error:
+            fail(f"cannot run {command[0]}: {error}")
+        if code != 0:
             fail(f"{command[0]} {command[1]} failed")
 
     lines, branches = parse_info(info)

@@ -4,6 +4,7 @@ module bdl_top_cov
 (
     input logic clk,
     input logic rst_n,
+    input logic rst_sync_n,
 
     input logic      [LANES-1:0] dtc_update,
     input bdl_side_t             tb_front_side_s1,
@@ -77,16 +78,17 @@ module bdl_top_cov
   c_reset_mid_traffic :
   cover property (@(posedge clk) running && !rst_n);
 
-  // The access phase may already be on the first edge after the release, or on
-  // the second when the setup phase takes the first.
+  // The units leave reset with the synchronized reset. The access phase may
+  // already be on the first edge after its release, or on the second when the
+  // setup phase takes the first.
   logic [2:1] rst_history;
 
   always_ff @(posedge clk) begin
-    rst_history <= {rst_history[1], rst_n};
+    rst_history <= {rst_history[1], rst_sync_n};
   end
 
   c_reset_access_first :
-  cover property (@(posedge clk) rst_n && psel && penable && pready && !(&rst_history));
+  cover property (@(posedge clk) rst_sync_n && psel && penable && pready && !(&rst_history));
   c_restart_alone :
   cover property (@(posedge clk)
       regs_loop_restart_next && !tb_regs_commit_armed && !tb_regs_commit_fired && !snap_regs_busy);

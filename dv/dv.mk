@@ -85,4 +85,5 @@ coverage:
 	$(PYTHON) dv/scripts/coverage.py dv/tb/suite.txt --suite ci --out $(TB_DIR)/out \
 		--corrector $(TB_CORRECTOR) --trim-only $(TB_TRIM_ONLY) \
 		--variants $(RTL_CORRECTOR_F) $(RTL_TRIM_ONLY_F) \
-		--exclusions dv/coverage/exclusions.txt --report $(COVERAGE_DIR)
+		--exclusions dv/coverage/exclusions.txt --known dv/known_failures.txt \
+		--report $(COVERAGE_DIR)

@@ -116,6 +116,18 @@ def parse_points(path):
     return points
 
 
+# A missed point listed as "<point> cover <reason>" is reported with its
+# reason and does not fail the report.
+def load_known_misses(path):
+    known = {}
+    with open(path) as handle:
+        for line in handle:
+            words = line.split(None, 2)
+            if len(words) == 3 and words[1] == "cover":
+                known[words[0]] = words[2].strip()
+    return known
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -129,11 +141,13 @@ def main():
     parser.add_argument("--trim-only", required=True)
     parser.add_argument("--variants", nargs=2, required=True, help="the two file lists")
     parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--known", required=True, help="known failures, with missed cover points")
     parser.add_argument("--report", required=True, help="folder for merged data and report")
     args = parser.parse_args()
 
     binaries = {"corrector": args.corrector, "trim_only": args.trim_only}
-    for path in list(binaries.values()) + [args.suite_file, args.exclusions] + args.variants:
+    for path in list(binaries.values()) + [args.suite_file, args.exclusions, args.known] + \
+            args.variants:
         if not os.path.exists(path):
             fail(f"missing input {path}")
 
@@ -168,6 +182,7 @@ def main():
     lines, branches = parse_info(info)
     points = parse_points(merged)
     excluded, entries = load_exclusions(args.exclusions)
+    known = load_known_misses(args.known)
 
     expected = variant_files(args.variants) - NOT_MEASURED
     unit_of = {name: unit for unit, names in UNITS.items() for name in names}
@@ -220,8 +235,12 @@ def main():
                   f"{len(points)} hit")
     for name, count in sorted(points.items()):
         report.append(f"  {'hit   ' if count else 'MISSED'} {count:10} {name}")
-        if not count:
+        if not count and name in known:
+            report.append(f"  {'':17} known miss: {known[name]}")
+        elif not count:
             problems.append(f"cover point {name} missed")
+    for name in sorted(set(known) - set(points)):
+        problems.append(f"known miss {name} is no cover point")
     if not points:
         problems.append("no cover point in the data")
     report.append("")

@@ -1,5 +1,7 @@
 # Badalona-TIADC
 
+Release 1.0.
+
 Background calibration engine for a 16-way time-interleaved 12-bit converter at
 7.2 GS/s. Every cycle of one 450 MHz clock the engine takes one code from each
 of sixteen sub-ADC lanes, corrects offset, gain and sampling skew, and sends the
@@ -73,68 +75,119 @@ design review is `doc/design_review.rst`, the test plan is
 make ci
 ```
 
-runs lint, elaboration, the test suite and the formal proofs, and is what
-`.ci/run` calls on a clean clone. The tools are Verilator 5.052, slang, Yosys
-with `read_slang`, SymbiYosys with bitwuzla and yices, eqy, g++ and Python 3
-with NumPy.
+runs lint, elaboration, the test suite, the coverage report, the unit
+testbenches, the formal proofs and the mutant table, and is what `.ci/run`
+calls on a clean clone. The tools are Verilator 5.052, slang, Yosys with
+`read_slang`, SymbiYosys with bitwuzla and yices, eqy, g++ and Python 3 with
+NumPy.
 
 | target | what it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on both variants |
-| `make elab` | Yosys elaboration of both variants, failing on any latch, logic loop, undriven or multiply driven net |
-| `make test` | builds both testbenches and runs the CI suite against the C++ model |
-| `make test-long` | the long runs (2^21-cycle noise and soak runs, extra seeds) |
+| `make elab` | Yosys elaboration of both variants, failing on any latch, logic loop, undriven or multiply driven net, and on any cell other than a flop driving the DTC port |
+| `make test` | builds both testbenches with coverage and runs the CI suite against the C++ model |
+| `make coverage` | line, branch and cover-point report over the data of the last `make test` |
+| `make unit` | the unit testbenches (`unit-stats`, `unit-loop`, `unit-timebase`, `unit-skewfir`) |
+| `make formal` | SymbiYosys proofs of commits, handovers, snapshot triggers and the window schedule |
+| `make mutants` | the mutant table in `dv/mutants`, each fault planted in a copy and run against its test (`mutants-ci` in CI) |
+| `make test-long` | the long runs (2^21-cycle noise and soak runs, extra seeds), outside CI |
 | `make model-test` | self-test of the transaction model |
 | `make model-acquire`, `make model-study` | acquisition and residual-skew runs of the model alone on the testbench's sub-ADC models |
-| `make unit-stats`, `unit-loop`, `unit-timebase`, `unit-skewfir` | unit testbenches |
-| `make formal` | SymbiYosys proofs that every commit lands on its sample in all lanes |
-| `make mutants` | the mutant table in `dv/mutants`, each fault planted in a copy and run against its test |
 | `make synth` | ASAP7 synthesis of both variants and slow-corner timing (outside CI) |
 | `make pnr` | layout unit by unit, or one lane of the large units, from the same config and SDC (outside CI) |
+| `make gate-reset`, `make gate-test` | gate-level runs of the netlist left by `make synth` (outside CI) |
 
 ## Measured results
 
-The simulation figures were measured by `make test` or `make test-long`
-(test name in parentheses), both variants unless a variant is named. Every
-top-level test compares TDATA, TUSER, TVALID, the DTC port and every APB
+Every top-level test compares TDATA, TUSER, TVALID, the DTC port and every APB
 response with the transaction model, cycle by cycle. Unless a row says
 otherwise, the runs start from the reset configuration with no register
-write.
+write. Figures are for both variants unless a variant is named, and the test
+is given in parentheses.
 
-| figure | measured | target |
-| --- | --- | --- |
-| latency, after every reset and SYSREF realignment (`passthrough`) | 16 cycles corrector, 6 cycles trim-only | exactly 16 and 6 |
-| zero coefficients (`passthrough`) | output equals code x 16 on every beat | exact passthrough |
-| offset and gain acquisition from +-20 LSB and +-2 %, lane 0 at +2 % and lane 9 at -2 % (`cal_converge`) | within bound after 44 (offset) and 52 (gain) windows, 0.020 LSB rms and 8.8 ppm rms left | |
-| worst interleaving spur, offset and gain mismatch, 8 tones at -1 dBFS from 100 MHz to 3.2 GHz, acquisition gears programmed (`spur_sweep`) | -100.2 dBFS corrector, -94.4 dBFS trim-only | -78 dBFS |
-| worst spur with offsets, gains and skews (+-2 ps) at their limits, statistics mode (`spur_sweep_skew`) | -98.8 dBFS corrector, -81.2 dBFS trim-only, every spur within its analytic bound | -78 dBFS |
-| residual skew on a -1 dBFS tone from +-2 ps, statistics mode (`skew_converge`) | 0.90 fs rms corrector (under 10 fs from window 160, about 780,000 cycles), 15.1 fs rms trim-only | 10 fs rms |
-| residual skew, bowed profile 20 k (16 - k) fs (`skew_bowed`) | 1.08 fs rms corrector, 15.2 fs rms trim-only | |
-| acquisition with the largest start step, 2^31 (`skew_large_step`, corrector) | 0.54 fs rms, 1124 handovers | |
-| residual skew on white noise band-limited to 3.2 GHz, 2^21 cycles, skews, gains and offsets injected (`oob_residual`, `make test-long`) | corrector 705 fs rms in statistics mode (reset default, seed 3), 883 and 985 fs rms in out-of-band mode (seeds 2 and 4); trim-only 1284 fs rms | 10 fs rms |
-| residual skew under a drift of 1 fs per 2^16 cycles on noise, after 2^21 cycles (`oob_drift`, `make test-long`) | corrector 705 fs rms worst in statistics mode, 861 fs rms in out-of-band mode; trim-only 1211 fs rms | 15 fs |
-| output step at a trim handover, 3.2 GHz tone under drift, corrector (`handover_drift`, `handover_lapply127`) | 0.37 LSB worst over 16 handovers, 0.35 LSB over 15 with L_apply = 127 | under 1 LSB |
-| handover under the specified drift of 1 fs per 2^16 cycles, 3.2 GHz tone, corrector (`handover_drift` seed 2, `make test-long`) | 17 handovers, 0.35 LSB worst step, residual 18.4 fs rms worst over the run and 2.5 fs rms at its end | under 1 LSB |
-| trim-only code between two DTC steps (`trim_settle`) | last code move on update 9, no strobe over the next 40 updates | no hunting |
-| false gain pattern, tones not coherent with the windows (`gap_dither`, `gap_dither_alias_10`, `gap_dither_alias_20`) | 63 ppm, 34 ppm, 32 ppm | |
+| figure | measured | target | make target |
+| --- | --- | --- | --- |
+| latency, after every reset and SYSREF realignment (`passthrough`) | 16 cycles corrector, 6 cycles trim-only | exactly 16 and 6 | `make test` |
+| zero coefficients (`passthrough`) | output equals code x 16 on every beat | exact passthrough | `make test` |
+| worst interleaving spur, offset and gain mismatch, 8 tones at -1 dBFS from 100 MHz to 3.2 GHz, acquisition gears programmed (`spur_sweep`) | -100.2 dBFS corrector, -94.4 dBFS trim-only | -78 dBFS | `make test` |
+| worst spur with offsets, gains and skews (+-2 ps) at their limits, statistics mode (`spur_sweep_skew`) | -98.8 dBFS corrector, -81.2 dBFS trim-only, every spur within its analytic bound | -78 dBFS | `make test` |
+| residual skew on a -1 dBFS tone from +-2 ps, statistics mode (`skew_converge`) | 0.90 fs rms corrector (under 10 fs from window 160, about 780,000 cycles), 15.1 fs rms trim-only | 10 fs rms | `make test` |
+| residual skew on white noise band-limited to 3.2 GHz, 2^21 cycles, skews, gains and offsets injected (`oob_residual`) | corrector 705 fs rms in statistics mode (reset default, seed 3), 883 and 985 fs rms in out-of-band mode (seeds 2 and 4); trim-only 1284 fs rms | 10 fs rms | `make test-long` |
+| residual skew under a drift of 1 fs per 2^16 cycles on noise, after 2^21 cycles (`oob_drift`) | corrector 705 fs rms worst in statistics mode, 861 fs rms in out-of-band mode; trim-only 1211 fs rms | 15 fs | `make test-long` |
+| output step at a trim handover, 3.2 GHz tone under drift, corrector (`handover_drift`, `handover_lapply127`) | 0.37 LSB worst over 16 handovers, 0.35 LSB over 15 with L_apply = 127 | under 1 LSB | `make test` |
+| handover under the specified drift of 1 fs per 2^16 cycles, 3.2 GHz tone, corrector (`handover_drift` seed 2) | 17 handovers, 0.35 LSB worst step, residual 18.4 fs rms worst over the run and 2.5 fs rms at its end | under 1 LSB | `make test-long` |
+| offset and gain acquisition from +-20 LSB and +-2 %, lane 0 at +2 % and lane 9 at -2 % (`cal_converge`) | within bound after 44 (offset) and 52 (gain) windows, 0.020 LSB rms and 8.8 ppm rms left | | `make test` |
+| residual skew, bowed profile 20 k (16 - k) fs (`skew_bowed`) | 1.08 fs rms corrector, 15.2 fs rms trim-only | | `make test` |
+| acquisition with the largest start step, 2^31 (`skew_large_step`, corrector) | 0.54 fs rms, 1124 handovers | | `make test` |
+| trim-only code between two DTC steps (`trim_settle`) | last code move on update 9, no strobe over the next 40 updates | no hunting | `make test` |
+| false gain pattern, tones not coherent with the windows (`gap_dither`, `gap_dither_alias_10`, `gap_dither_alias_20`) | 63 ppm, 34 ppm, 32 ppm | | `make test` |
 
 Trim-only has no digital part to hand over, so each of its code moves is an
-uncompensated step of one DTC step at the output. The handover runs drift at 16 fs per 2^16 cycles to get handovers in a short
-run. `spur_sweep` programs acquisition gears (windows of 4096 beats, offset
-and gain start exponents of 18 and 24, a gear step every 6 windows) to keep
-its run short.
+uncompensated step of one DTC step at the output. The handover runs drift at
+16 fs per 2^16 cycles to get handovers in a short run. `spur_sweep` programs
+acquisition gears (windows of 4096 beats, offset and gain start exponents of
+18 and 24, a gear step every 6 windows) to keep its run short.
 
-`make formal` proves, unboundedly by k-induction at the shipped sizes, that
-every commit fires once on its cycle, lands on lanes f to 15 of cycle n and
-lanes 0 to f-1 of cycle n+1 exactly once each, strobes the DTCs L_apply cycles
-ahead, and never fires after a cancel or a realignment up to its firing cycle.
+### Coverage
+
+`make test` builds both testbenches with Verilator line, branch and
+cover-statement coverage, and every run writes its own coverage file.
+`make coverage` merges the CI suite over both variants and fails when a unit
+is under 90 % of lines or of branches, when a cover point is missed that is
+not listed in `dv/known_failures.txt`, or when a run has no data or data older
+than its testbench. The report is `build/coverage/report.txt`.
+
+| unit | lines | branches |
+| --- | --- | --- |
+| bdl_front | 65 of 65 | 33 of 33 |
+| bdl_stats | 279 of 279 | 245 of 245 |
+| bdl_loop | 737 of 737 | 400 of 400 |
+| bdl_skewfir | 95 of 95 | 45 of 45 |
+| bdl_trim | 428 of 428 | 389 of 389 |
+| bdl_timebase | 200 of 200 | 76 of 76 |
+| bdl_regs (with bdl_snap) | 463 of 463 | 404 of 404 |
+| bdl_egress | 24 of 24 | 15 of 15 |
+| target | 90 % | 90 % |
+
+Of the 142 cover points, 141 are hit. The miss, accumulator saturation, is
+in the known issues.
+
+`dv/coverage/exclusions.txt` leaves out constant functions, which run only
+during elaboration, and two branches that cannot occur at the shipped
+parameters. It also lists functions that return from inside a branch, which
+Verilator 5.052 counts wrongly, with the cover points that measure the same
+behaviour instead. The cover points are listed in the test plan. Coverage
+about doubles the CPU time of the build and of the suite.
+
+### Proofs
+
+`make formal` runs the following SymbiYosys tasks at the shipped sizes. Every
+property also runs as a concurrent assertion of a bound checker in every
+simulation.
+
+| task | what it proves | depth | result |
+| --- | --- | --- | --- |
+| `prove_full`, `prove_small`, `prove_early_start` | every commit fires once on its cycle, lands on lanes f to 15 of cycle n and lanes 0 to f-1 of cycle n+1 exactly once each, strobes the DTCs L_apply cycles ahead, and never fires after a cancel or a realignment up to its firing cycle | k-induction, depth 6 | proven, unbounded |
+| `prove_handover` | on every handover and committed code move, for every lane, every L_apply and every lane offset, the DTC is strobed exactly L_apply cycles ahead of the landing, c changes on the landing sample and on no other, and q Q + c is held | k-induction, depth 1 | proven, unbounded |
+| `snap_prove_corrector`, `snap_prove_trim_only` | a capture fires on the cycle given for each trigger, an index capture starts on the beat holding sample N, a cancelled capture never starts, and buffer beat j holds beat s + j | k-induction, depth 6 | proven, unbounded |
+| `window_prove` | a window closes on its beat W - 1, the next starts G + 1 beats later, and without a commit holding the schedule a window closes within W + 1023 beats | k-induction, depth 4 | proven, unbounded |
+| `cover_small`, `snap_cover`, `window_cover` | the harnesses reach landings at f = 0 and f not 0, cancels, realignments, every trigger and a window close | bounded cover, 24, 20 and 12 steps | every cover reached |
+
+The handover proof takes the multiply of a committed q Q from the trim's own
+pipeline registers and checks its operands, but does not prove the multiply.
+Its cover task reaches a handover only at step 42, in about half an hour, and
+is run by hand (`make formal FORMAL_TASKS=bdl_trim_handover:cover_handover`).
+The assumptions of every harness are listed in `dv/formal/README.md`.
+
+### Mutants
 
 `make mutants` runs the 30 active rows of the mutant table in `dv/mutants`,
 which are deliberate test bugs, each planted in a copy of the RTL: 25 are
-killed, m01 is proved equivalent with eqy, m11 and m13 are waived with their
-reasons in the table, and m37 and m38 survive. Both are argued equivalent in
-the table but not proved, so `make mutants` fails on them, and `make ci` runs
-the other 28 rows (`make mutants-ci`).
+killed, m01, m37 and m38 are proved equivalent with eqy on every run, and m11
+and m13 are waived with their reasons in the table. `make ci` runs all 30 rows
+(`make mutants-ci`).
+
+### Synthesis
 
 `make synth` (ASAP7, 2,222 ps, slow corner after synthesis, data pins
 only) gives the following for the shipped RTL. Taking the SYSREF phase and
@@ -156,18 +209,37 @@ trim-only.
 | top level (paths between units and ports) | | 19 ps | | 65 ps |
 | total | 518,285 | 19 ps | 333,581 | 65 ps |
 
-Before this release the corrector held 172,244 cells in bdl_skewfir and
-failed by 218 ps in bdl_stats (trim-only by 199 ps) on the window-load net.
-Synthesized alone (`make synth SYN_UNIT=bdl_skewfir`), bdl_skewfir now takes
-87,344 cells. The out-of-band correlations add about 90,000 cells to the
+The target is no negative setup slack at the slow corner, and both variants
+meet it. Synthesized alone (`make synth SYN_UNIT=bdl_skewfir`), bdl_skewfir
+takes 87,344 cells. The out-of-band correlations add about 90,000 cells to the
 corrector's bdl_stats, and the trim-only bracket-and-hold adds about 26,000
 to its bdl_trim.
 
-`make pnr` lays out every unit whole, or bdl_front, bdl_skewfir and bdl_stats
-as one lane module each plus the out-of-band filter slice, from the one
-config and SDC. Of these, bdl_egress, bdl_front_lane (303 ps setup and 13 ps
-hold slack at the slow corner) and bdl_skewfir_lane (697 ps and 18 ps) have
-been routed with every net routed and no router DRC violation.
+### Place and route
+
+LAYOUT_SECTION
+
+### Gate level
+
+`make gate-reset` and `make gate-test` simulate the netlist that `make synth`
+leaves in `SYN_DIR` for one variant (`GATE_VARIANT`, trim-only by default),
+and fail if it is missing. `make gate-reset` runs the Icarus bench in
+`dv/gate` on the ASAP7 cell models with every flop starting at X. It holds
+`rst_n` low for five edges, checks five APB accesses against the register map
+and reports, for every output, the edge from which it stayed known.
+`make gate-test` builds the testbench of `dv/tb` on the netlist, with each
+cell replaced by its Liberty function and without the bound checkers, and runs
+one top-level test (`GATE_TEST`, `passthrough` by default) from random initial
+state against the transaction model. On the trim-only netlist (333,581 cells):
+
+| run | build | peak memory | run time | result |
+| --- | --- | --- | --- | --- |
+| `make gate-reset` | 68 s | 3.6 GB | 600 s | every control output (TVALID, TUSER, the DTC port, PREADY, PSLVERR, irq) and TDATA known from the assertion of `rst_n`, before the first edge, through 1100 edges after release |
+| `make gate-test` | 29 min (3 jobs) | 4.9 GB | 31 s | `passthrough` passes, 58,184 beats compared with the model |
+
+The same gate-level binary also passed `reg_reset_values`, `reg_random`,
+`reset_midtraffic`, `snap_immediate` and `trim_events`. The corrector
+netlist has not been simulated at gate level.
 
 ## Known issues
 
@@ -175,16 +247,16 @@ been routed with every net routed and no router DRC violation.
   cycles is missed in both modes and both variants (corrector 705 fs rms in
   statistics mode and 883 to 985 fs rms in out-of-band mode, trim-only
   1284 fs rms, `oob_residual` in `make test-long`), and so is the drift
-  target of 15 fs (705, 861 and 1211 fs rms, `oob_drift`). In statistics mode the
-  variance-matching gain error on noise (about 2700 ppm rms at the reset
-  gears) reads as false skew. In out-of-band mode the band above 3.2 GHz
-  hardly sees the lane patterns m = 7 and 8, and sees only one combination of
-  gain and skew for the others, so the gain loop follows the skew error. The
-  study is in `doc/residual_filter.rst`. Statistics mode stays the reset
-  default of both variants.
-- Trim-only misses the 10 fs target (`skew_converge` trim_only, 15.1 fs rms
-  on seed 1 and 12.3 fs on seed 3), because one DTC step of 50 fs leaves
-  14.4 fs rms at best.
+  target of 15 fs (705, 861 and 1211 fs rms, `oob_drift`). In statistics
+  mode the variance-matching gain error on noise (about 2700 ppm rms at the
+  reset gears) reads as false skew. In out-of-band mode the band above
+  3.2 GHz hardly sees the lane patterns m = 7 and 8, and sees only one
+  combination of gain and skew for the others, so the gain loop follows the
+  skew error. The study is in `doc/residual_filter.rst`. Statistics mode
+  stays the reset default of both variants.
+- Trim-only misses the 10 fs target on a tone (`skew_converge` trim_only,
+  15.1 fs rms on seed 1 and 12.3 fs on seed 3), because one DTC step of
+  50 fs leaves 14.4 fs rms at best.
 - In trim-only a sign reversal caused by noise while a lane seeks can leave
   it one code from its best code, and a calibration restart makes every lane
   step once toward its other code and back (30 strobes in `trim_events`),
@@ -195,31 +267,41 @@ been routed with every net routed and no router DRC violation.
   back and forth on most updates (3180 handovers in `handover_limits`).
 - Statistics-mode gain calibration is biased by tones whose lane alias is
   slow compared with the window. Close to a multiple of fs/16 the mean-spread
-  rule freezes the gain loop (`gap_dither_slow_alias`). The probes at 10 and 20
-  alias periods per window pass, but the range between them and the
+  rule freezes the gain loop (`gap_dither_slow_alias`). The probes at 10 and
+  20 alias periods per window pass, but the range between them and the
   mean-spread limit has not been swept.
-- Coverage is not set up, and the formal proofs cover commits only, not
-  handovers, snapshot triggers or window progress.
+- The cover point of accumulator saturation (`c_acc_saturated`) is missed by
+  the CI suite, because saturation needs a window of 2^24 beats. It is
+  reached only by `acc_saturation` in `make test-long`, and is listed in
+  `dv/known_failures.txt` so that `make coverage` passes.
+- The trim checker leaves two cases to the model comparison: a trim-only
+  step refused at a code limit (TRIM_LIMIT) and a calibration restart on or
+  just after a decision cycle, whose update still lands. Both are checked
+  beat by beat against the model (`cover_trim_limits`, `cover_run_saturation`,
+  `review_restart_at_decision`, `cover_restart_on_decision`).
+- A restart one to three cycles before a decision would recompute c from the
+  code in effect before that decision's handover step, and the restart write
+  would win over the step. The specification rules this case out, because a
+  restart stops the window schedule, and only that rule guards it. The window
+  proof likewise assumes that a CANCEL never falls on the stop cycle of a new
+  commit, which the timebase rules out.
 - Timing after synthesis leaves less than 15 % of the period (333 ps) on
   the path from the realignment decision to PRDATA and irq (19 ps in the
   corrector and 65 ps in trim-only, after two attempts), in bdl_stats
-  (273 ps corrector, 309 ps trim-only) and in trim-only bdl_loop (316 ps). The realignment must reach a read on the next
-  cycle, which keeps that path within one cycle. See the synthesis table.
-- `make pnr` has routed bdl_egress, bdl_front_lane and bdl_skewfir_lane
-  only. bdl_front_lane keeps 303 ps of setup slack after layout at the slow
-  corner, below the 15 % margin, on the path from its coefficient event
-  input, which the SDC budgets as a port. bdl_loop (about 45,000 cells) is
-  past 40,000 cells and has no reduced size. No gate-level simulation has
-  been run.
+  (273 ps corrector, 309 ps trim-only) and in trim-only bdl_loop (316 ps).
+  The realignment must reach a read on the next cycle, which keeps that path
+  within one cycle.
+LAYOUT_ISSUES
 - The out-of-band statistics cost about 90,000 cells in the corrector for a
   mode that misses its target and is not the default.
-- Mutants m37 and m38 survive. They are argued equivalent in the table but
-  not proved with eqy, so `make mutants` fails and `make ci` leaves them
-  out.
+- Gate-level runs cover the trim-only netlist only.
 - The SDC gives a two-cycle path from the APB request signals (not PENABLE)
-  to PRDATA, PREADY and PSLVERR, with its reason in the file.
+  to PRDATA, PREADY and PSLVERR, and adds 10 % of the period to the minimum
+  input delay for the clock tree of the launching unit, with their reasons in
+  the file.
 - `make test-long` holds the runs over a minute or two (2^21-cycle noise
-  runs and soaks, extra seeds) and is not part of CI.
+  runs and soaks, extra seeds) and is not part of CI. The handover cover task
+  of the formal proofs is not part of `make formal`.
 
 ## Layout
 

@@ -53,6 +53,11 @@ export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
+# TIMING REPAIR
+# Hold is repaired to 20 ps at every corner. Without it the write data into
+# the RAM macros ended 11 ps short at the fast corner after detailed routing.
+export HOLD_SLACK_MARGIN = 20
+
 # FLOORPLAN AND PLACEMENT
 # Units with many ports run out of pin slots on a 40 % core, so their core is
 # sized for the pins instead. bdl_reset_sync needs room for one power strap.

@@ -343,6 +343,10 @@ netlist has not been simulated at gate level.
   to PRDATA, PREADY and PSLVERR, and adds 10 % of the period to the minimum
   input delay for the clock tree of the launching unit, with their reasons in
   the file.
+- `make ci` through `.ci/run` on a clean clone took 2033 s (34 minutes) on
+  8 cores with layouts running beside it, against a target of half an hour.
+  Coverage roughly doubles the CPU time of the suite. The longest runs now
+  start first. The time has not been measured on an idle machine.
 - `make test-long` holds the runs over a minute or two (2^21-cycle noise
   runs and soaks, extra seeds) and is not part of CI. The handover cover task
   of the formal proofs is not part of `make formal`.

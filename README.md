@@ -77,7 +77,8 @@ make ci
 
 runs lint, elaboration, the test suite, the coverage report, the unit
 testbenches, the formal proofs and the mutant table, and is what `.ci/run`
-calls on a clean clone. The tools are Verilator 5.052, slang, Yosys with
+calls on a clean clone. On 8 cores, with layouts running beside it, `.ci/run`
+took 1749 s against a target of half an hour. The tools are Verilator 5.052, slang, Yosys with
 `read_slang`, SymbiYosys with bitwuzla and yices, eqy, g++ and Python 3 with
 NumPy.
 
@@ -236,7 +237,7 @@ violation and no negative setup or hold slack at either corner at 450 MHz.
 | bdl_reset_sync | 5 | 1372.8 ps | 51.7 ps | 1470.5 ps | 34.0 ps | routed, no DRC violation, met (earlier SDC) |
 | bdl_front_lane | | 303 ps | 13 ps | | | routed, no DRC violation (earlier SDC, BC not recorded) |
 | bdl_skewfir_lane | | 697 ps | 18 ps | | | routed, no DRC violation (earlier SDC, BC not recorded) |
-| bdl_egress | 2,218 | | | | | routed, no DRC violation (earlier SDC, slacks not recorded) |
+| bdl_egress | 2,218 | 786.6 ps | 102.6 ps | 1206.4 ps | 50.7 ps | routed, no DRC violation, met |
 | bdl_snap | 5,646 and four RAM macros | 362.7 ps | 50.5 ps | 651.9 ps | -10.8 ps | routed, no DRC violation, fails hold at BC (second attempt) |
 | bdl_trim | 41,057 | 305 ps after global routing | | | | placed and globally routed, detailed routing not finished |
 | bdl_regs | 15,501 | | | | | detailed routing not finished |
@@ -327,7 +328,7 @@ netlist has not been simulated at gate level.
   within one cycle.
 - `make pnr` is not clean for every unit. bdl_stats_lane, bdl_timebase,
   bdl_reset_sync, bdl_front_lane, bdl_skewfir_lane and bdl_egress are routed
-  with every net routed, no DRC violation and positive slack, the last five
+  with every net routed, no DRC violation and positive slack, four of them
   under the earlier SDC, and bdl_front_lane and bdl_timebase keep less than
   15 % of the period (303 ps and 83.7 ps of setup slack at WC, on paths from
   ports that the SDC budgets at 30 % of the period). bdl_snap misses hold at
@@ -343,10 +344,6 @@ netlist has not been simulated at gate level.
   to PRDATA, PREADY and PSLVERR, and adds 10 % of the period to the minimum
   input delay for the clock tree of the launching unit, with their reasons in
   the file.
-- `make ci` through `.ci/run` on a clean clone took 2033 s (34 minutes) on
-  8 cores with layouts running beside it, against a target of half an hour.
-  Coverage roughly doubles the CPU time of the suite. The longest runs now
-  start first. The time has not been measured on an idle machine.
 - `make test-long` holds the runs over a minute or two (2^21-cycle noise
   runs and soaks, extra seeds) and is not part of CI. The handover cover task
   of the formal proofs is not part of `make formal`.

@@ -114,10 +114,12 @@ OutBeat ModelState::step(const InBeat& in, DtcDrive* dtc) {
   if (trim_only) {
     correct_beat(c, &out);
     snapshot_output(c, out);
+    if (solver_active()) solver_feed(c);
     if (c >= 1) accumulate(c - 1);
   } else if (c >= 1) {
     correct_beat(c - 1, &out);
     snapshot_output(c - 1, out);
+    if (solver_active()) solver_feed(c - 1);
     if (c >= 3) accumulate_out_of_band(c - 3);
     if (c >= 2) accumulate(c - 2);
   }

@@ -42,6 +42,35 @@ struct ApbResult {
   int wait_states = 0;
 };
 
+// OUT-OF-BAND SOLVER
+// Selected only by the study driver. With kOff the model is the one the RTL
+// implements.
+enum class SolverMode { kOff, kHybrid, kStatistics, kOutOfBand };
+
+struct SolverSettings {
+  SolverMode mode = SolverMode::kOff;
+  int decimation = 1;   // beats between evaluated instants
+  int moment_leak = 6;  // leaky average over 2^moment_leak windows
+  int moment_every = 16;  // instants per moment sample, 1 or 16
+  int det_shift = 10;   // det(M) below P0 P2 >> det_shift falls back
+  int p2_shift = 12;    // P2 below the sum over patterns >> p2_shift falls back
+  bool keep_window = false;  // keep one window of y and d for the gradient check
+};
+
+struct SolverReport {
+  uint16_t fell_back = 0;      // patterns 1 to 8 in bits 1 to 8, last window
+  uint64_t windows = 0;        // windows solved
+  uint64_t sign_checks = 0;    // fixed-point signs compared with double precision
+  uint64_t sign_mismatches = 0;
+  uint64_t frozen = 0;         // windows with gain and skew frozen
+  uint64_t saturated = 0;      // windows with a saturated solver accumulator
+  double det_ratio[9] = {};    // det(M) / (P0 P2) of the averaged moments
+  double p2_share[9] = {};
+  double gradient_error = -1.0;  // worst relative error of the gradient check
+  double hessian_error = -1.0;   // worst relative error of M times a pattern step
+  double newton_residual = -1.0; // gradient left after a full Newton step, relative
+};
+
 class ModelState;
 
 class Model {
@@ -63,6 +92,11 @@ class Model {
 
   int latency() const;
   uint64_t cycle_count() const;  // input cycles since reset
+
+  // Study hooks, never reached through the registers
+  void set_solver(const SolverSettings& settings);
+  SolverReport solver_report() const;
+  void check_gradient();  // on the kept window, see keep_window
 
  private:
   std::unique_ptr<ModelState> state_;

@@ -166,6 +166,7 @@ void ModelState::calibration_restart() {
   restart_gear(skew_gear_, kSkewStep);
   previous_dm_held_ = false;
   seek_.fill(SeekLane{});
+  solver_.loaded = false;
 
   bool clamped = false;
   for (int k = 0; k < kLanes; ++k) {
@@ -318,52 +319,65 @@ void ModelState::run_loops(const CompletingWindow& window, uint64_t first, uint6
     }
   }
 
-  // Gain loop. In statistics mode the skew loop waits until the gain gear is
-  // final, as it stood before this window's gain update.
-  const bool oob = out_of_band();
-  const bool gain_enable = (cal_ctrl & 2u) != 0;
-  const bool skew_after_gain =
-      oob || !gain_enable || gain_gear_.exp <= static_cast<int>(config_field(kGainStep, 8, 5));
-  const int gain_leak = static_cast<int>(config_field(kGainStep, 16, 5));
-  const uint8_t gain_sat = kSatSum | kSatPower | (oob ? kSatOobB : 0);
-  bool gain_advanced = false;
-  if (gain_enable && !frz_power && !frz_pwr_spread && !frz_mean_spread && lane0_clean &&
-      (bank_[0].sat & gain_sat) == 0) {
-    for (int k = 1; k < kLanes; ++k) {
-      if (bank_[k].ovr != 0 || (bank_[k].sat & gain_sat) != 0) continue;
-      const int sign = oob ? -sign_of(bank_[k].oob_b - bank_[0].oob_b)
-                           : -sign_of(power[k] - power[0]);
-      int64_t& integrator = gain_integrator_[k];
-      const int64_t leak = gain_leak == 0 ? 0 : integrator >> gain_leak;
-      integrator = saturate(integrator - leak + sign * (int64_t{1} << gain_gear_.exp),
-                            kGainIntegratorWidth, &limit);
-      gain_advanced = true;
+  bool loop_skew_frozen = true;
+  if (solver_active()) {
+    // Out-of-band solver. Any overrange freezes gain and skew of every lane.
+    const bool gain_final = (cal_ctrl & 2u) == 0 ||
+                            gain_gear_.exp <= static_cast<int>(config_field(kGainStep, 8, 5));
+    const bool common = frz_ovr || frz_sat || frz_power || frz_pwr_spread || frz_mean_spread;
+    const bool gain_frozen = (cal_ctrl & 2u) == 0 || common;
+    const bool skew_frozen = common || frz_sens;
+    limit |= run_solver(power, gain_frozen, skew_frozen, gain_final,
+                        window.last_beat + kTrimSettle, window.next_start);
+  } else {
+    // Gain loop. In statistics mode the skew loop waits until the gain gear is
+    // final, as it stood before this window's gain update.
+    const bool oob = out_of_band();
+    const bool gain_enable = (cal_ctrl & 2u) != 0;
+    const bool skew_after_gain =
+        oob || !gain_enable || gain_gear_.exp <= static_cast<int>(config_field(kGainStep, 8, 5));
+    const int gain_leak = static_cast<int>(config_field(kGainStep, 16, 5));
+    const uint8_t gain_sat = kSatSum | kSatPower | (oob ? kSatOobB : 0);
+    bool gain_advanced = false;
+    if (gain_enable && !frz_power && !frz_pwr_spread && !frz_mean_spread && lane0_clean &&
+        (bank_[0].sat & gain_sat) == 0) {
+      for (int k = 1; k < kLanes; ++k) {
+        if (bank_[k].ovr != 0 || (bank_[k].sat & gain_sat) != 0) continue;
+        const int sign = oob ? -sign_of(bank_[k].oob_b - bank_[0].oob_b)
+                             : -sign_of(power[k] - power[0]);
+        int64_t& integrator = gain_integrator_[k];
+        const int64_t leak = gain_leak == 0 ? 0 : integrator >> gain_leak;
+        integrator = saturate(integrator - leak + sign * (int64_t{1} << gain_gear_.exp),
+                              kGainIntegratorWidth, &limit);
+        gain_advanced = true;
+      }
     }
-  }
-  if (gain_advanced) {
-    const auto [low, high] = std::minmax_element(gain_integrator_.begin(), gain_integrator_.end());
-    const int64_t midrange = (*low + *high) >> 1;
-    for (int64_t& integrator : gain_integrator_) {
-      integrator = saturate(integrator - midrange, kGainIntegratorWidth, &limit);
+    if (gain_advanced) {
+      const auto [low, high] = std::minmax_element(gain_integrator_.begin(), gain_integrator_.end());
+      const int64_t midrange = (*low + *high) >> 1;
+      for (int64_t& integrator : gain_integrator_) {
+        integrator = saturate(integrator - midrange, kGainIntegratorWidth, &limit);
+      }
+      const uint32_t gear_windows = config_field(kGainGear, 0, 16);
+      const int gain_final = static_cast<int>(config_field(kGainStep, 8, 5));
+      if (gear_windows != 0 && ++gain_gear_.count >= gear_windows) {
+        gain_gear_.count = 0;
+        if (gain_gear_.exp > gain_final) --gain_gear_.exp;
+      }
     }
-    const uint32_t gear_windows = config_field(kGainGear, 0, 16);
-    const int gain_final = static_cast<int>(config_field(kGainStep, 8, 5));
-    if (gear_windows != 0 && ++gain_gear_.count >= gear_windows) {
-      gain_gear_.count = 0;
-      if (gain_gear_.exp > gain_final) --gain_gear_.exp;
-    }
-  }
 
-  // Skew loop. Dm takes every lane, so any overrange freezes every lane.
-  const bool skew_frozen = frz_ovr || frz_power || frz_sens || frz_pwr_spread || frz_mean_spread ||
-                           frz_sat || !skew_after_gain;
-  limit |= run_skew_loop(skew_frozen, window.last_beat + kTrimSettle, window.next_start);
-  const bool seek = trim_only && (cal_ctrl & 0xCu) == 0xCu && !skew_frozen;
+    // Skew loop. Dm takes every lane, so any overrange freezes every lane.
+    const bool skew_frozen = frz_ovr || frz_power || frz_sens || frz_pwr_spread || frz_mean_spread ||
+                             frz_sat || !skew_after_gain;
+    limit |= run_skew_loop(skew_frozen, window.last_beat + kTrimSettle, window.next_start);
+    loop_skew_frozen = skew_frozen;
+  }
+  const bool seek = trim_only && !solver_active() && (cal_ctrl & 0xCu) == 0xCu && !loop_skew_frozen;
   const std::array<int64_t, kLanes> error = skew_errors();
   for (int i = 0; i < update_count_; ++i) {
     PendingUpdate& update = updates_[i];
     if (update.land != window.next_start || update.decided) continue;
-    if (trim_only) {
+    if (trim_only && !solver_active()) {
       update.seek = seek;
       update.error = error;
       for (int k = 0; k < kLanes; ++k) update.sens[k] = bank_[k].sens;
@@ -527,7 +541,7 @@ void ModelState::seek_codes(PendingUpdate& update, bool apply) {
 // from the window's end, so a preview only widens the read-back masks. A
 // preview whose update is dropped later is harmless.
 void ModelState::hand_over(PendingUpdate& update, bool apply) {
-  if (trim_only || (config_[kCalCtrl] & 8u) == 0) return;
+  if ((trim_only && !solver_active()) || (config_[kCalCtrl] & 8u) == 0) return;
 
   const int window = static_cast<int>(config_field(kTrimWin, 0, 16));
   bool refused = false;

@@ -4,6 +4,7 @@
 #include <cstdint>
 
 #include "bdl_model.h"
+#include "model_solver.h"
 
 namespace bdl {
 
@@ -283,6 +284,11 @@ class ModelState {
   const bool trim_only;
   uint64_t cycle = 0;  // next input cycle
 
+  // OUT-OF-BAND SOLVER
+  void set_solver(const SolverSettings& settings);
+  const SolverReport& solver_report() const { return solver_.report; }
+  void check_gradient();
+
  private:
   // TIMEBASE
   uint32_t timebase_step(bool sysref);
@@ -320,6 +326,13 @@ class ModelState {
   bool read_snapshot_register(uint16_t addr, uint32_t* data, uint32_t* mask);
   bool write_snapshot_register(uint16_t addr, uint32_t data, uint32_t byte_mask);
   ApbResult read_snapshot_data(uint16_t addr);
+
+  // SOLVER
+  bool solver_active() const;
+  void solver_feed(uint64_t index);
+  void solver_instant(uint64_t beat, int phase, bool moment);
+  bool run_solver(const std::array<int64_t, kLanes>& power, bool gain_frozen, bool skew_frozen,
+                  bool gain_final, uint64_t first, uint64_t land);
 
   // DATA PATH
   void front_stage(const InBeat& in, FrontBeat& beat) const;
@@ -430,6 +443,10 @@ class ModelState {
   StatsBank old_bank_{};
   uint64_t bank_first_ = 0;
   uint64_t bank_last_ = 0;
+
+  // Solver
+  SolverStats solver_stats_;
+  SolverLoop solver_;
 
   // Beat rings
   std::array<FrontBeat, 4> front_{};

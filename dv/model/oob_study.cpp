@@ -36,17 +36,46 @@ struct Options {
   uint32_t gain_step = 0;
   uint32_t gain_gear = ~0u;
   double tone_hz = 0.0;  // a -1 dBFS tone instead of noise
+  double tone_dbfs = -1.0;
+  bool tone_and_noise = false;
+  bool trim_only = false;
+  bdl::SolverSettings solver;
+  int check_window = 0;  // run the gradient check on this window
+  int switch_window = 0;  // change the solver mode on this window
+  bdl::SolverMode switch_mode = bdl::SolverMode::kHybrid;
 };
 
+bdl::SolverMode solver_mode(const char* name) {
+  if (std::strcmp(name, "hybrid") == 0) return bdl::SolverMode::kHybrid;
+  if (std::strcmp(name, "statistics") == 0) return bdl::SolverMode::kStatistics;
+  if (std::strcmp(name, "oob") == 0) return bdl::SolverMode::kOutOfBand;
+  return bdl::SolverMode::kOff;
+}
+
+const char* mode_name(bdl::SolverMode mode) {
+  switch (mode) {
+    case bdl::SolverMode::kHybrid:
+      return "hybrid";
+    case bdl::SolverMode::kStatistics:
+      return "statistics";
+    case bdl::SolverMode::kOutOfBand:
+      return "out-of-band only";
+    default:
+      return "off";
+  }
+}
+
 struct Run {
-  bdl::Model model{false};
+  bool trim_only;
+  bdl::Model model;
   tb::AdcBank adc;
   tb::DtcModel dtc;
   uint64_t cycle = 0;
   int windows = 0;
   double pattern[9] = {};
 
-  explicit Run(uint64_t seed) : adc(seed) {}
+  Run(uint64_t seed, bool trim_only_variant)
+      : trim_only(trim_only_variant), model(trim_only_variant), adc(seed) {}
 
   void step() {
     bdl::InBeat in{};
@@ -78,7 +107,8 @@ struct Run {
     for (int k = 0; k < tb::kLanes; ++k) {
       const uint32_t trim = apb(static_cast<uint16_t>(0x20C + 16 * k));
       const int code = static_cast<int16_t>(trim & 0xFFFFu);
-      const int digital = static_cast<int16_t>(trim >> 16);
+      // Trim-only keeps c off the output path
+      const int digital = trim_only ? 0 : static_cast<int16_t>(trim >> 16);
       residual[k] = (adc.timing_error(k, code) - digital * kSkewUnit) * 1e15;
       mean += residual[k] / tb::kLanes;
     }
@@ -170,7 +200,19 @@ Options parse(int argc, char** argv) {
     if (const char* v = value("--gain-step=")) options.gain_step = static_cast<uint32_t>(std::strtoul(v, nullptr, 0));
     if (const char* v = value("--gain-gear=")) options.gain_gear = static_cast<uint32_t>(std::strtoul(v, nullptr, 0));
     if (const char* v = value("--tone=")) options.tone_hz = std::atof(v);
+    if (const char* v = value("--tone-dbfs=")) options.tone_dbfs = std::atof(v);
+    if (const char* v = value("--solver=")) options.solver.mode = solver_mode(v);
+    if (const char* v = value("--decimation=")) options.solver.decimation = std::atoi(v);
+    if (const char* v = value("--moment-leak=")) options.solver.moment_leak = std::atoi(v);
+    if (const char* v = value("--moment-every=")) options.solver.moment_every = std::atoi(v);
+    if (const char* v = value("--det-shift=")) options.solver.det_shift = std::atoi(v);
+    if (const char* v = value("--p2-shift=")) options.solver.p2_shift = std::atoi(v);
+    if (const char* v = value("--check=")) options.check_window = std::atoi(v);
+    if (const char* v = value("--switch=")) options.switch_window = std::atoi(v);
+    if (const char* v = value("--switch-to=")) options.switch_mode = solver_mode(v);
     if (std::strcmp(arg, "--statistics") == 0) options.statistics = true;
+    if (std::strcmp(arg, "--trim-only") == 0) options.trim_only = true;
+    if (std::strcmp(arg, "--tone-and-noise") == 0) options.tone_and_noise = true;
   }
   return options;
 }
@@ -180,16 +222,20 @@ Options parse(int argc, char** argv) {
 int main(int argc, char** argv) {
   const Options options = parse(argc, argv);
   tb::Random random(options.seed * 7919 + 13);
-  Run run(options.seed);
+  Run run(options.seed, options.trim_only);
   inject(run, random, options);
   if (options.tone_hz > 0.0) {
-    run.adc.tones = {{options.tone_hz, -1.0, 0.0}};
+    run.adc.tones = {{options.tone_hz, options.tone_dbfs, 0.0}};
     run.adc.prepare();
-  } else {
+  }
+  if (options.tone_hz <= 0.0 || options.tone_and_noise) {
     run.adc.set_noise(options.noise_rms, options.seed * 31 + 5);
   }
   run.dtc.reset(random);
   run.model.reset();
+  bdl::SolverSettings solver = options.solver;
+  solver.keep_window = options.check_window > 0;
+  run.model.set_solver(solver);
 
   // Statistics mode needs a commit of CAL_CTRL with OOB_MODE clear
   bool commit = false;
@@ -203,29 +249,64 @@ int main(int argc, char** argv) {
   if (options.gain_gear != ~0u) run.apb(0x090, true, options.gain_gear), commit = true;
   if (commit) run.apb(kCommitCtrl, true, 2);
 
-  std::printf("mode %s seed %llu noise %.0f LSB rms\n", options.cal_ctrl & 0x20u ? "out-of-band" : "statistics",
-              static_cast<unsigned long long>(options.seed), options.noise_rms);
+  const bool solver_on =
+      solver.mode == bdl::SolverMode::kHybrid || solver.mode == bdl::SolverMode::kOutOfBand;
+  std::printf("%s, mode %s, solver %s, seed %llu, ", options.trim_only ? "trim-only" : "corrector",
+              options.cal_ctrl & 0x20u ? "out-of-band" : "statistics", mode_name(solver.mode),
+              static_cast<unsigned long long>(options.seed));
+  if (options.tone_hz > 0.0) std::printf("tone %.4g Hz at %.1f dBFS, ", options.tone_hz, options.tone_dbfs);
+  if (options.tone_hz <= 0.0 || options.tone_and_noise) std::printf("noise %.0f LSB rms, ", options.noise_rms);
+  std::printf("decimation %d\n", solver.decimation);
+
   double peak = 0.0;
   int last_report = 0;
+  int last_window = 0;
+  int reached_window = -1;
+  uint64_t reached_cycle = 0;
   while (run.cycle < options.cycles) {
     run.step();
+    if (run.windows == last_window) continue;
+    last_window = run.windows;
+    if (options.switch_window > 0 && run.windows == options.switch_window) {
+      solver.mode = options.switch_mode;
+      run.model.set_solver(solver);
+      std::printf("window %4d: solver switched to %s\n", run.windows, mode_name(solver.mode));
+    }
+    if (options.check_window > 0 && run.windows == options.check_window + 1) run.model.check_gradient();
+    const double rms = run.residual_rms(&peak);
+    if (rms < 10.0 && reached_window < 0) {
+      reached_window = run.windows;
+      reached_cycle = run.cycle;
+    }
     if (run.windows >= last_report + options.report) {
       last_report = run.windows;
-      const double rms = run.residual_rms(&peak);
       std::printf("window %4d cycle %8llu residual %8.2f fs rms %8.2f fs peak gain %.2e rms  m:",
                   run.windows, static_cast<unsigned long long>(run.cycle), rms, peak, run.gain_rms());
-      for (int m = 1; m <= 8; ++m) std::printf(" %.0f", run.pattern[m]);
-      double offset_spread = 0.0, gain_spread = 0.0;
-      run.spreads(&offset_spread, &gain_spread);
-      std::printf("  spread %.3f LSB %.2e\n", offset_spread, gain_spread);
+      for (int m = 1; m <= 8; ++m) std::printf(" %.1f", run.pattern[m]);
+      if (solver_on) std::printf("  fallback 0x%03x", run.model.solver_report().fell_back);
+      std::printf("\n");
     }
   }
   const double rms = run.residual_rms(&peak);
   std::printf("freeze counters");
   for (int i = 0; i < 7; ++i) std::printf(" %u", run.apb(static_cast<uint16_t>(0x0C0 + 4 * i)));
   std::printf("\n");
+  if (solver_on) {
+    const bdl::SolverReport report = run.model.solver_report();
+    std::printf("solver windows %llu, frozen %llu, saturated %llu, fallback 0x%03x, sign checks %llu, "
+                "mismatches %llu\n",
+                static_cast<unsigned long long>(report.windows), static_cast<unsigned long long>(report.frozen),
+                static_cast<unsigned long long>(report.saturated), report.fell_back,
+                static_cast<unsigned long long>(report.sign_checks),
+                static_cast<unsigned long long>(report.sign_mismatches));
+    std::printf("pattern det/(P0 P2) and P2 share:");
+    for (int m = 1; m <= 8; ++m) std::printf(" %d:%.2e/%.2e", m, report.det_ratio[m], report.p2_share[m]);
+    std::printf("\n");
+  }
   std::printf("residual_rms_fs %.2f\nresidual_peak_fs %.2f\ngain_rms_ppm %.1f\nwindows %d\n", rms, peak,
               run.gain_rms() * 1e6, run.windows);
+  std::printf("first_under_10fs window %d cycle %llu\n", reached_window,
+              static_cast<unsigned long long>(reached_cycle));
 
   if (options.drift > 0.0) {
     double direction[tb::kLanes];

@@ -1,0 +1,611 @@
+#include <algorithm>
+#include <cmath>
+#include <complex>
+#include <cstdio>
+
+#include "model_solver_taps.h"
+#include "model_state.h"
+
+namespace bdl {
+
+namespace {
+
+// Statistics-path differentiator of trim-only, the taps of the skew filter
+constexpr std::array<int64_t, 8> kDiffTap = {0, 32210, -15289, 9333, -6174, 4228, -3383, 1648};
+constexpr int64_t kAccMax = (int64_t{1} << 55) - 1;
+constexpr int64_t kAccMin = -(int64_t{1} << 55);
+constexpr int kGainIntegratorWidth = 28;
+constexpr int kSkewIntegratorWidth = 32;
+constexpr int kSkewFineWidth = 28;
+constexpr double kPi = 3.14159265358979323846;
+
+int64_t saturate(int64_t value, int width, bool* clamped) {
+  const int64_t high = (int64_t{1} << (width - 1)) - 1;
+  const int64_t low = -high - 1;
+  if (value > high) {
+    *clamped = true;
+    return high;
+  }
+  if (value < low) {
+    *clamped = true;
+    return low;
+  }
+  return value;
+}
+
+int64_t round_shift(int64_t value, int shift) {
+  if (shift <= 0) return value;
+  return (value + (int64_t{1} << (shift - 1))) >> shift;
+}
+
+void add_saturating(int64_t& acc, int64_t value, bool& sat) {
+  acc += value;
+  if (acc > kAccMax) {
+    acc = kAccMax;
+    sat = true;
+  } else if (acc < kAccMin) {
+    acc = kAccMin;
+    sat = true;
+  }
+}
+
+int bit_length(int64_t value) {
+  uint64_t magnitude = static_cast<uint64_t>(value < 0 ? -value : value);
+  int length = 0;
+  while (magnitude != 0) {
+    ++length;
+    magnitude >>= 1;
+  }
+  return length;
+}
+
+template <typename T>
+int sign_of(T value) {
+  return (value > 0) - (value < 0);
+}
+
+// Shift that brings the largest magnitude of a set within width signed bits
+int normalizing_shift(const int64_t* values, int count, int width) {
+  int length = 0;
+  for (int i = 0; i < count; ++i) length = std::max(length, bit_length(values[i]));
+  return std::max(0, length - (width - 1));
+}
+
+// 16-point DFT of a real lane vector at pattern m, X_m = sum x_k exp(-2 pi i m k / 16)
+void dft(const std::array<int64_t, kLanes>& x, int m, int64_t* re, int64_t* im) {
+  int64_t sum_re = 0, sum_im = 0;
+  for (int k = 0; k < kLanes; ++k) {
+    sum_re += x[k] * kTwiddleCos[(m * k) & 15];
+    sum_im -= x[k] * kTwiddleSin[(m * k) & 15];
+  }
+  *re = round_shift(sum_re, kTwiddleShift);
+  *im = round_shift(sum_im, kTwiddleShift);
+}
+
+std::complex<double> dft_double(const std::array<double, kLanes>& x, int m) {
+  std::complex<double> sum = 0.0;
+  for (int k = 0; k < kLanes; ++k) sum += x[k] * std::polar(1.0, -2.0 * kPi * m * k / kLanes);
+  return sum;
+}
+
+// Inverse transform of one sign step per real degree of freedom, in units of
+// 2^e, re-referenced to lane 0
+std::array<int64_t, kLanes> inverse_steps(const std::array<int, kPatterns + 1>& re,
+                                          const std::array<int, kPatterns + 1>& im, int e) {
+  std::array<int64_t, kLanes> step{};
+  for (int k = 0; k < kLanes; ++k) {
+    int64_t sum = 0;
+    for (int m = 1; m <= kPatterns; ++m) {
+      sum += re[m] * kTwiddleCos[(m * k) & 15] - im[m] * kTwiddleSin[(m * k) & 15];
+    }
+    step[k] = (sum * (int64_t{1} << e)) >> kTwiddleShift;
+  }
+  const int64_t reference = step[0];
+  for (int64_t& value : step) value -= reference;
+  return step;
+}
+
+int instant_count(int log2, int decimation) {
+  const int usable = ((1 << log2) - 2 * kSolverMargin) / decimation;
+  return usable / 256 * 256;
+}
+
+}  // namespace
+
+// SETTINGS
+
+void ModelState::set_solver(const SolverSettings& settings) {
+  solver_.settings = settings;
+  solver_.loaded = false;
+  solver_.average = Moments{};
+}
+
+void Model::set_solver(const SolverSettings& settings) { state_->set_solver(settings); }
+
+SolverReport Model::solver_report() const { return state_->solver_report(); }
+
+void Model::check_gradient() { state_->check_gradient(); }
+
+bool ModelState::solver_active() const {
+  return solver_.settings.mode == SolverMode::kHybrid ||
+         solver_.settings.mode == SolverMode::kOutOfBand;
+}
+
+// STATISTICS
+
+// Takes one corrected beat into the statistics ring and evaluates the
+// instant whose filter span it completes
+void ModelState::solver_feed(uint64_t index) {
+  const CorrectedBeat& beat = corrected_[index & 7];
+  SolverBeat& slot = solver_stats_.ring[index % kSolverRing];
+  slot.window = beat.window;
+  slot.first = beat.window_first;
+  if (trim_only) {
+    // The statistics path forms d itself and applies c off the output path,
+    // one beat behind, because d needs lanes of the next beat
+    slot.raw = beat.out;
+    slot.skew = front_[index & 3].skew;
+    if (index >= 1) {
+      const SolverBeat& before = solver_stats_.ring[(index - 2) % kSolverRing];
+      SolverBeat& middle = solver_stats_.ring[(index - 1) % kSolverRing];
+      std::array<int64_t, 3 * kLanes> y{};
+      for (int k = 0; k < kLanes; ++k) {
+        y[k] = index >= 2 ? before.raw[k] : 0;
+        y[kLanes + k] = middle.raw[k];
+        y[2 * kLanes + k] = slot.raw[k];
+      }
+      for (int k = 0; k < kLanes; ++k) {
+        const int n = kLanes + k;
+        int64_t a = 0;
+        for (int i = 1; i <= 7; ++i) a += kDiffTap[i] * (y[n + i] - y[n - i]);
+        bool clamped = false;
+        const int64_t d = saturate((a + (int64_t{1} << 14)) >> 15, 18, &clamped);
+        const int64_t c = middle.skew[k];
+        const int64_t value = saturate(y[n] - ((c * d + (int64_t{1} << 21)) >> 22), 16, &clamped);
+        middle.d[k] = static_cast<int32_t>(d);
+        middle.y[k] = static_cast<int32_t>(value);
+      }
+    }
+  } else {
+    slot.y = beat.out;
+    slot.d = beat.deriv;
+  }
+
+  SolverStats& stats = solver_stats_;
+  if (beat.window_first) {
+    stats.window = beat.window;
+    stats.first = index;
+    stats.log2 = window_log2_;
+    stats.instants = instant_count(window_log2_, solver_.settings.decimation);
+    stats.counted = 0;
+    stats.b.fill(0);
+    stats.c.fill(0);
+    stats.saturated = false;
+    stats.moments = Moments{};
+    stats.moment_count = 0;
+    stats.filling.clear();
+  }
+  // Trim-only beats are complete one beat later
+  const uint64_t ready = trim_only ? index - 1 : index;
+  if (solver_.settings.keep_window && stats.window != 0 && index >= 1 && ready >= stats.first &&
+      ready < stats.first + (uint64_t{1} << stats.log2) + kSolverReach) {
+    stats.filling.push_back(stats.ring[ready % kSolverRing]);
+  }
+
+  if (index < static_cast<uint64_t>(kSolverReach)) return;
+  const uint64_t at = index - kSolverReach;
+  const SolverBeat& target = stats.ring[at % kSolverRing];
+  if (target.window == 0 || target.window != stats.window) return;
+  if (at < stats.first + kSolverMargin) return;
+  const uint64_t offset = at - stats.first - kSolverMargin;
+  const uint64_t decimation = static_cast<uint64_t>(solver_.settings.decimation);
+  if (offset % decimation != 0) return;
+  const int i = static_cast<int>(offset / decimation);
+  if (i >= stats.instants) return;
+  const int phase = i & 15;
+  const bool moment = solver_.settings.moment_every == 1 || ((i >> 4) & 15) == phase;
+  solver_instant(at, phase, moment);
+  ++stats.counted;
+}
+
+void ModelState::solver_instant(uint64_t beat, int phase, bool moment) {
+  SolverStats& stats = solver_stats_;
+  const int64_t j = static_cast<int64_t>(beat) * kLanes + phase;
+
+  // Lane parts of u = G * y and v = G * d at sample j
+  std::array<int64_t, kLanes> u{}, v{};
+  for (int t = -kSolverHalf; t <= kSolverHalf; ++t) {
+    const int64_t n = j + t;
+    if (n < 0) continue;
+    const SolverBeat& source = stats.ring[(n / kLanes) % kSolverRing];
+    const int lane = static_cast<int>(n % kLanes);
+    u[lane] += kSolverTap[t + kSolverHalf] * source.y[lane];
+    v[lane] += kSolverTap[t + kSolverHalf] * source.d[lane];
+  }
+  int64_t total = 0;
+  for (int k = 0; k < kLanes; ++k) {
+    u[k] = round_shift(u[k], kSolverUShift);
+    v[k] = round_shift(v[k], kSolverUShift);
+    total += u[k];
+  }
+
+  for (int k = 0; k < kLanes; ++k) {
+    add_saturating(stats.b[k], total * u[k], stats.saturated);
+    add_saturating(stats.c[k], total * v[k], stats.saturated);
+  }
+
+  if (!moment) return;
+  Moments& sums = stats.moments;
+  for (int m = 1; m <= kPatterns; ++m) {
+    int64_t z_re, z_im, w_re, w_im;
+    dft(u, m, &z_re, &z_im);
+    dft(v, m, &w_re, &w_im);
+    add_saturating(sums.p0[m], z_re * z_re + z_im * z_im, stats.saturated);
+    add_saturating(sums.p1_re[m], z_re * w_re + z_im * w_im, stats.saturated);
+    add_saturating(sums.p1_im[m], z_im * w_re - z_re * w_im, stats.saturated);
+    add_saturating(sums.p2[m], w_re * w_re + w_im * w_im, stats.saturated);
+  }
+  ++stats.moment_count;
+}
+
+// SOLVER
+
+bool ModelState::run_solver(const std::array<int64_t, kLanes>& power, bool gain_frozen,
+                            bool skew_frozen, bool gain_final, uint64_t first, uint64_t land) {
+  SolverStats& stats = solver_stats_;
+  SolverLoop& loop = solver_;
+  SolverReport& report = loop.report;
+  const SolverSettings& settings = loop.settings;
+  const bool valid = stats.window == completing_.seq && stats.counted == stats.instants &&
+                     stats.instants > 0;
+  ++report.windows;
+  if (stats.saturated) ++report.saturated;
+  if (!valid || stats.saturated) {
+    gain_frozen = true;
+    skew_frozen = true;
+  }
+  if (settings.keep_window && valid) {
+    loop.checked = stats.filling;
+    loop.checked_instants = stats.instants;
+    loop.checked_b = stats.b;
+    loop.checked_c = stats.c;
+  }
+
+  // Leaky average of the moments, loaded by the first window after a clear.
+  // Clipped windows are left out.
+  bool overrange = false;
+  for (const LaneStats& lane : bank_) overrange |= lane.ovr != 0;
+  if (valid && !stats.saturated && !overrange) {
+    for (int m = 1; m <= kPatterns; ++m) {
+      auto blend = [&](int64_t& average, int64_t value) {
+        average = loop.loaded ? average + ((value - average) >> settings.moment_leak) : value;
+      };
+      blend(loop.average.p0[m], stats.moments.p0[m]);
+      blend(loop.average.p1_re[m], stats.moments.p1_re[m]);
+      blend(loop.average.p1_im[m], stats.moments.p1_im[m]);
+      blend(loop.average.p2[m], stats.moments.p2[m]);
+    }
+    loop.loaded = true;
+  }
+
+  // Pattern tests on the averaged moments
+  int64_t p2_total = 0;
+  for (int m = 1; m <= kPatterns; ++m) p2_total += loop.average.p2[m];
+  std::array<bool, kPatterns + 1> solved{};
+  std::array<int64_t, kPatterns + 1> p0{}, p1_re{}, p1_im{}, p2{};
+  uint16_t fell_back = 0;
+  for (int m = 1; m <= kPatterns; ++m) {
+    const int64_t values[4] = {loop.average.p0[m], loop.average.p1_re[m], loop.average.p1_im[m],
+                               loop.average.p2[m]};
+    const int shift = normalizing_shift(values, 4, kSolverMomentWidth);
+    p0[m] = values[0] >> shift;
+    p1_re[m] = values[1] >> shift;
+    p1_im[m] = values[2] >> shift;
+    p2[m] = values[3] >> shift;
+    const int64_t product = p0[m] * p2[m];
+    const int64_t det = product - p1_re[m] * p1_re[m] - p1_im[m] * p1_im[m];
+    const bool singular = product <= 0 || det < (product >> settings.det_shift);
+    const bool blind = loop.average.p2[m] < (p2_total >> settings.p2_shift);
+    solved[m] = loop.loaded && !singular && !blind;
+    if (!solved[m]) fell_back |= static_cast<uint16_t>(1u << m);
+    report.det_ratio[m] = product > 0 ? static_cast<double>(det) / static_cast<double>(product) : 0.0;
+    report.p2_share[m] =
+        p2_total > 0 ? static_cast<double>(loop.average.p2[m]) / static_cast<double>(p2_total) : 0.0;
+  }
+  report.fell_back = fell_back;
+
+  // Out-of-band transforms after a common normalizing shift
+  std::array<int64_t, 2 * kLanes> joint{};
+  for (int k = 0; k < kLanes; ++k) {
+    joint[k] = stats.b[k];
+    joint[kLanes + k] = stats.c[k];
+  }
+  const int stat_shift = normalizing_shift(joint.data(), 2 * kLanes, kSolverStatWidth);
+  std::array<int64_t, kLanes> b_lanes{}, c_lanes{};
+  std::array<double, kLanes> b_double{}, c_double{};
+  for (int k = 0; k < kLanes; ++k) {
+    b_lanes[k] = stats.b[k] >> stat_shift;
+    c_lanes[k] = stats.c[k] >> stat_shift;
+    b_double[k] = static_cast<double>(stats.b[k]);
+    c_double[k] = static_cast<double>(stats.c[k]);
+  }
+
+  // In-band errors for the patterns that fall back
+  std::array<int64_t, kLanes> variance{};
+  for (int k = 0; k < kLanes; ++k) variance[k] = power[k] - power[0];
+  const int variance_shift = normalizing_shift(variance.data(), kLanes, kSolverStatWidth);
+  for (int64_t& value : variance) value >>= variance_shift;
+  std::array<int64_t, kLanes> msd = skew_errors();
+  const int msd_shift = normalizing_shift(msd.data(), kLanes, kSolverStatWidth);
+  for (int64_t& value : msd) value >>= msd_shift;
+
+  std::array<int, kPatterns + 1> gain_re{}, gain_im{}, skew_re{}, skew_im{};
+  bool gain_moved = false, skew_moved = false;
+  const bool hybrid = settings.mode == SolverMode::kHybrid;
+  for (int m = 1; m <= kPatterns; ++m) {
+    if (solved[m]) {
+      int64_t b_re, b_im, c_re, c_im;
+      dft(b_lanes, m, &b_re, &b_im);
+      dft(c_lanes, m, &c_re, &c_im);
+      bool clamped = false;
+      const int64_t eg_re = saturate(p2[m] * b_re - (p1_re[m] * c_re - p1_im[m] * c_im),
+                                     kSolverErrorWidth, &clamped);
+      const int64_t eg_im = saturate(p2[m] * b_im - (p1_re[m] * c_im + p1_im[m] * c_re),
+                                     kSolverErrorWidth, &clamped);
+      const int64_t et_re = saturate(p0[m] * c_re - (p1_re[m] * b_re + p1_im[m] * b_im),
+                                     kSolverErrorWidth, &clamped);
+      const int64_t et_im = saturate(p0[m] * c_im - (p1_re[m] * b_im - p1_im[m] * b_re),
+                                     kSolverErrorWidth, &clamped);
+      gain_re[m] = sign_of(eg_re);
+      gain_im[m] = m == kPatterns ? 0 : sign_of(eg_im);
+      skew_re[m] = sign_of(et_re);
+      skew_im[m] = m == kPatterns ? 0 : sign_of(et_im);
+
+      // Double-precision evaluation of the same solve
+      const std::complex<double> b = dft_double(b_double, m);
+      const std::complex<double> c = dft_double(c_double, m);
+      const double d0 = static_cast<double>(loop.average.p0[m]);
+      const double d2 = static_cast<double>(loop.average.p2[m]);
+      const std::complex<double> d1(static_cast<double>(loop.average.p1_re[m]),
+                                    static_cast<double>(loop.average.p1_im[m]));
+      const std::complex<double> eg = d2 * b - d1 * c;
+      const std::complex<double> et = d0 * c - std::conj(d1) * b;
+      const double eg_scale = std::abs(d2 * b) + std::abs(d1 * c);
+      const double et_scale = std::abs(d0 * c) + std::abs(d1 * b);
+      auto compare = [&](int fixed, double exact, double scale) {
+        if (std::fabs(exact) <= 1e-4 * scale) return;
+        ++report.sign_checks;
+        if (fixed != sign_of(exact)) ++report.sign_mismatches;
+      };
+      compare(gain_re[m], eg.real(), eg_scale);
+      compare(skew_re[m], et.real(), et_scale);
+      if (m != kPatterns) {
+        compare(gain_im[m], eg.imag(), eg_scale);
+        compare(skew_im[m], et.imag(), et_scale);
+      }
+      gain_moved = true;
+      skew_moved = true;
+    } else if (hybrid) {
+      int64_t re, im;
+      dft(variance, m, &re, &im);
+      gain_re[m] = sign_of(re);
+      gain_im[m] = m == kPatterns ? 0 : sign_of(im);
+      gain_moved = true;
+      if (gain_final) {
+        dft(msd, m, &re, &im);
+        skew_re[m] = sign_of(re);
+        skew_im[m] = m == kPatterns ? 0 : sign_of(im);
+        skew_moved = true;
+      }
+    }
+  }
+
+  bool limit = false;
+  const uint32_t cal_ctrl = config_[kCalCtrl];
+
+  // Gain integrators, g -= inverse transform
+  if (!gain_frozen && gain_moved) {
+    const std::array<int64_t, kLanes> step = inverse_steps(gain_re, gain_im, gain_gear_.exp);
+    const int gain_leak = static_cast<int>(config_field(kGainStep, 16, 5));
+    for (int k = 1; k < kLanes; ++k) {
+      int64_t& integrator = gain_integrator_[k];
+      const int64_t leak = gain_leak == 0 ? 0 : integrator >> gain_leak;
+      integrator = saturate(integrator - leak - step[k], kGainIntegratorWidth, &limit);
+    }
+    const auto [low, high] = std::minmax_element(gain_integrator_.begin(), gain_integrator_.end());
+    const int64_t midrange = (*low + *high) >> 1;
+    for (int64_t& integrator : gain_integrator_) {
+      integrator = saturate(integrator - midrange, kGainIntegratorWidth, &limit);
+    }
+    const uint32_t gear_windows = config_field(kGainGear, 0, 16);
+    const int gain_final_exp = static_cast<int>(config_field(kGainStep, 8, 5));
+    if (gear_windows != 0 && ++gain_gear_.count >= gear_windows) {
+      gain_gear_.count = 0;
+      if (gain_gear_.exp > gain_final_exp) --gain_gear_.exp;
+    }
+  }
+
+  // Total skew integrators, T += inverse transform, then the trim clamps
+  const bool skew_enable = (cal_ctrl & 4u) != 0 && (!trim_only || (cal_ctrl & 8u) != 0);
+  if (skew_enable && !skew_frozen && skew_moved) {
+    const std::array<int64_t, kLanes> step = inverse_steps(skew_re, skew_im, skew_gear_.exp);
+    const int leak_shift = static_cast<int>(config_field(kSkewStep, 16, 5));
+    std::array<int64_t, kLanes> total{};
+    for (int k = 0; k < kLanes; ++k) total[k] = trim_total(k);
+    for (int k = 1; k < kLanes; ++k) {
+      const int64_t leak = leak_shift == 0 ? 0 : total[k] >> leak_shift;
+      total[k] = saturate(total[k] - leak + step[k], kSkewIntegratorWidth, &limit);
+    }
+    const auto [low, high] = std::minmax_element(total.begin(), total.end());
+    const int64_t midrange = (*low + *high) >> 1;
+    for (int k = 0; k < kLanes; ++k) {
+      const int64_t wanted = saturate(total[k] - midrange, kSkewIntegratorWidth, &limit);
+      const int64_t code_part = int64_t{trim_q_[k]} * q_step_ * kIntegratorOne;
+      const int64_t fine = saturate(wanted - code_part, kSkewFineWidth, &limit);
+      move_trim(k, trim_q_[k], fine, first, land);
+    }
+    const uint32_t gear_windows = config_field(kSkewGear, 0, 16);
+    const int final_exp = static_cast<int>(config_field(kSkewStep, 8, 5));
+    if (gear_windows != 0 && ++skew_gear_.count >= gear_windows) {
+      skew_gear_.count = 0;
+      if (skew_gear_.exp > final_exp) --skew_gear_.exp;
+    }
+  }
+  if (gain_frozen && skew_frozen) ++report.frozen;
+  return limit;
+}
+
+// GRADIENT CHECK
+// Recomputes the residual energy of the kept window in double precision with
+// one lane or one pattern perturbed, and compares its change with B, C and
+// with M times the perturbation.
+void ModelState::check_gradient() {
+  SolverLoop& loop = solver_;
+  const std::vector<SolverBeat>& beats = loop.checked;
+  if (beats.empty()) return;
+  const int instants = loop.checked_instants;
+  const int decimation = solver_.settings.decimation;
+  const int64_t count = static_cast<int64_t>(beats.size());
+
+  // y' = y (1 + a_k) + t_k d for the lanes' samples
+  struct Result {
+    std::array<double, kLanes> b{}, c{};
+    double energy = 0.0;
+    std::array<std::complex<double>, kPatterns + 1> p0{}, p1{}, p2{};
+  };
+  auto evaluate = [&](const std::array<double, kLanes>& a, const std::array<double, kLanes>& t) {
+    Result result;
+    for (int i = 0; i < instants; ++i) {
+      const int64_t beat = kSolverMargin + static_cast<int64_t>(i) * decimation;
+      const int64_t j = beat * kLanes + (i & 15);
+      std::array<double, kLanes> u{}, v{};
+      for (int s = -kSolverHalf; s <= kSolverHalf; ++s) {
+        const int64_t n = j + s;
+        if (n < 0 || n / kLanes >= count) continue;
+        const SolverBeat& source = beats[static_cast<size_t>(n / kLanes)];
+        const int lane = static_cast<int>(n % kLanes);
+        const double tap = static_cast<double>(kSolverTap[s + kSolverHalf]) / (1 << kSolverUShift);
+        const double y = source.y[lane] * (1.0 + a[lane]) + t[lane] * source.d[lane];
+        u[lane] += tap * y;
+        v[lane] += tap * source.d[lane];
+      }
+      double total = 0.0;
+      for (double value : u) total += value;
+      result.energy += total * total;
+      for (int k = 0; k < kLanes; ++k) {
+        result.b[k] += total * u[k];
+        result.c[k] += total * v[k];
+      }
+      for (int m = 1; m <= kPatterns; ++m) {
+        const std::complex<double> z = dft_double(u, m);
+        const std::complex<double> w = dft_double(v, m);
+        result.p0[m] += std::norm(z) / instants;
+        result.p1[m] += z * std::conj(w) / static_cast<double>(instants);
+        result.p2[m] += std::norm(w) / instants;
+      }
+    }
+    return result;
+  };
+
+  const std::array<double, kLanes> zero{};
+  const Result base = evaluate(zero, zero);
+  SolverReport& report = loop.report;
+
+  // Finite differences of the energy against 2 B and 2 C, double and the
+  // model's own fixed point
+  double scale_b = 0.0, scale_c = 0.0;
+  for (int k = 0; k < kLanes; ++k) {
+    scale_b = std::max(scale_b, std::fabs(base.b[k]));
+    scale_c = std::max(scale_c, std::fabs(base.c[k]));
+  }
+  double worst = 0.0;
+  const double delta = 1e-4;
+  std::printf("gradient check on %d instants\n", instants);
+  std::printf("lane  dE/da/2        B (double)     B (model)      dE/dt/2        C (double)     C (model)\n");
+  for (int k = 0; k < kLanes; ++k) {
+    std::array<double, kLanes> a{}, t{};
+    a[k] = delta;
+    const double up = evaluate(a, zero).energy;
+    a[k] = -delta;
+    const double down = evaluate(a, zero).energy;
+    const double gain_gradient = (up - down) / (4.0 * delta);
+    const double skew_step = delta;
+    t[k] = skew_step;
+    const double t_up = evaluate(zero, t).energy;
+    t[k] = -skew_step;
+    const double t_down = evaluate(zero, t).energy;
+    const double skew_gradient = (t_up - t_down) / (4.0 * skew_step);
+    const double model_b = static_cast<double>(loop.checked_b[k]);
+    const double model_c = static_cast<double>(loop.checked_c[k]);
+    std::printf("%4d %14.6e %14.6e %14.6e %14.6e %14.6e %14.6e\n", k, gain_gradient, base.b[k], model_b,
+                skew_gradient, base.c[k], model_c);
+    worst = std::max(worst, std::fabs(gain_gradient - model_b) / scale_b);
+    worst = std::max(worst, std::fabs(skew_gradient - model_c) / scale_c);
+  }
+  report.gradient_error = worst;
+  std::printf("worst difference of the model's B and C from the finite-difference gradient: %.2e of the largest\n",
+              worst);
+
+  // M times a pattern step against the change of b and c
+  const double factor = instants / 16.0;
+  double hessian = 0.0;
+  std::printf("pattern  db/(M dG)      dc/(M dG)      db/(M dT)      dc/(M dT)\n");
+  for (int m = 1; m <= kPatterns; ++m) {
+    const double amplitude = 1e-3;
+    std::array<double, kLanes> a{}, t{};
+    for (int k = 0; k < kLanes; ++k) a[k] = amplitude * std::cos(2.0 * kPi * m * k / kLanes);
+    const Result gained = evaluate(a, zero);
+    for (int k = 0; k < kLanes; ++k) t[k] = 65536.0 * amplitude * std::cos(2.0 * kPi * m * k / kLanes);
+    const Result skewed = evaluate(zero, t);
+    const double weight = m == kPatterns ? 16.0 : 8.0;
+    std::array<double, kLanes> db{}, dc{}, eb{}, ec{};
+    for (int k = 0; k < kLanes; ++k) {
+      db[k] = gained.b[k] - base.b[k];
+      dc[k] = gained.c[k] - base.c[k];
+      eb[k] = skewed.b[k] - base.b[k];
+      ec[k] = skewed.c[k] - base.c[k];
+    }
+    const std::complex<double> gain_b = dft_double(db, m) / (factor * weight * amplitude * base.p0[m]);
+    const std::complex<double> gain_c =
+        dft_double(dc, m) / (factor * weight * amplitude * std::conj(base.p1[m]));
+    const std::complex<double> skew_b =
+        dft_double(eb, m) / (factor * weight * 65536.0 * amplitude * base.p1[m]);
+    const std::complex<double> skew_c = dft_double(ec, m) / (factor * weight * 65536.0 * amplitude * base.p2[m]);
+    std::printf("%7d %6.4f%+.4fi %6.4f%+.4fi %6.4f%+.4fi %6.4f%+.4fi\n", m, gain_b.real(), gain_b.imag(),
+                gain_c.real(), gain_c.imag(), skew_b.real(), skew_b.imag(), skew_c.real(), skew_c.imag());
+    for (const std::complex<double>& ratio : {gain_b, gain_c, skew_b, skew_c}) {
+      hessian = std::max(hessian, std::abs(ratio - 1.0));
+    }
+  }
+  report.hessian_error = hessian;
+  std::printf("worst relative difference of M times a pattern step from the change of b and c: %.2e\n", hessian);
+
+  // Full Newton step from this window's b, c and moments
+  std::array<double, kLanes> a{}, t{};
+  double before = 0.0;
+  for (int m = 1; m <= kPatterns; ++m) {
+    const std::complex<double> b = dft_double(base.b, m);
+    const std::complex<double> c = dft_double(base.c, m);
+    const std::complex<double> det = base.p0[m] * base.p2[m] - std::norm(base.p1[m]);
+    const std::complex<double> gain = (base.p2[m] * b - base.p1[m] * c) / (det * factor);
+    const std::complex<double> skew = (base.p0[m] * c - std::conj(base.p1[m]) * b) / (det * factor);
+    const double weight = m == kPatterns ? 1.0 : 2.0;
+    for (int k = 0; k < kLanes; ++k) {
+      const std::complex<double> turn = std::polar(1.0, 2.0 * kPi * m * k / kLanes);
+      a[k] -= weight * (gain * turn).real() / kLanes;
+      t[k] -= weight * (skew * turn).real() / kLanes;
+    }
+    before += std::norm(b) * base.p2[m].real() + std::norm(c) * base.p0[m].real();
+  }
+  const Result after = evaluate(a, t);
+  double left = 0.0;
+  for (int m = 1; m <= kPatterns; ++m) {
+    left += std::norm(dft_double(after.b, m)) * base.p2[m].real() +
+            std::norm(dft_double(after.c, m)) * base.p0[m].real();
+  }
+  report.newton_residual = std::sqrt(left / before);
+  std::printf("gradient left after one full Newton step: %.2e of its value before (energy %.4e to %.4e)\n",
+              report.newton_residual, base.energy, after.energy);
+}
+
+}  // namespace bdl

@@ -1,0 +1,68 @@
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <vector>
+
+#include "bdl_model.h"
+
+namespace bdl {
+
+constexpr int kSolverRing = 16;       // beats of y and d held for the filter
+constexpr int kSolverReach = 5;       // beats from an instant to the last one its G reaches
+constexpr int kSolverMargin = 8;      // beats skipped at each end of a window
+constexpr int kSolverUShift = 12;     // lane parts of u and v keep 4 fraction bits
+constexpr int kSolverStatWidth = 24;  // B and C after the normalizing shift
+constexpr int kSolverMomentWidth = 24;
+constexpr int kSolverDftWidth = 28;   // b and c
+constexpr int kSolverErrorWidth = 56; // e_G and e_T
+constexpr int kPatterns = 8;
+
+struct SolverBeat {
+  std::array<int32_t, kLanes> raw{};  // trim-only front output
+  std::array<int32_t, kLanes> y{};
+  std::array<int32_t, kLanes> d{};
+  std::array<int32_t, kLanes> skew{};
+  uint32_t window = 0;
+  bool first = false;
+};
+
+// Sums over a window, or their leaky average, per pattern m = 1..8
+struct Moments {
+  std::array<int64_t, kPatterns + 1> p0{};
+  std::array<int64_t, kPatterns + 1> p1_re{};
+  std::array<int64_t, kPatterns + 1> p1_im{};
+  std::array<int64_t, kPatterns + 1> p2{};
+};
+
+struct SolverStats {
+  std::array<SolverBeat, kSolverRing> ring{};
+  uint32_t window = 0;
+  uint64_t first = 0;
+  int log2 = 12;
+  int instants = 0;
+  int counted = 0;
+  std::array<int64_t, kLanes> b{};
+  std::array<int64_t, kLanes> c{};
+  bool saturated = false;
+  Moments moments{};
+  int moment_count = 0;
+
+  // One window of y and d kept for the gradient check, from kSolverReach
+  // beats ahead of its first beat
+  std::vector<SolverBeat> kept;
+  std::vector<SolverBeat> filling;
+};
+
+struct SolverLoop {
+  SolverSettings settings;
+  Moments average{};
+  bool loaded = false;
+  SolverReport report;
+  std::vector<SolverBeat> checked;  // window of the last solve, for the check
+  int checked_instants = 0;
+  std::array<int64_t, kLanes> checked_b{};
+  std::array<int64_t, kLanes> checked_c{};
+};
+
+}  // namespace bdl

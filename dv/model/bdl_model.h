@@ -55,6 +55,7 @@ struct SolverSettings {
   int det_shift = 10;   // det(M) below P0 P2 >> det_shift falls back
   int p2_shift = 12;    // P2 below the sum over patterns >> p2_shift falls back
   bool keep_window = false;  // keep one window of y and d for the gradient check
+  int noise_from = 200;      // first window of the Newton-estimate statistics
 };
 
 struct SolverReport {
@@ -69,6 +70,13 @@ struct SolverReport {
   double gradient_error = -1.0;  // worst relative error of the gradient check
   double hessian_error = -1.0;   // worst relative error of M times a pattern step
   double newton_residual = -1.0; // gradient left after a full Newton step, relative
+  // Skew part of the per-window Newton estimate, rms over lanes in fs, as
+  // mean and rms over the windows from noise_from on
+  double energy = 0.0;  // mean u^2 of the last window in LSB^2
+  uint64_t noise_windows = 0;
+  double newton_mean_re[9] = {};
+  double newton_mean_im[9] = {};
+  double newton_square[9] = {};
 };
 
 class ModelState;

@@ -18,6 +18,7 @@ constexpr int kGainIntegratorWidth = 28;
 constexpr int kSkewIntegratorWidth = 32;
 constexpr int kSkewFineWidth = 28;
 constexpr double kPi = 3.14159265358979323846;
+constexpr double kSamplePeriodFs = 1e15 / 7.2e9;
 
 int64_t saturate(int64_t value, int width, bool* clamped) {
   const int64_t high = (int64_t{1} << (width - 1)) - 1;
@@ -180,6 +181,10 @@ void ModelState::solver_feed(uint64_t index) {
     stats.counted = 0;
     stats.b.fill(0);
     stats.c.fill(0);
+    stats.energy = 0;
+    stats.alternating_u = 0;
+    stats.alternating_b.fill(0);
+    stats.alternating_c.fill(0);
     stats.saturated = false;
     stats.moments = Moments{};
     stats.moment_count = 0;
@@ -229,9 +234,14 @@ void ModelState::solver_instant(uint64_t beat, int phase, bool moment) {
     total += u[k];
   }
 
+  stats.energy += total * total;
+  const int64_t sign = (phase & 1) ? -1 : 1;
+  stats.alternating_u += sign * total;
   for (int k = 0; k < kLanes; ++k) {
     add_saturating(stats.b[k], total * u[k], stats.saturated);
     add_saturating(stats.c[k], total * v[k], stats.saturated);
+    stats.alternating_b[k] += sign * u[k];
+    stats.alternating_c[k] += sign * v[k];
   }
 
   if (!moment) return;
@@ -259,6 +269,7 @@ bool ModelState::run_solver(const std::array<int64_t, kLanes>& power, bool gain_
   const bool valid = stats.window == completing_.seq && stats.counted == stats.instants &&
                      stats.instants > 0;
   ++report.windows;
+  if (stats.instants > 0) report.energy = static_cast<double>(stats.energy) / stats.instants / 65536.0;
   if (stats.saturated) ++report.saturated;
   if (!valid || stats.saturated) {
     gain_frozen = true;
@@ -314,20 +325,27 @@ bool ModelState::run_solver(const std::array<int64_t, kLanes>& power, bool gain_
   }
   report.fell_back = fell_back;
 
-  // Out-of-band transforms after a common normalizing shift
+  // Gradient of the energy of u less its Nyquist component, times the
+  // instant count N: N B_k - (sum (-1)^j u)(sum (-1)^j u_k). A lane offset
+  // pattern m = 8 is a tone at Nyquist that G passes, and on noise the
+  // offset loop leaves more of it than the converter noise in the guard band.
   std::array<int64_t, 2 * kLanes> joint{};
+  const int stat_pre = stats.instants > 0 ? bit_length(stats.instants) + 1 : 0;
   for (int k = 0; k < kLanes; ++k) {
-    joint[k] = stats.b[k];
-    joint[kLanes + k] = stats.c[k];
+    const __int128 n = stats.instants;
+    const __int128 b = n * stats.b[k] - static_cast<__int128>(stats.alternating_u) * stats.alternating_b[k];
+    const __int128 c = n * stats.c[k] - static_cast<__int128>(stats.alternating_u) * stats.alternating_c[k];
+    joint[k] = static_cast<int64_t>(b >> stat_pre);
+    joint[kLanes + k] = static_cast<int64_t>(c >> stat_pre);
   }
   const int stat_shift = normalizing_shift(joint.data(), 2 * kLanes, kSolverStatWidth);
   std::array<int64_t, kLanes> b_lanes{}, c_lanes{};
   std::array<double, kLanes> b_double{}, c_double{};
   for (int k = 0; k < kLanes; ++k) {
-    b_lanes[k] = stats.b[k] >> stat_shift;
-    c_lanes[k] = stats.c[k] >> stat_shift;
-    b_double[k] = static_cast<double>(stats.b[k]);
-    c_double[k] = static_cast<double>(stats.c[k]);
+    b_lanes[k] = joint[k] >> stat_shift;
+    c_lanes[k] = joint[kLanes + k] >> stat_shift;
+    b_double[k] = static_cast<double>(joint[k]) * std::ldexp(1.0, stat_pre) / stats.instants;
+    c_double[k] = static_cast<double>(joint[kLanes + k]) * std::ldexp(1.0, stat_pre) / stats.instants;
   }
 
   // In-band errors for the patterns that fall back
@@ -385,6 +403,18 @@ bool ModelState::run_solver(const std::array<int64_t, kLanes>& power, bool gain_
       }
       gain_moved = true;
       skew_moved = true;
+
+      // Newton estimate of the skew pattern, fs rms over the lanes
+      if (static_cast<int64_t>(report.windows) > settings.noise_from && stats.moment_count > 0) {
+        const double per_instant = 1.0 / stats.moment_count;
+        const double det = (d0 * d2 - std::norm(d1)) * per_instant * per_instant;
+        const std::complex<double> skew = 16.0 / stats.instants * et * per_instant / det;
+        const double lane_rms = (m == kPatterns ? 1.0 : std::sqrt(2.0)) / kLanes * kSamplePeriodFs;
+        report.newton_mean_re[m] += skew.real() * lane_rms;
+        report.newton_mean_im[m] += skew.imag() * lane_rms;
+        report.newton_square[m] += std::norm(skew) * lane_rms * lane_rms;
+        if (m == kPatterns) ++report.noise_windows;
+      }
     } else if (hybrid) {
       int64_t re, im;
       dft(variance, m, &re, &im);

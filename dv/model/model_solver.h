@@ -44,6 +44,12 @@ struct SolverStats {
   int counted = 0;
   std::array<int64_t, kLanes> b{};
   std::array<int64_t, kLanes> c{};
+  int64_t energy = 0;  // sum of u^2, for the study only
+
+  // Sums of (-1)^j u, u_k and v_k, which take the Nyquist component out of u
+  int64_t alternating_u = 0;
+  std::array<int64_t, kLanes> alternating_b{};
+  std::array<int64_t, kLanes> alternating_c{};
   bool saturated = false;
   Moments moments{};
   int moment_count = 0;

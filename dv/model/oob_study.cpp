@@ -205,6 +205,7 @@ Options parse(int argc, char** argv) {
     if (const char* v = value("--decimation=")) options.solver.decimation = std::atoi(v);
     if (const char* v = value("--moment-leak=")) options.solver.moment_leak = std::atoi(v);
     if (const char* v = value("--moment-every=")) options.solver.moment_every = std::atoi(v);
+    if (const char* v = value("--noise-from=")) options.solver.noise_from = std::atoi(v);
     if (const char* v = value("--det-shift=")) options.solver.det_shift = std::atoi(v);
     if (const char* v = value("--p2-shift=")) options.solver.p2_shift = std::atoi(v);
     if (const char* v = value("--check=")) options.check_window = std::atoi(v);
@@ -283,7 +284,10 @@ int main(int argc, char** argv) {
       std::printf("window %4d cycle %8llu residual %8.2f fs rms %8.2f fs peak gain %.2e rms  m:",
                   run.windows, static_cast<unsigned long long>(run.cycle), rms, peak, run.gain_rms());
       for (int m = 1; m <= 8; ++m) std::printf(" %.1f", run.pattern[m]);
-      if (solver_on) std::printf("  fallback 0x%03x", run.model.solver_report().fell_back);
+      if (solver_on) {
+        std::printf("  fallback 0x%03x u^2 %.4f", run.model.solver_report().fell_back,
+                    run.model.solver_report().energy);
+      }
       std::printf("\n");
     }
   }
@@ -299,6 +303,16 @@ int main(int argc, char** argv) {
                 static_cast<unsigned long long>(report.saturated), report.fell_back,
                 static_cast<unsigned long long>(report.sign_checks),
                 static_cast<unsigned long long>(report.sign_mismatches));
+    if (report.noise_windows > 0) {
+      std::printf("per-window Newton skew estimate over %llu windows, fs rms over lanes (mean, rms):",
+                  static_cast<unsigned long long>(report.noise_windows));
+      const double n = static_cast<double>(report.noise_windows);
+      for (int m = 1; m <= 8; ++m) {
+        std::printf(" %d:%.1f/%.1f", m, std::hypot(report.newton_mean_re[m], report.newton_mean_im[m]) / n,
+                    std::sqrt(report.newton_square[m] / n));
+      }
+      std::printf("\n");
+    }
     std::printf("pattern det/(P0 P2) and P2 share:");
     for (int m = 1; m <= 8; ++m) std::printf(" %d:%.2e/%.2e", m, report.det_ratio[m], report.p2_share[m]);
     std::printf("\n");

@@ -51,11 +51,13 @@ struct SolverSettings {
   SolverMode mode = SolverMode::kOff;
   int decimation = 1;   // beats between evaluated instants
   int moment_leak = 6;  // leaky average over 2^moment_leak windows
-  int moment_every = 16;  // instants per moment sample, 1 or 16
+  int moment_every = 16;  // instants per moment sample, a power of two up to 16
   int det_shift = 10;   // det(M) below P0 P2 >> det_shift falls back
   int p2_shift = 12;    // P2 below the sum over patterns >> p2_shift falls back
   bool keep_window = false;  // keep one window of y and d for the gradient check
   int noise_from = 200;      // first window of the Newton-estimate statistics
+  int moment_restart = 0;    // clear the moment average once on this window, 0 never
+  int warm_up = 0;           // windows in the moment average before a pattern is solved
 };
 
 struct SolverReport {
@@ -73,6 +75,8 @@ struct SolverReport {
   // Skew part of the per-window Newton estimate, rms over lanes in fs, as
   // mean and rms over the windows from noise_from on
   double energy = 0.0;  // mean u^2 of the last window in LSB^2
+  int8_t gain_sign[9][2] = {};  // signs of the last window, Re and Im
+  int8_t skew_sign[9][2] = {};
   uint64_t noise_windows = 0;
   double newton_mean_re[9] = {};
   double newton_mean_im[9] = {};

@@ -167,6 +167,7 @@ void ModelState::calibration_restart() {
   previous_dm_held_ = false;
   seek_.fill(SeekLane{});
   solver_.loaded = false;
+  solver_.averaged = 0;
 
   bool clamped = false;
   for (int k = 0; k < kLanes; ++k) {

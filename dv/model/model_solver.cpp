@@ -118,6 +118,7 @@ int instant_count(int log2, int decimation) {
 void ModelState::set_solver(const SolverSettings& settings) {
   solver_.settings = settings;
   solver_.loaded = false;
+  solver_.averaged = 0;
   solver_.average = Moments{};
 }
 
@@ -208,7 +209,8 @@ void ModelState::solver_feed(uint64_t index) {
   const int i = static_cast<int>(offset / decimation);
   if (i >= stats.instants) return;
   const int phase = i & 15;
-  const bool moment = solver_.settings.moment_every == 1 || ((i >> 4) & 15) == phase;
+  const int every = solver_.settings.moment_every;
+  const bool moment = ((i >> 4) % every) == (i % every);
   solver_instant(at, phase, moment);
   ++stats.counted;
 }
@@ -282,14 +284,20 @@ bool ModelState::run_solver(const std::array<int64_t, kLanes>& power, bool gain_
     loop.checked_c = stats.c;
   }
 
-  // Leaky average of the moments, loaded by the first window after a clear.
+  // Average of the moments. The shift grows with the windows since a clear
+  // up to moment_leak, so the first windows are averaged about evenly.
   // Clipped windows are left out.
+  if (settings.moment_restart > 0 && static_cast<int64_t>(report.windows) == settings.moment_restart) {
+    loop.loaded = false;
+    loop.averaged = 0;
+  }
   bool overrange = false;
   for (const LaneStats& lane : bank_) overrange |= lane.ovr != 0;
   if (valid && !stats.saturated && !overrange) {
     for (int m = 1; m <= kPatterns; ++m) {
+      const int shift = std::min(settings.moment_leak, bit_length(loop.averaged));
       auto blend = [&](int64_t& average, int64_t value) {
-        average = loop.loaded ? average + ((value - average) >> settings.moment_leak) : value;
+        average = loop.loaded ? average + ((value - average) >> shift) : value;
       };
       blend(loop.average.p0[m], stats.moments.p0[m]);
       blend(loop.average.p1_re[m], stats.moments.p1_re[m]);
@@ -297,6 +305,7 @@ bool ModelState::run_solver(const std::array<int64_t, kLanes>& power, bool gain_
       blend(loop.average.p2[m], stats.moments.p2[m]);
     }
     loop.loaded = true;
+    ++loop.averaged;
   }
 
   // Pattern tests on the averaged moments
@@ -317,7 +326,7 @@ bool ModelState::run_solver(const std::array<int64_t, kLanes>& power, bool gain_
     const int64_t det = product - p1_re[m] * p1_re[m] - p1_im[m] * p1_im[m];
     const bool singular = product <= 0 || det < (product >> settings.det_shift);
     const bool blind = loop.average.p2[m] < (p2_total >> settings.p2_shift);
-    solved[m] = loop.loaded && !singular && !blind;
+    solved[m] = loop.loaded && loop.averaged >= settings.warm_up && !singular && !blind;
     if (!solved[m]) fell_back |= static_cast<uint16_t>(1u << m);
     report.det_ratio[m] = product > 0 ? static_cast<double>(det) / static_cast<double>(product) : 0.0;
     report.p2_share[m] =
@@ -428,6 +437,13 @@ bool ModelState::run_solver(const std::array<int64_t, kLanes>& power, bool gain_
         skew_moved = true;
       }
     }
+  }
+
+  for (int m = 1; m <= kPatterns; ++m) {
+    report.gain_sign[m][0] = static_cast<int8_t>(gain_re[m]);
+    report.gain_sign[m][1] = static_cast<int8_t>(gain_im[m]);
+    report.skew_sign[m][0] = static_cast<int8_t>(skew_re[m]);
+    report.skew_sign[m][1] = static_cast<int8_t>(skew_im[m]);
   }
 
   bool limit = false;

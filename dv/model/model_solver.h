@@ -5,12 +5,16 @@
 #include <vector>
 
 #include "bdl_model.h"
+#include "model_solver_taps.h"
 
 namespace bdl {
 
-constexpr int kSolverRing = 16;       // beats of y and d held for the filter
-constexpr int kSolverReach = 5;       // beats from an instant to the last one its G reaches
-constexpr int kSolverMargin = 8;      // beats skipped at each end of a window
+// Beats from an instant to the last one that its G reaches, one more for the
+// trim-only statistics path, which completes a beat late
+constexpr int kSolverReach = (kSolverHalf + 15) / 16 + 1;
+constexpr int kSolverRing = 32;  // beats of y and d held for the filter
+constexpr int kSolverMargin = kSolverReach + 2;  // beats skipped at each end of a window
+static_assert(kSolverRing >= 2 * kSolverReach + 2, "statistics ring too short for G");
 constexpr int kSolverUShift = 12;     // lane parts of u and v keep 4 fraction bits
 constexpr int kSolverStatWidth = 24;  // B and C after the normalizing shift
 constexpr int kSolverMomentWidth = 24;
@@ -64,6 +68,7 @@ struct SolverLoop {
   SolverSettings settings;
   Moments average{};
   bool loaded = false;
+  int averaged = 0;  // windows in the moment average since a clear
   SolverReport report;
   std::vector<SolverBeat> checked;  // window of the last solve, for the check
   int checked_instants = 0;

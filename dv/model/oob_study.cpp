@@ -5,6 +5,7 @@
 
 #include <algorithm>
 #include <cmath>
+#include <complex>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
@@ -42,6 +43,7 @@ struct Options {
   bdl::SolverSettings solver;
   int check_window = 0;  // run the gradient check on this window
   int switch_window = 0;  // change the solver mode on this window
+  int trace_pattern = 0;  // print one pattern's errors and signs every window
   bdl::SolverMode switch_mode = bdl::SolverMode::kHybrid;
 };
 
@@ -73,6 +75,7 @@ struct Run {
   uint64_t cycle = 0;
   int windows = 0;
   double pattern[9] = {};
+  std::complex<double> skew_pattern[9] = {};
 
   Run(uint64_t seed, bool trim_only_variant)
       : trim_only(trim_only_variant), model(trim_only_variant), adc(seed) {}
@@ -128,6 +131,7 @@ struct Run {
       }
       const double scale = (m == 8) ? 1.0 : 2.0;
       pattern[m] = std::sqrt(scale * (re * re + im * im)) / tb::kLanes;
+      skew_pattern[m] = std::complex<double>(re, -im) / static_cast<double>(tb::kLanes);
     }
     return std::sqrt(sum / tb::kLanes);
   }
@@ -146,6 +150,22 @@ struct Run {
                      *std::min_element(offset, offset + tb::kLanes);
     *gain_spread = (*std::max_element(gain, gain + tb::kLanes) -
                     *std::min_element(gain, gain + tb::kLanes)) / gain[0];
+  }
+
+  // Pattern m of the gain error in ppm, sum over lanes of e_k exp(-2 pi i m k / 16) / 16
+  std::complex<double> gain_pattern(int m) {
+    std::complex<double> sum = 0.0;
+    double mean = 0.0;
+    double gain[tb::kLanes];
+    for (int k = 0; k < tb::kLanes; ++k) {
+      const int g = static_cast<int32_t>(apb(static_cast<uint16_t>(0x204 + 16 * k)));
+      gain[k] = (1.0 + adc.lane[k].gain) * (1.0 + g * 0x1.0p-20);
+      mean += gain[k] / tb::kLanes;
+    }
+    for (int k = 0; k < tb::kLanes; ++k) {
+      sum += (gain[k] / mean - 1.0) * 1e6 * std::polar(1.0, -2.0 * M_PI * m * k / tb::kLanes);
+    }
+    return sum / static_cast<double>(tb::kLanes);
   }
 
   double gain_rms() {
@@ -206,6 +226,9 @@ Options parse(int argc, char** argv) {
     if (const char* v = value("--moment-leak=")) options.solver.moment_leak = std::atoi(v);
     if (const char* v = value("--moment-every=")) options.solver.moment_every = std::atoi(v);
     if (const char* v = value("--noise-from=")) options.solver.noise_from = std::atoi(v);
+    if (const char* v = value("--moment-restart=")) options.solver.moment_restart = std::atoi(v);
+    if (const char* v = value("--trace=")) options.trace_pattern = std::atoi(v);
+    if (const char* v = value("--warm-up=")) options.solver.warm_up = std::atoi(v);
     if (const char* v = value("--det-shift=")) options.solver.det_shift = std::atoi(v);
     if (const char* v = value("--p2-shift=")) options.solver.p2_shift = std::atoi(v);
     if (const char* v = value("--check=")) options.check_window = std::atoi(v);
@@ -275,6 +298,15 @@ int main(int argc, char** argv) {
     }
     if (options.check_window > 0 && run.windows == options.check_window + 1) run.model.check_gradient();
     const double rms = run.residual_rms(&peak);
+    if (options.trace_pattern > 0) {
+      const int m = options.trace_pattern;
+      const bdl::SolverReport report = run.model.solver_report();
+      std::complex<double> gain = run.gain_pattern(m);
+      std::printf("trace %4d skew %8.1f%+8.1fi fs gain %8.1f%+8.1fi ppm  signs G %+d%+d T %+d%+d  fallback 0x%03x\n",
+                  run.windows, run.skew_pattern[m].real(), run.skew_pattern[m].imag(), gain.real(), gain.imag(),
+                  report.gain_sign[m][0], report.gain_sign[m][1], report.skew_sign[m][0],
+                  report.skew_sign[m][1], report.fell_back);
+    }
     if (rms < 10.0 && reached_window < 0) {
       reached_window = run.windows;
       reached_cycle = run.cycle;

@@ -50,14 +50,15 @@ enum class SolverMode { kOff, kHybrid, kStatistics, kOutOfBand };
 struct SolverSettings {
   SolverMode mode = SolverMode::kOff;
   int decimation = 1;   // beats between evaluated instants
+  int per_beat = 2;     // instants in an evaluated beat, 1, 2 or 4, spread over its lanes
   int moment_leak = 6;  // leaky average over 2^moment_leak windows
   int moment_every = 16;  // instants per moment sample, a power of two up to 16
-  int det_shift = 10;   // det(M) below P0 P2 >> det_shift falls back
+  int det_shift = 14;   // det(M) below P0 P2 >> det_shift falls back
   int p2_shift = 12;    // P2 below the sum over patterns >> p2_shift falls back
   bool keep_window = false;  // keep one window of y and d for the gradient check
   int noise_from = 200;      // first window of the Newton-estimate statistics
   int moment_restart = 0;    // clear the moment average once on this window, 0 never
-  int warm_up = 0;           // windows in the moment average before a pattern is solved
+  int warm_up = 8;           // windows in the moment average before a pattern is solved
 };
 
 struct SolverReport {

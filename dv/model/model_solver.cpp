@@ -106,9 +106,17 @@ std::array<int64_t, kLanes> inverse_steps(const std::array<int, kPatterns + 1>& 
   return step;
 }
 
-int instant_count(int log2, int decimation) {
-  const int usable = ((1 << log2) - 2 * kSolverMargin) / decimation;
+int instant_count(int log2, int decimation, int per_beat) {
+  const int usable = ((1 << log2) - 2 * kSolverMargin) / decimation * per_beat;
   return usable / 256 * 256;
+}
+
+// Instant i sits on beat margin + (i / per_beat) decimation of the window,
+// and the instants of one beat are spread evenly over its lanes. The phase
+// turns by one lane every beat, so all sixteen phases are weighted equally.
+int instant_phase(int i, int per_beat) {
+  const int turn = (i / per_beat) & 15;
+  return (turn + kLanes / per_beat * (i % per_beat)) & 15;
 }
 
 }  // namespace
@@ -178,7 +186,7 @@ void ModelState::solver_feed(uint64_t index) {
     stats.window = beat.window;
     stats.first = index;
     stats.log2 = window_log2_;
-    stats.instants = instant_count(window_log2_, solver_.settings.decimation);
+    stats.instants = instant_count(window_log2_, solver_.settings.decimation, solver_.settings.per_beat);
     stats.counted = 0;
     stats.b.fill(0);
     stats.c.fill(0);
@@ -206,13 +214,16 @@ void ModelState::solver_feed(uint64_t index) {
   const uint64_t offset = at - stats.first - kSolverMargin;
   const uint64_t decimation = static_cast<uint64_t>(solver_.settings.decimation);
   if (offset % decimation != 0) return;
-  const int i = static_cast<int>(offset / decimation);
-  if (i >= stats.instants) return;
-  const int phase = i & 15;
+  const int per_beat = solver_.settings.per_beat;
   const int every = solver_.settings.moment_every;
-  const bool moment = ((i >> 4) % every) == (i % every);
-  solver_instant(at, phase, moment);
-  ++stats.counted;
+  for (int part = 0; part < per_beat; ++part) {
+    const int i = static_cast<int>(offset / decimation) * per_beat + part;
+    if (i >= stats.instants) return;
+    const int phase = instant_phase(i, per_beat);
+    const bool moment = ((i >> 4) % every) == (i % every);
+    solver_instant(at, phase, moment);
+    ++stats.counted;
+  }
 }
 
 void ModelState::solver_instant(uint64_t beat, int phase, bool moment) {
@@ -522,8 +533,9 @@ void ModelState::check_gradient() {
   auto evaluate = [&](const std::array<double, kLanes>& a, const std::array<double, kLanes>& t) {
     Result result;
     for (int i = 0; i < instants; ++i) {
-      const int64_t beat = kSolverMargin + static_cast<int64_t>(i) * decimation;
-      const int64_t j = beat * kLanes + (i & 15);
+      const int per_beat = solver_.settings.per_beat;
+      const int64_t beat = kSolverMargin + static_cast<int64_t>(i / per_beat) * decimation;
+      const int64_t j = beat * kLanes + instant_phase(i, per_beat);
       std::array<double, kLanes> u{}, v{};
       for (int s = -kSolverHalf; s <= kSolverHalf; ++s) {
         const int64_t n = j + s;

@@ -229,6 +229,7 @@ Options parse(int argc, char** argv) {
     if (const char* v = value("--moment-restart=")) options.solver.moment_restart = std::atoi(v);
     if (const char* v = value("--trace=")) options.trace_pattern = std::atoi(v);
     if (const char* v = value("--warm-up=")) options.solver.warm_up = std::atoi(v);
+    if (const char* v = value("--per-beat=")) options.solver.per_beat = std::atoi(v);
     if (const char* v = value("--det-shift=")) options.solver.det_shift = std::atoi(v);
     if (const char* v = value("--p2-shift=")) options.solver.p2_shift = std::atoi(v);
     if (const char* v = value("--check=")) options.check_window = std::atoi(v);
@@ -236,6 +237,13 @@ Options parse(int argc, char** argv) {
     if (const char* v = value("--switch-to=")) options.switch_mode = solver_mode(v);
     if (std::strcmp(arg, "--statistics") == 0) options.statistics = true;
     if (std::strcmp(arg, "--trim-only") == 0) options.trim_only = true;
+    if (std::strcmp(arg, "--solver-gears") == 0) {
+      // Steps and gears that the solver study settled on
+      options.skew_step = 0x0F16;
+      options.gain_step = 0x0C15;
+      options.skew_gear = 32;
+      options.gain_gear = 32;
+    }
     if (std::strcmp(arg, "--tone-and-noise") == 0) options.tone_and_noise = true;
   }
   return options;
@@ -280,7 +288,7 @@ int main(int argc, char** argv) {
               static_cast<unsigned long long>(options.seed));
   if (options.tone_hz > 0.0) std::printf("tone %.4g Hz at %.1f dBFS, ", options.tone_hz, options.tone_dbfs);
   if (options.tone_hz <= 0.0 || options.tone_and_noise) std::printf("noise %.0f LSB rms, ", options.noise_rms);
-  std::printf("decimation %d\n", solver.decimation);
+  std::printf("decimation %d, %d per beat\n", solver.decimation, solver.per_beat);
 
   double peak = 0.0;
   int last_report = 0;

@@ -59,6 +59,7 @@ struct SolverSettings {
   int noise_from = 200;      // first window of the Newton-estimate statistics
   int moment_restart = 0;    // clear the moment average once on this window, 0 never
   int warm_up = 8;           // windows in the moment average before a pattern is solved
+  int fallback_gear_slack = 6;  // gain gear bits above final at which fallback skew starts
 };
 
 struct SolverReport {

@@ -230,6 +230,7 @@ Options parse(int argc, char** argv) {
     if (const char* v = value("--trace=")) options.trace_pattern = std::atoi(v);
     if (const char* v = value("--warm-up=")) options.solver.warm_up = std::atoi(v);
     if (const char* v = value("--per-beat=")) options.solver.per_beat = std::atoi(v);
+    if (const char* v = value("--fallback-slack=")) options.solver.fallback_gear_slack = std::atoi(v);
     if (const char* v = value("--det-shift=")) options.solver.det_shift = std::atoi(v);
     if (const char* v = value("--p2-shift=")) options.solver.p2_shift = std::atoi(v);
     if (const char* v = value("--check=")) options.check_window = std::atoi(v);
@@ -295,6 +296,8 @@ int main(int argc, char** argv) {
   int last_window = 0;
   int reached_window = -1;
   uint64_t reached_cycle = 0;
+  const int settled_window = static_cast<int>(options.cycles / 2 / 4864);
+  uint64_t settled_strobes = 0;
   while (run.cycle < options.cycles) {
     run.step();
     if (run.windows == last_window) continue;
@@ -305,6 +308,7 @@ int main(int argc, char** argv) {
       std::printf("window %4d: solver switched to %s\n", run.windows, mode_name(solver.mode));
     }
     if (options.check_window > 0 && run.windows == options.check_window + 1) run.model.check_gradient();
+    if (run.windows == settled_window) settled_strobes = run.dtc.strobes();
     const double rms = run.residual_rms(&peak);
     if (options.trace_pattern > 0) {
       const int m = options.trace_pattern;
@@ -361,6 +365,8 @@ int main(int argc, char** argv) {
               run.gain_rms() * 1e6, run.windows);
   std::printf("first_under_10fs window %d cycle %llu\n", reached_window,
               static_cast<unsigned long long>(reached_cycle));
+  std::printf("dtc_code_changes %llu from window %d to %d\n",
+              static_cast<unsigned long long>(run.dtc.strobes() - settled_strobes), settled_window, run.windows);
 
   if (options.drift > 0.0) {
     double direction[tb::kLanes];

@@ -524,7 +524,29 @@ void ModelState::check_gradient() {
   const int decimation = solver_.settings.decimation;
   const int64_t count = static_cast<int64_t>(beats.size());
 
-  // y' = y (1 + a_k) + t_k d for the lanes' samples
+  // Lane parts of u and v at every instant, in double precision from the
+  // kept y and d. With y' = y (1 + a_k) + t_k d on lane k's samples, u is
+  // exactly u + sum of a_k u_k + t_k v_k, so the energy is one quadratic.
+  std::vector<std::array<double, kLanes>> lane_u(instants), lane_v(instants);
+  for (int i = 0; i < instants; ++i) {
+    const int per_beat = solver_.settings.per_beat;
+    const int64_t beat = kSolverMargin + static_cast<int64_t>(i / per_beat) * decimation;
+    const int64_t j = beat * kLanes + instant_phase(i, per_beat);
+    std::array<double, kLanes> u{}, v{};
+    for (int s = -kSolverHalf; s <= kSolverHalf; ++s) {
+      const int64_t n = j + s;
+      if (n < 0 || n / kLanes >= count) continue;
+      const SolverBeat& source = beats[static_cast<size_t>(n / kLanes)];
+      const int lane = static_cast<int>(n % kLanes);
+      const double tap = static_cast<double>(kSolverTap[s + kSolverHalf]) / (1 << kSolverUShift);
+      u[lane] += tap * source.y[lane];
+      v[lane] += tap * source.d[lane];
+    }
+    lane_u[i] = u;
+    lane_v[i] = v;
+  }
+
+  // Gradient of the energy against the lane gains and skews, and the moments
   struct Result {
     std::array<double, kLanes> b{}, c{};
     double energy = 0.0;
@@ -533,22 +555,10 @@ void ModelState::check_gradient() {
   auto evaluate = [&](const std::array<double, kLanes>& a, const std::array<double, kLanes>& t) {
     Result result;
     for (int i = 0; i < instants; ++i) {
-      const int per_beat = solver_.settings.per_beat;
-      const int64_t beat = kSolverMargin + static_cast<int64_t>(i / per_beat) * decimation;
-      const int64_t j = beat * kLanes + instant_phase(i, per_beat);
-      std::array<double, kLanes> u{}, v{};
-      for (int s = -kSolverHalf; s <= kSolverHalf; ++s) {
-        const int64_t n = j + s;
-        if (n < 0 || n / kLanes >= count) continue;
-        const SolverBeat& source = beats[static_cast<size_t>(n / kLanes)];
-        const int lane = static_cast<int>(n % kLanes);
-        const double tap = static_cast<double>(kSolverTap[s + kSolverHalf]) / (1 << kSolverUShift);
-        const double y = source.y[lane] * (1.0 + a[lane]) + t[lane] * source.d[lane];
-        u[lane] += tap * y;
-        v[lane] += tap * source.d[lane];
-      }
+      const std::array<double, kLanes>& u = lane_u[i];
+      const std::array<double, kLanes>& v = lane_v[i];
       double total = 0.0;
-      for (double value : u) total += value;
+      for (int k = 0; k < kLanes; ++k) total += (1.0 + a[k]) * u[k] + t[k] * v[k];
       result.energy += total * total;
       for (int k = 0; k < kLanes; ++k) {
         result.b[k] += total * u[k];
@@ -613,7 +623,7 @@ void ModelState::check_gradient() {
     std::array<double, kLanes> a{}, t{};
     for (int k = 0; k < kLanes; ++k) a[k] = amplitude * std::cos(2.0 * kPi * m * k / kLanes);
     const Result gained = evaluate(a, zero);
-    for (int k = 0; k < kLanes; ++k) t[k] = 65536.0 * amplitude * std::cos(2.0 * kPi * m * k / kLanes);
+    for (int k = 0; k < kLanes; ++k) t[k] = amplitude * std::cos(2.0 * kPi * m * k / kLanes);
     const Result skewed = evaluate(zero, t);
     const double weight = m == kPatterns ? 16.0 : 8.0;
     std::array<double, kLanes> db{}, dc{}, eb{}, ec{};
@@ -627,16 +637,23 @@ void ModelState::check_gradient() {
     const std::complex<double> gain_c =
         dft_double(dc, m) / (factor * weight * amplitude * std::conj(base.p1[m]));
     const std::complex<double> skew_b =
-        dft_double(eb, m) / (factor * weight * 65536.0 * amplitude * base.p1[m]);
-    const std::complex<double> skew_c = dft_double(ec, m) / (factor * weight * 65536.0 * amplitude * base.p2[m]);
+        dft_double(eb, m) / (factor * weight * amplitude * base.p1[m]);
+    const std::complex<double> skew_c = dft_double(ec, m) / (factor * weight * amplitude * base.p2[m]);
     std::printf("%7d %6.4f%+.4fi %6.4f%+.4fi %6.4f%+.4fi %6.4f%+.4fi\n", m, gain_b.real(), gain_b.imag(),
                 gain_c.real(), gain_c.imag(), skew_b.real(), skew_b.imag(), skew_c.real(), skew_c.imag());
-    for (const std::complex<double>& ratio : {gain_b, gain_c, skew_b, skew_c}) {
-      hessian = std::max(hessian, std::abs(ratio - 1.0));
-    }
+    // Relative to the whole predicted change of (b, c), so a small P1 does
+    // not dominate
+    const double gain_scale = std::hypot(std::abs(base.p0[m]), std::abs(base.p1[m]));
+    const double skew_scale = std::hypot(std::abs(base.p1[m]), std::abs(base.p2[m]));
+    const double gain_miss = std::hypot(std::abs((gain_b - 1.0) * base.p0[m]),
+                                        std::abs((gain_c - 1.0) * base.p1[m])) / gain_scale;
+    const double skew_miss = std::hypot(std::abs((skew_b - 1.0) * base.p1[m]),
+                                        std::abs((skew_c - 1.0) * base.p2[m])) / skew_scale;
+    hessian = std::max({hessian, gain_miss, skew_miss});
   }
   report.hessian_error = hessian;
-  std::printf("worst relative difference of M times a pattern step from the change of b and c: %.2e\n", hessian);
+  std::printf("worst difference of M times a pattern step from the change of (b, c), relative to its size: %.2e\n",
+              hessian);
 
   // Full Newton step from this window's b, c and moments
   std::array<double, kLanes> a{}, t{};

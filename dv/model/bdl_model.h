@@ -60,10 +60,12 @@ struct SolverSettings {
   int moment_restart = 0;    // clear the moment average once on this window, 0 never
   int warm_up = 8;           // windows in the moment average before a pattern is solved
   int fallback_gear_slack = 6;  // gain gear bits above final at which fallback skew starts
+  bool held_in_statistics = true;  // apply held corrections in the statistics path, else remove through M
 };
 
 struct SolverReport {
   uint16_t fell_back = 0;      // patterns 1 to 8 in bits 1 to 8, last window
+  bool held = false;           // a lane held a correction in the last window
   uint64_t windows = 0;        // windows solved
   uint64_t sign_checks = 0;    // fixed-point signs compared with double precision
   uint64_t sign_mismatches = 0;

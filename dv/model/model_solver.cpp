@@ -181,6 +181,23 @@ void ModelState::solver_feed(uint64_t index) {
     slot.d = beat.deriv;
   }
 
+  // Held corrections, applied off the output path so that the statistics
+  // see the corrections the loop wants
+  if (solver_.settings.held_in_statistics) {
+    const uint64_t ready = trim_only ? index - 1 : index;
+    SolverBeat& target = solver_stats_.ring[ready % kSolverRing];
+    for (int k = 0; k < kLanes && index >= 1; ++k) {
+      const int64_t gain = solver_.statistics_gain[k];
+      const int64_t skew = solver_.statistics_skew[k];
+      if (gain == 0 && skew == 0) continue;
+      const int64_t y = target.y[k];
+      const int64_t value = y + ((y * gain + (int64_t{1} << 19)) >> 20) -
+                            ((skew * target.d[k] + (int64_t{1} << 21)) >> 22);
+      bool clamped = false;
+      target.y[k] = static_cast<int32_t>(saturate(value, 16, &clamped));
+    }
+  }
+
   SolverStats& stats = solver_stats_;
   if (beat.window_first) {
     stats.window = beat.window;
@@ -368,6 +385,23 @@ bool ModelState::run_solver(const std::array<int64_t, kLanes>& power, bool gain_
     c_double[k] = static_cast<double>(joint[kLanes + k]) * std::ldexp(1.0, stat_pre) / stats.instants;
   }
 
+  // Held corrections, wanted less applied, in integrator units
+  for (int k = 0; k < kLanes; ++k) {
+    if (!loop.wanted_valid || loop.written_gain[k] != gain_integrator_[k]) {
+      loop.wanted_gain[k] = gain_integrator_[k];
+    }
+    if (!loop.wanted_valid || loop.written_skew[k] != trim_total(k)) loop.wanted_skew[k] = trim_total(k);
+  }
+  loop.wanted_valid = true;
+  std::array<int64_t, kLanes> held_gain{}, held_skew{};
+  bool held = false;
+  for (int k = 0; k < kLanes; ++k) {
+    held_gain[k] = loop.wanted_gain[k] - gain_integrator_[k];
+    held_skew[k] = loop.wanted_skew[k] - trim_total(k);
+    held |= held_gain[k] != 0 || held_skew[k] != 0;
+  }
+  report.held = held;
+
   // In-band errors for the patterns that fall back
   std::array<int64_t, kLanes> variance{};
   for (int k = 0; k < kLanes; ++k) variance[k] = power[k] - power[0];
@@ -385,6 +419,40 @@ bool ModelState::run_solver(const std::array<int64_t, kLanes>& power, bool gain_
       int64_t b_re, b_im, c_re, c_im;
       dft(b_lanes, m, &b_re, &b_im);
       dft(c_lanes, m, &c_re, &c_im);
+      std::complex<double> b_held = 0.0, c_held = 0.0;
+      if (held && !settings.held_in_statistics) {
+        // The held lanes' part of b and c is M times their transform. The
+        // data carry a gain short by the held gain and a skew coefficient
+        // short by the held skew, so a = -h 2^-32 and t = +h 2^-34. With the
+        // moment sums over N / 16 instants and B scaled by N, that part is
+        // N (P0 A + P1 T, P1* A + P2 T) in the scale of b_lanes when moments
+        // are taken every 16 instants, and moment_every / 16 times that in
+        // general.
+        int64_t a_re, a_im, t_re, t_im;
+        dft(held_gain, m, &a_re, &a_im);
+        dft(held_skew, m, &t_re, &t_im);
+        using Wide = __int128;
+        const Wide n = Wide{stats.instants} * settings.moment_every;
+        const int shift = 34 + 4 + stat_pre + stat_shift;
+        const Wide ga_re = -Wide{a_re} * 4, ga_im = -Wide{a_im} * 4;  // a in units of 2^-34
+        const Wide q0 = loop.average.p0[m], q2 = loop.average.p2[m];
+        const Wide q1_re = loop.average.p1_re[m], q1_im = loop.average.p1_im[m];
+        const Wide hb_re = n * (q0 * ga_re + q1_re * t_re - q1_im * t_im);
+        const Wide hb_im = n * (q0 * ga_im + q1_re * t_im + q1_im * t_re);
+        const Wide hc_re = n * (q1_re * ga_re + q1_im * ga_im + q2 * t_re);
+        const Wide hc_im = n * (q1_re * ga_im - q1_im * ga_re + q2 * t_im);
+        auto scaled = [shift](Wide value) { return static_cast<int64_t>(value >> shift); };
+        b_re -= scaled(hb_re);
+        b_im -= scaled(hb_im);
+        c_re -= scaled(hc_re);
+        c_im -= scaled(hc_im);
+        const double unit = std::ldexp(1.0, -38) * settings.moment_every;
+        const std::complex<double> a = -4.0 * std::complex<double>(static_cast<double>(a_re), static_cast<double>(a_im));
+        const std::complex<double> t(static_cast<double>(t_re), static_cast<double>(t_im));
+        const std::complex<double> p1(static_cast<double>(q1_re), static_cast<double>(q1_im));
+        b_held = unit * (static_cast<double>(q0) * a + p1 * t);
+        c_held = unit * (std::conj(p1) * a + static_cast<double>(q2) * t);
+      }
       bool clamped = false;
       const int64_t eg_re = saturate(p2[m] * b_re - (p1_re[m] * c_re - p1_im[m] * c_im),
                                      kSolverErrorWidth, &clamped);
@@ -400,8 +468,8 @@ bool ModelState::run_solver(const std::array<int64_t, kLanes>& power, bool gain_
       skew_im[m] = m == kPatterns ? 0 : sign_of(et_im);
 
       // Double-precision evaluation of the same solve
-      const std::complex<double> b = dft_double(b_double, m);
-      const std::complex<double> c = dft_double(c_double, m);
+      const std::complex<double> b = dft_double(b_double, m) - b_held;
+      const std::complex<double> c = dft_double(c_double, m) - c_held;
       const double d0 = static_cast<double>(loop.average.p0[m]);
       const double d2 = static_cast<double>(loop.average.p2[m]);
       const std::complex<double> d1(static_cast<double>(loop.average.p1_re[m]),
@@ -460,19 +528,21 @@ bool ModelState::run_solver(const std::array<int64_t, kLanes>& power, bool gain_
   bool limit = false;
   const uint32_t cal_ctrl = config_[kCalCtrl];
 
-  // Gain integrators, g -= inverse transform
+  // Gain integrators, g -= inverse transform. The loop keeps what it wants
+  // and applies it within the coefficient range.
   if (!gain_frozen && gain_moved) {
     const std::array<int64_t, kLanes> step = inverse_steps(gain_re, gain_im, gain_gear_.exp);
     const int gain_leak = static_cast<int>(config_field(kGainStep, 16, 5));
+    std::array<int64_t, kLanes>& wanted = loop.wanted_gain;
     for (int k = 1; k < kLanes; ++k) {
-      int64_t& integrator = gain_integrator_[k];
-      const int64_t leak = gain_leak == 0 ? 0 : integrator >> gain_leak;
-      integrator = saturate(integrator - leak - step[k], kGainIntegratorWidth, &limit);
+      const int64_t leak = gain_leak == 0 ? 0 : wanted[k] >> gain_leak;
+      wanted[k] = saturate(wanted[k] - leak - step[k], kWantedWidth, &limit);
     }
-    const auto [low, high] = std::minmax_element(gain_integrator_.begin(), gain_integrator_.end());
+    const auto [low, high] = std::minmax_element(wanted.begin(), wanted.end());
     const int64_t midrange = (*low + *high) >> 1;
-    for (int64_t& integrator : gain_integrator_) {
-      integrator = saturate(integrator - midrange, kGainIntegratorWidth, &limit);
+    for (int k = 0; k < kLanes; ++k) {
+      wanted[k] = saturate(wanted[k] - midrange, kWantedWidth, &limit);
+      gain_integrator_[k] = saturate(wanted[k], kGainIntegratorWidth, &limit);
     }
     const uint32_t gear_windows = config_field(kGainGear, 0, 16);
     const int gain_final_exp = static_cast<int>(config_field(kGainStep, 8, 5));
@@ -487,19 +557,27 @@ bool ModelState::run_solver(const std::array<int64_t, kLanes>& power, bool gain_
   if (skew_enable && !skew_frozen && skew_moved) {
     const std::array<int64_t, kLanes> step = inverse_steps(skew_re, skew_im, skew_gear_.exp);
     const int leak_shift = static_cast<int>(config_field(kSkewStep, 16, 5));
-    std::array<int64_t, kLanes> total{};
-    for (int k = 0; k < kLanes; ++k) total[k] = trim_total(k);
+    std::array<int64_t, kLanes>& wanted = loop.wanted_skew;
     for (int k = 1; k < kLanes; ++k) {
-      const int64_t leak = leak_shift == 0 ? 0 : total[k] >> leak_shift;
-      total[k] = saturate(total[k] - leak + step[k], kSkewIntegratorWidth, &limit);
+      const int64_t leak = leak_shift == 0 ? 0 : wanted[k] >> leak_shift;
+      wanted[k] = saturate(wanted[k] - leak + step[k], kWantedWidth, &limit);
     }
-    const auto [low, high] = std::minmax_element(total.begin(), total.end());
+    const auto [low, high] = std::minmax_element(wanted.begin(), wanted.end());
     const int64_t midrange = (*low + *high) >> 1;
     for (int k = 0; k < kLanes; ++k) {
-      const int64_t wanted = saturate(total[k] - midrange, kSkewIntegratorWidth, &limit);
+      wanted[k] = saturate(wanted[k] - midrange, kWantedWidth, &limit);
+      const int64_t total = saturate(wanted[k], kSkewIntegratorWidth, &limit);
       const int64_t code_part = int64_t{trim_q_[k]} * q_step_ * kIntegratorOne;
-      const int64_t fine = saturate(wanted - code_part, kSkewFineWidth, &limit);
+      const int64_t fine = saturate(total - code_part, kSkewFineWidth, &limit);
       move_trim(k, trim_q_[k], fine, first, land);
+
+      // When the held part is removed through the moments, only a lane at a
+      // code limit holds its correction, and one still stepping its code
+      // follows the clamp. The moments' error times a large transient hold
+      // misleads the nearly singular patterns.
+      const int64_t excess = wanted[k] - trim_total(k);
+      const bool at_limit = (excess > 0 && trim_q_[k] == kDtcMax) || (excess < 0 && trim_q_[k] == kDtcMin);
+      if (!settings.held_in_statistics && !at_limit) wanted[k] = trim_total(k);
     }
     const uint32_t gear_windows = config_field(kSkewGear, 0, 16);
     const int final_exp = static_cast<int>(config_field(kSkewStep, 8, 5));
@@ -507,6 +585,12 @@ bool ModelState::run_solver(const std::array<int64_t, kLanes>& power, bool gain_
       skew_gear_.count = 0;
       if (skew_gear_.exp > final_exp) --skew_gear_.exp;
     }
+  }
+  for (int k = 0; k < kLanes; ++k) {
+    loop.written_gain[k] = gain_integrator_[k];
+    loop.written_skew[k] = trim_total(k);
+    loop.statistics_gain[k] = (loop.wanted_gain[k] - gain_integrator_[k]) >> 12;
+    loop.statistics_skew[k] = (loop.wanted_skew[k] - trim_total(k)) >> 12;
   }
   if (gain_frozen && skew_frozen) ++report.frozen;
   return limit;

@@ -21,6 +21,7 @@ constexpr int kSolverMomentWidth = 24;
 constexpr int kSolverDftWidth = 28;   // b and c
 constexpr int kSolverErrorWidth = 56; // e_G and e_T
 constexpr int kPatterns = 8;
+constexpr int kWantedWidth = 36;      // wanted gain and total skew, beyond the clamps
 
 struct SolverBeat {
   std::array<int32_t, kLanes> raw{};  // trim-only front output
@@ -70,6 +71,20 @@ struct SolverLoop {
   bool loaded = false;
   int averaged = 0;  // windows in the moment average since a clear
   SolverReport report;
+  // Corrections the loop wants, and what the data path applied when they were
+  // last written. A commit or restart that moves the applied value reloads
+  // the wanted one.
+  std::array<int64_t, kLanes> wanted_gain{};
+  std::array<int64_t, kLanes> wanted_skew{};
+  std::array<int64_t, kLanes> written_gain{};
+  std::array<int64_t, kLanes> written_skew{};
+  bool wanted_valid = false;
+
+  // Held corrections applied to the statistics of the next window, in gain
+  // and skew coefficient units
+  std::array<int64_t, kLanes> statistics_gain{};
+  std::array<int64_t, kLanes> statistics_skew{};
+
   std::vector<SolverBeat> checked;  // window of the last solve, for the check
   int checked_instants = 0;
   std::array<int64_t, kLanes> checked_b{};

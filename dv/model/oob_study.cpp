@@ -10,6 +10,8 @@
 #include <cstdlib>
 #include <cstring>
 #include <string>
+#include <utility>
+#include <vector>
 
 #include "adc.h"
 #include "bdl_model.h"
@@ -45,6 +47,8 @@ struct Options {
   int switch_window = 0;  // change the solver mode on this window
   int trace_pattern = 0;  // print one pattern's errors and signs every window
   bdl::SolverMode switch_mode = bdl::SolverMode::kHybrid;
+  std::vector<std::pair<int, double>> set_skew;  // lane and skew in fs after the draw
+  int exclude = -1;  // lane left out of the residual
 };
 
 bdl::SolverMode solver_mode(const char* name) {
@@ -103,6 +107,8 @@ struct Run {
     return value;
   }
 
+  int exclude = -1;
+
   // Residual against the injected skews, mean over the lanes removed
   double residual_rms(double* peak) {
     double residual[tb::kLanes];
@@ -117,8 +123,10 @@ struct Run {
     }
     double sum = 0.0;
     *peak = 0.0;
-    for (double& value : residual) {
+    for (int k = 0; k < tb::kLanes; ++k) {
+      double& value = residual[k];
       value -= mean;
+      if (k == exclude) continue;
       sum += value * value;
       *peak = std::max(*peak, std::fabs(value));
     }
@@ -133,8 +141,10 @@ struct Run {
       pattern[m] = std::sqrt(scale * (re * re + im * im)) / tb::kLanes;
       skew_pattern[m] = std::complex<double>(re, -im) / static_cast<double>(tb::kLanes);
     }
-    return std::sqrt(sum / tb::kLanes);
+    if (exclude >= 0) held_residual = residual[exclude];
+    return std::sqrt(sum / (exclude >= 0 ? tb::kLanes - 1 : tb::kLanes));
   }
+  double held_residual = 0.0;
 
   // Spreads as in the offset and gain acquisition test
   void spreads(double* offset_spread, double* gain_spread) {
@@ -195,6 +205,7 @@ void inject(Run& run, tb::Random& random, const Options& options) {
   run.adc.lane[0].skew_fs = options.skew;
   run.adc.lane[6].gain = -options.gain;
   run.adc.lane[6].skew_fs = -options.skew;
+  for (const auto& [lane, skew] : options.set_skew) run.adc.lane[lane].skew_fs = skew;
 }
 
 Options parse(int argc, char** argv) {
@@ -231,6 +242,10 @@ Options parse(int argc, char** argv) {
     if (const char* v = value("--warm-up=")) options.solver.warm_up = std::atoi(v);
     if (const char* v = value("--per-beat=")) options.solver.per_beat = std::atoi(v);
     if (const char* v = value("--fallback-slack=")) options.solver.fallback_gear_slack = std::atoi(v);
+    if (const char* v = value("--set-skew=")) {
+      options.set_skew.emplace_back(std::atoi(v), std::atof(std::strchr(v, ':') + 1));
+    }
+    if (const char* v = value("--exclude=")) options.exclude = std::atoi(v);
     if (const char* v = value("--det-shift=")) options.solver.det_shift = std::atoi(v);
     if (const char* v = value("--p2-shift=")) options.solver.p2_shift = std::atoi(v);
     if (const char* v = value("--check=")) options.check_window = std::atoi(v);
@@ -238,6 +253,7 @@ Options parse(int argc, char** argv) {
     if (const char* v = value("--switch-to=")) options.switch_mode = solver_mode(v);
     if (std::strcmp(arg, "--statistics") == 0) options.statistics = true;
     if (std::strcmp(arg, "--trim-only") == 0) options.trim_only = true;
+    if (std::strcmp(arg, "--held-through-moments") == 0) options.solver.held_in_statistics = false;
     if (std::strcmp(arg, "--solver-gears") == 0) {
       // Steps and gears that the solver study settled on
       options.skew_step = 0x0F16;
@@ -269,6 +285,7 @@ int main(int argc, char** argv) {
   bdl::SolverSettings solver = options.solver;
   solver.keep_window = options.check_window > 0;
   run.model.set_solver(solver);
+  run.exclude = options.exclude;
 
   // Statistics mode needs a commit of CAL_CTRL with OOB_MODE clear
   bool commit = false;
@@ -331,7 +348,9 @@ int main(int argc, char** argv) {
       if (solver_on) {
         std::printf("  fallback 0x%03x u^2 %.4f", run.model.solver_report().fell_back,
                     run.model.solver_report().energy);
+        if (run.model.solver_report().held) std::printf(" held");
       }
+      if (options.exclude >= 0) std::printf(" lane %d residual %.1f fs", options.exclude, run.held_residual);
       std::printf("\n");
     }
   }

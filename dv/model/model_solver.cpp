@@ -419,6 +419,11 @@ bool ModelState::run_solver(const std::array<int64_t, kLanes>& power, bool gain_
       int64_t b_re, b_im, c_re, c_im;
       dft(b_lanes, m, &b_re, &b_im);
       dft(c_lanes, m, &c_re, &c_im);
+      bool clamped = false;
+      b_re = saturate(b_re, kSolverDftWidth, &clamped);
+      b_im = saturate(b_im, kSolverDftWidth, &clamped);
+      c_re = saturate(c_re, kSolverDftWidth, &clamped);
+      c_im = saturate(c_im, kSolverDftWidth, &clamped);
       std::complex<double> b_held = 0.0, c_held = 0.0;
       if (held && !settings.held_in_statistics) {
         // The held lanes' part of b and c is M times their transform. The
@@ -446,6 +451,10 @@ bool ModelState::run_solver(const std::array<int64_t, kLanes>& power, bool gain_
         b_im -= scaled(hb_im);
         c_re -= scaled(hc_re);
         c_im -= scaled(hc_im);
+        b_re = saturate(b_re, kSolverDftWidth, &clamped);
+        b_im = saturate(b_im, kSolverDftWidth, &clamped);
+        c_re = saturate(c_re, kSolverDftWidth, &clamped);
+        c_im = saturate(c_im, kSolverDftWidth, &clamped);
         const double unit = std::ldexp(1.0, -38) * settings.moment_every;
         const std::complex<double> a = -4.0 * std::complex<double>(static_cast<double>(a_re), static_cast<double>(a_im));
         const std::complex<double> t(static_cast<double>(t_re), static_cast<double>(t_im));
@@ -453,7 +462,6 @@ bool ModelState::run_solver(const std::array<int64_t, kLanes>& power, bool gain_
         b_held = unit * (static_cast<double>(q0) * a + p1 * t);
         c_held = unit * (std::conj(p1) * a + static_cast<double>(q2) * t);
       }
-      bool clamped = false;
       const int64_t eg_re = saturate(p2[m] * b_re - (p1_re[m] * c_re - p1_im[m] * c_im),
                                      kSolverErrorWidth, &clamped);
       const int64_t eg_im = saturate(p2[m] * b_im - (p1_re[m] * c_im + p1_im[m] * c_re),

@@ -5,7 +5,7 @@ import sys
 import numpy as np
 
 SAMPLE_RATE = 7.2e9
-HALF = 64             # taps either side of the centre
+HALF = 96             # taps either side of the centre
 ATTENUATION = 60.0    # dB, Kaiser design target of G
 STOP_EDGE = 3.2e9     # G is a stopband below this
 TAP_SHIFT = 16        # G has a gain of 2^16 at Nyquist

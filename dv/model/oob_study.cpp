@@ -15,6 +15,7 @@
 
 #include "adc.h"
 #include "bdl_model.h"
+#include "model_solver_taps.h"
 
 namespace {
 
@@ -208,6 +209,33 @@ void inject(Run& run, tb::Random& random, const Options& options) {
   for (const auto& [lane, skew] : options.set_skew) run.adc.lane[lane].skew_fs = skew;
 }
 
+// Power gain of G, which is the response of H = G * G, from the model's own taps
+double power_gain(double freq_hz) {
+  double sum = 0.0;
+  for (int t = -bdl::kSolverHalf; t <= bdl::kSolverHalf; ++t) {
+    sum += static_cast<double>(bdl::kSolverTap[t + bdl::kSolverHalf]) *
+           std::cos(2.0 * M_PI * freq_hz / tb::kSampleRate * t);
+  }
+  const double g = sum / static_cast<double>(1 << bdl::kSolverTapShift);
+  return g * g;
+}
+
+// Leakage budget of the signal band, checked on the taps the model uses
+int filter_report() {
+  constexpr double kBudgetDb = -55.0;
+  std::printf("G: %d taps, H = G * G\n", 2 * bdl::kSolverHalf + 1);
+  for (double ghz : {0.5, 1.0, 2.0, 2.8, 3.0, 3.1, 3.2, 3.25, 3.3, 3.35, 3.4, 3.5, 3.6}) {
+    std::printf("  %.2f GHz  H %7.1f dB\n", ghz, 10.0 * std::log10(std::max(power_gain(ghz * 1e9), 1e-30)));
+  }
+  double worst = 0.0;
+  for (int i = 0; i <= 32000; ++i) worst = std::max(worst, power_gain(3.2e9 * i / 32000));
+  const double worst_db = 10.0 * std::log10(std::max(worst, 1e-30));
+  std::printf("worst H below 3.2 GHz %.1f dB, budget %.0f dB: %s\n", worst_db, kBudgetDb,
+              worst_db <= kBudgetDb ? "met" : "MISSED");
+  std::printf("aliasing none, every output of G is a full-rate convolution at its instant\n");
+  return worst_db <= kBudgetDb ? 0 : 1;
+}
+
 Options parse(int argc, char** argv) {
   Options options;
   for (int i = 1; i < argc; ++i) {
@@ -269,6 +297,9 @@ Options parse(int argc, char** argv) {
 }  // namespace
 
 int main(int argc, char** argv) {
+  for (int i = 1; i < argc; ++i) {
+    if (std::strcmp(argv[i], "--filter") == 0) return filter_report();
+  }
   const Options options = parse(argc, argv);
   tb::Random random(options.seed * 7919 + 13);
   Run run(options.seed, options.trim_only);

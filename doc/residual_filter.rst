@@ -374,7 +374,9 @@ Held lanes
 Lane 5 at +5.2 ps and lane 6 at -4 ps (``--set-skew=5:5200 --set-skew=6:-4000
 --exclude=5``) put lane 5 past the code range after re-centering. The other
 lanes ended at 399 fs rms on seed 1 and 1025 fs on seed 2, with the gain
-error above 0.8 %, so the held-lane handling is not shown to work. The same
+error above 0.8 %, so the held-lane handling is not shown to work. Removing
+the held part through the moments instead (``--held-through-moments``) ended
+at 717 fs on seed 1. The same
 spread with lane 5 at +4 ps, which holds nothing, also ended at 254 fs on
 seed 1 (``--set-skew=5:4000 --set-skew=6:-4000``). In all three runs most of
 the residual is pattern 1, far along its valley, with a gain error of 0.5 to

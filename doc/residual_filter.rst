@@ -102,8 +102,8 @@ this form:
 * Every sixteenth instant (with its phase turning so that all sixteen
   phases are sampled) the moments are taken: Z_m and W_m are the 16-point
   transforms of the u_k and v_k across lanes, and the window sums
-  P0 = sum |Z_m|^2, P1 = sum Z_m conj(W_m) and P2 = sum |W_m|^2 are kept
-  per pattern.
+  ``P0 = sum |Z_m|^2``, ``P1 = sum Z_m conj(W_m)`` and ``P2 = sum |W_m|^2``
+  are kept per pattern.
 
 In trim-only the statistics path forms d from the front output with the
 skew filter's differentiator and applies c_k = T_k - q_k Q to it off the

@@ -372,6 +372,11 @@ bool ModelState::run_solver(const std::array<int64_t, kLanes>& power, bool gain_
     const __int128 n = stats.instants;
     const __int128 b = n * stats.b[k] - static_cast<__int128>(stats.alternating_u) * stats.alternating_b[k];
     const __int128 c = n * stats.c[k] - static_cast<__int128>(stats.alternating_u) * stats.alternating_c[k];
+    const __int128 limit = static_cast<__int128>(1) << (kSolverGradientWidth - 1);
+    if (b >= limit || b < -limit || c >= limit || c < -limit) {
+      gain_frozen = true;
+      skew_frozen = true;
+    }
     joint[k] = static_cast<int64_t>(b >> stat_pre);
     joint[kLanes + k] = static_cast<int64_t>(c >> stat_pre);
   }

@@ -16,6 +16,7 @@ constexpr int kSolverRing = 32;  // beats of y and d held for the filter
 constexpr int kSolverMargin = kSolverReach + 2;  // beats skipped at each end of a window
 static_assert(kSolverRing >= 2 * kSolverReach + 2, "statistics ring too short for G");
 constexpr int kSolverUShift = 12;     // lane parts of u and v keep 4 fraction bits
+constexpr int kSolverGradientWidth = 70;  // N B - (Nyquist sums), before the shift by the bit length of N
 constexpr int kSolverStatWidth = 24;  // B and C after the normalizing shift
 constexpr int kSolverMomentWidth = 24;
 constexpr int kSolverDftWidth = 28;   // b and c

@@ -76,11 +76,12 @@ struct SolverReport {
   double gradient_error = -1.0;  // worst relative error of the gradient check
   double hessian_error = -1.0;   // worst relative error of M times a pattern step
   double newton_residual = -1.0; // gradient left after a full Newton step, relative
-  // Skew part of the per-window Newton estimate, rms over lanes in fs, as
-  // mean and rms over the windows from noise_from on
   double energy = 0.0;  // mean u^2 of the last window in LSB^2
   int8_t gain_sign[9][2] = {};  // signs of the last window, Re and Im
   int8_t skew_sign[9][2] = {};
+
+  // Skew part of the per-window Newton estimate, rms over lanes in fs, as
+  // mean and rms over the windows from noise_from on
   uint64_t noise_windows = 0;
   double newton_mean_re[9] = {};
   double newton_mean_im[9] = {};

@@ -323,9 +323,8 @@ void ModelState::run_loops(const CompletingWindow& window, uint64_t first, uint6
   bool loop_skew_frozen = true;
   if (solver_active()) {
     // Out-of-band solver. Any overrange freezes gain and skew of every lane.
-    // Fallback skew steps wait until the gain gear is within a few bits of
-    // final, because the solver's gain gear runs for far longer than the
-    // statistics mode's
+    // Fallback skew steps start a few gain gears before final, because the
+    // solver's gain gear runs for far longer than the statistics mode's.
     const bool gain_final =
         (cal_ctrl & 2u) == 0 || gain_gear_.exp <= static_cast<int>(config_field(kGainStep, 8, 5)) +
                                                       solver_.settings.fallback_gear_slack;

@@ -293,9 +293,28 @@ MODEL_STUDY_ARGS="..."`` with the arguments given.
      - 75
      - window 196, cycle 955,588
      - 11.85
+   * - ``--seed=4`` and the same
+     - 12.99
+     - 961
+     - never
+     - 13.08
+   * - ``--seed=5`` and the same
+     - 7.49
+     - 109
+     - window 193, cycle 941,586
+     - 9.90
+   * - ``--seed=6`` and the same
+     - 9.19
+     - 122
+     - window 261, cycle 1,272,443
+     - 10.61
 
-The targets are 10 fs rms within 2^21 cycles and 15 fs under drift, and the
-three seeds meet both with the solver gears. No pattern fell back on noise,
+The targets are 10 fs rms within 2^21 cycles and 15 fs under drift. Seeds 1
+to 3, the ones the design was tuned on, meet both with the solver gears.
+Seeds 4 to 6 were run afterwards as a check, and seed 4 misses the
+residual-skew target at 12.99 fs, almost all of it pattern 1 (12.4 fs at
+window 384) with a gain error near 1000 ppm, while every seed meets the
+drift target. No pattern fell back on noise,
 and the gain and skew loops were frozen on 3 to 5 windows, by an overrange
 (2 windows on seed 1) or by the power spread.
 
@@ -466,8 +485,9 @@ Weak points
 * The statistics cost about 850 multiplies a beat, far more than today's.
 * Large skew spreads (8 ps) are not acquired, and the held-lane handling is
   unproven as a result.
-* The target is met with 1.1 to 4.7 fs of margin on three seeds, and a
-  design with one instant a beat missed on one seed in three.
+* The residual-skew target is missed on one seed in six (12.99 fs on seed
+  4), and the margin on the others is 0.8 to 4.7 fs. Pattern 1 sets both,
+  through its valley and its noise.
 * The drift margin rests on the final skew exponent of 15, and the
   acquisition margin on the same exponent not being larger.
 * The window gap is kept on an estimate of the loop's work, not a count.

@@ -473,6 +473,12 @@ only a few percent. det(M_1) is 0.0008 of P0 P2 with the 129-tap G and
 beat, at lanes p and p + 8, take most of what four give, and the second
 design uses them.
 
+Pattern 1 is also sensitive to the first windows, while its moments are
+still poor. Taking the moments on every fourth instant instead of every
+sixteenth (``--moment-every=4``) improved seeds 1, 3, 5 and 6 a little but
+left seeds 2 and 4 at 41.26 and 35.27 fs, with pattern 1 stuck along its
+valley.
+
 Information bound
 -----------------
 

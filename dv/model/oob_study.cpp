@@ -5,13 +5,17 @@
 
 #include <algorithm>
 #include <cmath>
+#include <complex>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
 #include <string>
+#include <utility>
+#include <vector>
 
 #include "adc.h"
 #include "bdl_model.h"
+#include "model_solver_taps.h"
 
 namespace {
 
@@ -36,17 +40,50 @@ struct Options {
   uint32_t gain_step = 0;
   uint32_t gain_gear = ~0u;
   double tone_hz = 0.0;  // a -1 dBFS tone instead of noise
+  double tone_dbfs = -1.0;
+  bool tone_and_noise = false;
+  bool trim_only = false;
+  bdl::SolverSettings solver;
+  int check_window = 0;  // run the gradient check on this window
+  int switch_window = 0;  // change the solver mode on this window
+  int trace_pattern = 0;  // print one pattern's errors and signs every window
+  bdl::SolverMode switch_mode = bdl::SolverMode::kHybrid;
+  std::vector<std::pair<int, double>> set_skew;  // lane and skew in fs after the draw
+  int exclude = -1;  // lane left out of the residual
 };
 
+bdl::SolverMode solver_mode(const char* name) {
+  if (std::strcmp(name, "hybrid") == 0) return bdl::SolverMode::kHybrid;
+  if (std::strcmp(name, "statistics") == 0) return bdl::SolverMode::kStatistics;
+  if (std::strcmp(name, "oob") == 0) return bdl::SolverMode::kOutOfBand;
+  return bdl::SolverMode::kOff;
+}
+
+const char* mode_name(bdl::SolverMode mode) {
+  switch (mode) {
+    case bdl::SolverMode::kHybrid:
+      return "hybrid";
+    case bdl::SolverMode::kStatistics:
+      return "statistics";
+    case bdl::SolverMode::kOutOfBand:
+      return "out-of-band only";
+    default:
+      return "off";
+  }
+}
+
 struct Run {
-  bdl::Model model{false};
+  bool trim_only;
+  bdl::Model model;
   tb::AdcBank adc;
   tb::DtcModel dtc;
   uint64_t cycle = 0;
   int windows = 0;
   double pattern[9] = {};
+  std::complex<double> skew_pattern[9] = {};
 
-  explicit Run(uint64_t seed) : adc(seed) {}
+  Run(uint64_t seed, bool trim_only_variant)
+      : trim_only(trim_only_variant), model(trim_only_variant), adc(seed) {}
 
   void step() {
     bdl::InBeat in{};
@@ -71,6 +108,8 @@ struct Run {
     return value;
   }
 
+  int exclude = -1;
+
   // Residual against the injected skews, mean over the lanes removed
   double residual_rms(double* peak) {
     double residual[tb::kLanes];
@@ -78,14 +117,17 @@ struct Run {
     for (int k = 0; k < tb::kLanes; ++k) {
       const uint32_t trim = apb(static_cast<uint16_t>(0x20C + 16 * k));
       const int code = static_cast<int16_t>(trim & 0xFFFFu);
-      const int digital = static_cast<int16_t>(trim >> 16);
+      // Trim-only keeps c off the output path
+      const int digital = trim_only ? 0 : static_cast<int16_t>(trim >> 16);
       residual[k] = (adc.timing_error(k, code) - digital * kSkewUnit) * 1e15;
       mean += residual[k] / tb::kLanes;
     }
     double sum = 0.0;
     *peak = 0.0;
-    for (double& value : residual) {
+    for (int k = 0; k < tb::kLanes; ++k) {
+      double& value = residual[k];
       value -= mean;
+      if (k == exclude) continue;
       sum += value * value;
       *peak = std::max(*peak, std::fabs(value));
     }
@@ -98,9 +140,12 @@ struct Run {
       }
       const double scale = (m == 8) ? 1.0 : 2.0;
       pattern[m] = std::sqrt(scale * (re * re + im * im)) / tb::kLanes;
+      skew_pattern[m] = std::complex<double>(re, -im) / static_cast<double>(tb::kLanes);
     }
-    return std::sqrt(sum / tb::kLanes);
+    if (exclude >= 0) held_residual = residual[exclude];
+    return std::sqrt(sum / (exclude >= 0 ? tb::kLanes - 1 : tb::kLanes));
   }
+  double held_residual = 0.0;
 
   // Spreads as in the offset and gain acquisition test
   void spreads(double* offset_spread, double* gain_spread) {
@@ -116,6 +161,22 @@ struct Run {
                      *std::min_element(offset, offset + tb::kLanes);
     *gain_spread = (*std::max_element(gain, gain + tb::kLanes) -
                     *std::min_element(gain, gain + tb::kLanes)) / gain[0];
+  }
+
+  // Pattern m of the gain error in ppm, sum over lanes of e_k exp(-2 pi i m k / 16) / 16
+  std::complex<double> gain_pattern(int m) {
+    std::complex<double> sum = 0.0;
+    double mean = 0.0;
+    double gain[tb::kLanes];
+    for (int k = 0; k < tb::kLanes; ++k) {
+      const int g = static_cast<int32_t>(apb(static_cast<uint16_t>(0x204 + 16 * k)));
+      gain[k] = (1.0 + adc.lane[k].gain) * (1.0 + g * 0x1.0p-20);
+      mean += gain[k] / tb::kLanes;
+    }
+    for (int k = 0; k < tb::kLanes; ++k) {
+      sum += (gain[k] / mean - 1.0) * 1e6 * std::polar(1.0, -2.0 * M_PI * m * k / tb::kLanes);
+    }
+    return sum / static_cast<double>(tb::kLanes);
   }
 
   double gain_rms() {
@@ -145,6 +206,34 @@ void inject(Run& run, tb::Random& random, const Options& options) {
   run.adc.lane[0].skew_fs = options.skew;
   run.adc.lane[6].gain = -options.gain;
   run.adc.lane[6].skew_fs = -options.skew;
+  for (const auto& [lane, skew] : options.set_skew) run.adc.lane[lane].skew_fs = skew;
+}
+
+// Power gain of G, which is the response of H = G * G, from the model's own taps
+double power_gain(double freq_hz) {
+  double sum = 0.0;
+  for (int t = -bdl::kSolverHalf; t <= bdl::kSolverHalf; ++t) {
+    sum += static_cast<double>(bdl::kSolverTap[t + bdl::kSolverHalf]) *
+           std::cos(2.0 * M_PI * freq_hz / tb::kSampleRate * t);
+  }
+  const double g = sum / static_cast<double>(1 << bdl::kSolverTapShift);
+  return g * g;
+}
+
+// Leakage budget of the signal band, checked on the taps the model uses
+int filter_report() {
+  constexpr double kBudgetDb = -55.0;
+  std::printf("G: %d taps, H = G * G\n", 2 * bdl::kSolverHalf + 1);
+  for (double ghz : {0.5, 1.0, 2.0, 2.8, 3.0, 3.1, 3.2, 3.25, 3.3, 3.35, 3.4, 3.5, 3.6}) {
+    std::printf("  %.2f GHz  H %7.1f dB\n", ghz, 10.0 * std::log10(std::max(power_gain(ghz * 1e9), 1e-30)));
+  }
+  double worst = 0.0;
+  for (int i = 0; i <= 32000; ++i) worst = std::max(worst, power_gain(3.2e9 * i / 32000));
+  const double worst_db = 10.0 * std::log10(std::max(worst, 1e-30));
+  std::printf("worst H below 3.2 GHz %.1f dB, budget %.0f dB: %s\n", worst_db, kBudgetDb,
+              worst_db <= kBudgetDb ? "met" : "MISSED");
+  std::printf("aliasing none, every output of G is a full-rate convolution at its instant\n");
+  return worst_db <= kBudgetDb ? 0 : 1;
 }
 
 Options parse(int argc, char** argv) {
@@ -170,7 +259,37 @@ Options parse(int argc, char** argv) {
     if (const char* v = value("--gain-step=")) options.gain_step = static_cast<uint32_t>(std::strtoul(v, nullptr, 0));
     if (const char* v = value("--gain-gear=")) options.gain_gear = static_cast<uint32_t>(std::strtoul(v, nullptr, 0));
     if (const char* v = value("--tone=")) options.tone_hz = std::atof(v);
+    if (const char* v = value("--tone-dbfs=")) options.tone_dbfs = std::atof(v);
+    if (const char* v = value("--solver=")) options.solver.mode = solver_mode(v);
+    if (const char* v = value("--decimation=")) options.solver.decimation = std::atoi(v);
+    if (const char* v = value("--moment-leak=")) options.solver.moment_leak = std::atoi(v);
+    if (const char* v = value("--moment-every=")) options.solver.moment_every = std::atoi(v);
+    if (const char* v = value("--noise-from=")) options.solver.noise_from = std::atoi(v);
+    if (const char* v = value("--moment-restart=")) options.solver.moment_restart = std::atoi(v);
+    if (const char* v = value("--trace=")) options.trace_pattern = std::atoi(v);
+    if (const char* v = value("--warm-up=")) options.solver.warm_up = std::atoi(v);
+    if (const char* v = value("--per-beat=")) options.solver.per_beat = std::atoi(v);
+    if (const char* v = value("--fallback-slack=")) options.solver.fallback_gear_slack = std::atoi(v);
+    if (const char* v = value("--set-skew=")) {
+      options.set_skew.emplace_back(std::atoi(v), std::atof(std::strchr(v, ':') + 1));
+    }
+    if (const char* v = value("--exclude=")) options.exclude = std::atoi(v);
+    if (const char* v = value("--det-shift=")) options.solver.det_shift = std::atoi(v);
+    if (const char* v = value("--p2-shift=")) options.solver.p2_shift = std::atoi(v);
+    if (const char* v = value("--check=")) options.check_window = std::atoi(v);
+    if (const char* v = value("--switch=")) options.switch_window = std::atoi(v);
+    if (const char* v = value("--switch-to=")) options.switch_mode = solver_mode(v);
     if (std::strcmp(arg, "--statistics") == 0) options.statistics = true;
+    if (std::strcmp(arg, "--trim-only") == 0) options.trim_only = true;
+    if (std::strcmp(arg, "--held-through-moments") == 0) options.solver.held_in_statistics = false;
+    if (std::strcmp(arg, "--solver-gears") == 0) {
+      // Steps and gears that the solver study settled on
+      options.skew_step = 0x0F16;
+      options.gain_step = 0x0C15;
+      options.skew_gear = 32;
+      options.gain_gear = 32;
+    }
+    if (std::strcmp(arg, "--tone-and-noise") == 0) options.tone_and_noise = true;
   }
   return options;
 }
@@ -178,18 +297,26 @@ Options parse(int argc, char** argv) {
 }  // namespace
 
 int main(int argc, char** argv) {
+  for (int i = 1; i < argc; ++i) {
+    if (std::strcmp(argv[i], "--filter") == 0) return filter_report();
+  }
   const Options options = parse(argc, argv);
   tb::Random random(options.seed * 7919 + 13);
-  Run run(options.seed);
+  Run run(options.seed, options.trim_only);
   inject(run, random, options);
   if (options.tone_hz > 0.0) {
-    run.adc.tones = {{options.tone_hz, -1.0, 0.0}};
+    run.adc.tones = {{options.tone_hz, options.tone_dbfs, 0.0}};
     run.adc.prepare();
-  } else {
+  }
+  if (options.tone_hz <= 0.0 || options.tone_and_noise) {
     run.adc.set_noise(options.noise_rms, options.seed * 31 + 5);
   }
   run.dtc.reset(random);
   run.model.reset();
+  bdl::SolverSettings solver = options.solver;
+  solver.keep_window = options.check_window > 0;
+  run.model.set_solver(solver);
+  run.exclude = options.exclude;
 
   // Statistics mode needs a commit of CAL_CTRL with OOB_MODE clear
   bool commit = false;
@@ -203,29 +330,93 @@ int main(int argc, char** argv) {
   if (options.gain_gear != ~0u) run.apb(0x090, true, options.gain_gear), commit = true;
   if (commit) run.apb(kCommitCtrl, true, 2);
 
-  std::printf("mode %s seed %llu noise %.0f LSB rms\n", options.cal_ctrl & 0x20u ? "out-of-band" : "statistics",
-              static_cast<unsigned long long>(options.seed), options.noise_rms);
+  const bool solver_on =
+      solver.mode == bdl::SolverMode::kHybrid || solver.mode == bdl::SolverMode::kOutOfBand;
+  std::printf("%s, mode %s, solver %s, seed %llu, ", options.trim_only ? "trim-only" : "corrector",
+              options.cal_ctrl & 0x20u ? "out-of-band" : "statistics", mode_name(solver.mode),
+              static_cast<unsigned long long>(options.seed));
+  if (options.tone_hz > 0.0) std::printf("tone %.4g Hz at %.1f dBFS, ", options.tone_hz, options.tone_dbfs);
+  if (options.tone_hz <= 0.0 || options.tone_and_noise) std::printf("noise %.0f LSB rms, ", options.noise_rms);
+  std::printf("decimation %d, %d per beat\n", solver.decimation, solver.per_beat);
+
   double peak = 0.0;
   int last_report = 0;
+  int last_window = 0;
+  int reached_window = -1;
+  uint64_t reached_cycle = 0;
+  const int settled_window = static_cast<int>(options.cycles / 2 / 4864);
+  uint64_t settled_strobes = 0;
   while (run.cycle < options.cycles) {
     run.step();
+    if (run.windows == last_window) continue;
+    last_window = run.windows;
+    if (options.switch_window > 0 && run.windows == options.switch_window) {
+      solver.mode = options.switch_mode;
+      run.model.set_solver(solver);
+      std::printf("window %4d: solver switched to %s\n", run.windows, mode_name(solver.mode));
+    }
+    if (options.check_window > 0 && run.windows == options.check_window + 1) run.model.check_gradient();
+    if (run.windows == settled_window) settled_strobes = run.dtc.strobes();
+    const double rms = run.residual_rms(&peak);
+    if (options.trace_pattern > 0) {
+      const int m = options.trace_pattern;
+      const bdl::SolverReport report = run.model.solver_report();
+      std::complex<double> gain = run.gain_pattern(m);
+      std::printf("trace %4d skew %8.1f%+8.1fi fs gain %8.1f%+8.1fi ppm  signs G %+d%+d T %+d%+d  fallback 0x%03x\n",
+                  run.windows, run.skew_pattern[m].real(), run.skew_pattern[m].imag(), gain.real(), gain.imag(),
+                  report.gain_sign[m][0], report.gain_sign[m][1], report.skew_sign[m][0],
+                  report.skew_sign[m][1], report.fell_back);
+    }
+    if (rms < 10.0 && reached_window < 0) {
+      reached_window = run.windows;
+      reached_cycle = run.cycle;
+    }
     if (run.windows >= last_report + options.report) {
       last_report = run.windows;
-      const double rms = run.residual_rms(&peak);
       std::printf("window %4d cycle %8llu residual %8.2f fs rms %8.2f fs peak gain %.2e rms  m:",
                   run.windows, static_cast<unsigned long long>(run.cycle), rms, peak, run.gain_rms());
-      for (int m = 1; m <= 8; ++m) std::printf(" %.0f", run.pattern[m]);
-      double offset_spread = 0.0, gain_spread = 0.0;
-      run.spreads(&offset_spread, &gain_spread);
-      std::printf("  spread %.3f LSB %.2e\n", offset_spread, gain_spread);
+      for (int m = 1; m <= 8; ++m) std::printf(" %.1f", run.pattern[m]);
+      if (solver_on) {
+        std::printf("  fallback 0x%03x u^2 %.4f", run.model.solver_report().fell_back,
+                    run.model.solver_report().energy);
+        if (run.model.solver_report().held) std::printf(" held");
+      }
+      if (options.exclude >= 0) std::printf(" lane %d residual %.1f fs", options.exclude, run.held_residual);
+      std::printf("\n");
     }
   }
   const double rms = run.residual_rms(&peak);
   std::printf("freeze counters");
   for (int i = 0; i < 7; ++i) std::printf(" %u", run.apb(static_cast<uint16_t>(0x0C0 + 4 * i)));
   std::printf("\n");
+  if (solver_on) {
+    const bdl::SolverReport report = run.model.solver_report();
+    std::printf("solver windows %llu, frozen %llu, saturated %llu, fallback 0x%03x, sign checks %llu, "
+                "mismatches %llu\n",
+                static_cast<unsigned long long>(report.windows), static_cast<unsigned long long>(report.frozen),
+                static_cast<unsigned long long>(report.saturated), report.fell_back,
+                static_cast<unsigned long long>(report.sign_checks),
+                static_cast<unsigned long long>(report.sign_mismatches));
+    if (report.noise_windows > 0) {
+      std::printf("per-window Newton skew estimate over %llu windows, fs rms over lanes (mean, rms):",
+                  static_cast<unsigned long long>(report.noise_windows));
+      const double n = static_cast<double>(report.noise_windows);
+      for (int m = 1; m <= 8; ++m) {
+        std::printf(" %d:%.1f/%.1f", m, std::hypot(report.newton_mean_re[m], report.newton_mean_im[m]) / n,
+                    std::sqrt(report.newton_square[m] / n));
+      }
+      std::printf("\n");
+    }
+    std::printf("pattern det/(P0 P2) and P2 share:");
+    for (int m = 1; m <= 8; ++m) std::printf(" %d:%.2e/%.2e", m, report.det_ratio[m], report.p2_share[m]);
+    std::printf("\n");
+  }
   std::printf("residual_rms_fs %.2f\nresidual_peak_fs %.2f\ngain_rms_ppm %.1f\nwindows %d\n", rms, peak,
               run.gain_rms() * 1e6, run.windows);
+  std::printf("first_under_10fs window %d cycle %llu\n", reached_window,
+              static_cast<unsigned long long>(reached_cycle));
+  std::printf("dtc_code_changes %llu from window %d to %d\n",
+              static_cast<unsigned long long>(run.dtc.strobes() - settled_strobes), settled_window, run.windows);
 
   if (options.drift > 0.0) {
     double direction[tb::kLanes];

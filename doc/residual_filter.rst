@@ -482,8 +482,210 @@ valley.
 Information bound
 -----------------
 
-The Cramer-Rao bound per lane pattern for this input and guard band is
-computed separately, and its figures belong in this section.
+We bounded the skew accuracy that any unbiased estimator can reach on the
+residual-skew input within 2^21 cycles, so that the detectors can be judged
+against the data rather than against each other. To first order the output
+is
+
+    y[n] = x(n Ts) (1 + g_k) + tau_k x'(n Ts) + noise,   k = n mod 16.
+
+A lane pattern m (profile exp(j 2 pi m k / 16)) moves the input at f to f +
+m fs/16, with the gain image G_m X(f) and the skew image j 2 pi f T_m X(f).
+G_m and T_m are the DFT coefficients of g_k and tau_k across the lanes. They
+are complex for m = 1 to 7 and real for m = 8, and m = 0 is a common gain
+and delay. We give the Cramer-Rao bound on T_m with G_m as an unknown
+nuisance (the Schur complement of the Fisher matrix). The real and imaginary
+parts of T_m have the same bound, quoted per degree of freedom. A pattern 1
+to 7 adds twice that figure to the rms over the lanes, and pattern 8 adds it
+once. The per-lane figure is taken over all patterns with the mean over the
+lanes removed, as in the residual-skew test.
+
+The input is the testbench's white Gaussian noise at 350 LSB rms through its
+255-tap filter (pass to 3.0 GHz, stop from 3.2 GHz), with 0.3 LSB rms of
+thermal noise, 12-bit rounding and no lane bandwidth. The converter floor is
+0.173 LSB^2 per sample. The input density is 59 dB above it in the passband,
+30 dB above it at 3.15 GHz and below it from about 3.18 GHz. The bound is
+local. It holds once the images are small against the converter floor, which
+is the case near convergence.
+
+In-band statistics
+~~~~~~~~~~~~~~~~~~
+
+Here the output is a cyclostationary Gaussian process, and the signal is its
+own noise. For pattern m the cross-spectrum between f and f' = f + m fs/16
+is (G_m + j w T_m) S_x(f) + (G_m - j w' T_m) S_x(f'). Where the spectrum is
+flat, this is 2 G_m S_x - j (w' - w) T_m S_x, the same complex number at
+every f, so the gain and the skew of a pattern cannot be told apart. They
+are separated only where S_x changes at the band edge, and where a pair
+wraps around Nyquist so that f' - f becomes m fs/16 - fs. Below 3.0 GHz
+patterns 1 and 2 have no wrapped pairs, so in-band statistics cannot
+separate them from gain at all. With the gain known, the same data bound the
+skew at 168 fs rms per lane.
+
+The edge decides the figure. Between 3.15 and 3.2 GHz the input falls from
+30 dB above the converter floor to far below it, so the images there sit on
+converter noise much as in the guard band. Counting those bins as in-band
+brings the bound down to 11 fs per lane, but that information is out-of-band
+information, and it is available only while the images in that slice stay
+below the floor.
+
+.. list-table:: In-band bound on T_m, gain unknown, pairs with both bins below the edge
+   :header-rows: 1
+
+   * - m
+     - edge 3.0 GHz (fs per dof)
+     - edge 3.1 GHz (fs per dof)
+     - edge 3.2 GHz (fs per dof)
+   * - 1
+     - not separable
+     - 121
+     - 5.2
+   * - 2
+     - not separable
+     - 132
+     - 1.3
+   * - 3
+     - 26.9
+     - 17.7
+     - 0.64
+   * - 4
+     - 14.1
+     - 12.4
+     - 0.64
+   * - 5
+     - 11.3
+     - 10.5
+     - 0.64
+   * - 6
+     - 10.1
+     - 9.6
+     - 0.64
+   * - 7
+     - 9.5
+     - 9.2
+     - 0.64
+   * - 8
+     - 13.2
+     - 12.8
+     - 0.90
+   * - per lane, all patterns (fs rms)
+     - not separable
+     - 363
+     - 11.1
+   * - per lane, patterns 3 to 8 (fs rms)
+     - 72
+     - 56
+     - 3.0
+   * - per lane, all patterns, gain known (fs rms)
+     - 168
+     - 154
+     - 1.5
+
+Pattern 8 is the only one whose gain and skew images are in quadrature, so
+its in-band bound (13 fs) does not depend on the gain.
+
+Guard band
+~~~~~~~~~~
+
+Between the passband edge of H and Nyquist the output holds only the images
+and the converter floor, while X(f) is seen in the signal band 59 dB above
+the floor. Each pattern is then a linear regression Y(f') = (G_m + j w T_m)
+X(f) + N(f') over the bins that it maps into the guard band. For the full
+guard band these are the input frequencies from 3.2 GHz to 4.0 GHz less m x
+450 MHz, taken as magnitudes and cut at 3.2 GHz. With the gain unknown, the
+skew information is the power-weighted spread of w over that band, not its
+mean. It therefore depends on the width of the band used and hardly on where
+the band lies, and it grows with the cube of the width. Patterns 2 to 7 get
+the same bound. Pattern 1 does worse because its band runs into the input's
+roll-off above 3.0 GHz, and pattern 8 needs no separation.
+
+The conditioning det(M_m)/(P0 P2) is the fraction of the skew information
+that is left when the gain is unknown, with M_m the moment matrix of the
+pattern's gain and skew regressors over the same bins. For pattern 8 the
+unknowns are real and the images are in quadrature, so it is 1.
+
+.. list-table:: Guard-band bound on T_m, gain unknown
+   :header-rows: 1
+
+   * - m
+     - det(M_m)/(P0 P2), from 3.2 GHz
+     - from 3.2 GHz (fs per dof)
+     - from 3.3 GHz (fs per dof)
+     - from 3.4 GHz (fs per dof)
+   * - 1
+     - 0.0011
+     - 1.02
+     - 1.71
+     - 3.74
+   * - 2
+     - 0.0070
+     - 0.29
+     - 0.43
+     - 0.79
+   * - 3
+     - 0.010
+     - 0.28
+     - 0.43
+     - 0.79
+   * - 4
+     - 0.016
+     - 0.28
+     - 0.43
+     - 0.79
+   * - 5
+     - 0.028
+     - 0.28
+     - 0.43
+     - 0.79
+   * - 6
+     - 0.062
+     - 0.28
+     - 0.43
+     - 0.79
+   * - 7
+     - 0.21
+     - 0.28
+     - 0.43
+     - 0.79
+   * - 8
+     - 1
+     - 0.39
+     - 0.61
+     - 1.11
+   * - per lane, all patterns (fs rms)
+     -
+     - 2.5
+     - 4.1
+     - 8.5
+
+The conditioning of pattern 1 falls to 0.00055 from 3.3 GHz and 0.00019 from
+3.4 GHz. In-band statistics below 3.2 GHz and the guard band together give
+2.2 fs per lane, so the guard band carries most of the information. The 10
+fs target is four times the guard-band bound from 3.2 GHz and only 1.2 times
+it from 3.4 GHz, before any loss in H, its leakage or the sign loops.
+
+Running the bound
+~~~~~~~~~~~~~~~~~
+
+``python3 dv/scripts/oob_bound.py`` prints both tables and its check in
+about 20 seconds on one core, and ``--cutoff-ghz`` adds a common lane
+bandwidth. It checks the bounds with 200 records of 16,384 samples,
+simulated with exact per-lane delays (up to 30 fs) and gains, thermal noise
+and rounding. The in-band estimate is one Fisher-scoring step on the cross-
+periodogram, and the guard-band estimate is least squares on the observed
+in-band bins over all patterns at once. The measured rms errors came within
+0.93 to 1.08 of the bounds, for single patterns and per lane, and no mean
+error was more than 1.4 times its sampling spread.
+
+The bound covers gain and skew only. A lane bandwidth mismatch is a further
+unknown and can only raise it.
+
+The solver's G is 3 dB down at 3.284 GHz, so its own bound lies between the
+first two columns of the guard-band table, between 2.5 and 4.1 fs per lane.
+The study's 5.4 to 9.2 fs at 2^21 cycles on five of six seeds are within
+about two and a half times of it, the rest being the sign loops' gears and
+the moments of pattern 1.
+
 
 Weak points
 -----------

@@ -308,3 +308,73 @@ Findings from verification of the skew loop, trim and snapshot
      - minor
      - none yet, listed in the README
      - ``trim_events``
+
+Review of the out-of-band solver
+--------------------------------
+
+The per-pattern out-of-band solver replaces the lane-wise out-of-band loops.
+Its plan was reviewed in the same way before any work on it. The fixes below
+are built and measured in the transaction model (see the residual filter
+note). The solver is not yet in the RTL, so no top-level test covers these
+rows yet, and the open ones are in the README known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 34 28
+
+   * - case
+     - severity
+     - fix
+     - covered by
+   * - After the (-1)^n shift, a moving sum of length R decimated by R folds
+       the bands around multiples of fs/R onto the guard band at -29, -22
+       and -16 dB for R = 2, 4 and 8, which alone leaves pattern 8 at 36 to
+       153 fs after 2^21 cycles
+     - serious
+     - G is a 193-tap modulated low-pass evaluated at full rate at each
+       instant used, with no decimated stage, and H = G * G stays below
+       -55 dB under 3.2 GHz (-59.8 dB worst)
+     - ``make model-study MODEL_STUDY_ARGS="--filter"``, which fails on a
+       missed budget, and the model's residual-skew runs
+   * - With one lane held 300 fs short at a code limit, the pattern
+       transform pulled lanes 1, 9 and 13 to 280 to 293 fs and the others to
+       133 fs rms
+     - serious
+     - the loop keeps the correction it wants beyond a clamp and applies the
+       held part in the statistics path, or removes it through the moments.
+       An overrange in any lane freezes gain and skew of every lane. Neither
+       form passes the held-lane run (399 and 1025 fs, 717 fs through the
+       moments), and a 8 ps spread is not acquired even with no lane held
+     - open, listed in the known issues (model held-lane runs)
+   * - In trim-only the DTC residual reached the solver with no noise, so the
+       signs never reversed and the codes changed 127 to 155 times in 1,000
+       windows
+     - serious
+     - the trim-only statistics path applies c_k = T_k - q_k Q to its own d,
+       off the output path, and the code follows T_k by the window rule
+     - model runs with ``--trim-only``: 3 to 5 code changes in the last 215
+       windows on seeds 1 to 3
+   * - Moments from one window of sparse samples could not steer pattern 1,
+       whose det(M_1) is about 0.001 of P0 P2, and convergence took about
+       1,000 windows
+     - serious
+     - a leaky average of the moments with a time constant of 64 windows,
+       cleared by a restart or a mode change, and fallback for the first 8
+       windows after a clear
+     - model residual-skew runs on six seeds, windows to 10 fs reported (seed
+       4 misses at 12.99 fs)
+   * - The solver's work did not fit a 512-beat gap at L_apply = 127 on one
+       multiplier
+     - minor
+     - two multipliers, about 150 cycles of work by estimate, and the gap
+       kept at 512 plus 0 to 511 dithered beats
+     - not yet covered. The readiness assertion will cover it once the
+       solver is in the RTL
+   * - B_k taken from r at decimated instants was not the gradient that the
+       moments describe, because the instants fell on two lanes only
+     - minor
+     - B_k and C_k are sums of u u_k and u v_k over instants that weight
+       every phase of the beat equally, so they are the exact gradient of
+       the energy whose Hessian the moments sample
+     - the model's gradient check (``--check=20``): 3.6e-4 against a
+       finite-difference gradient, 3.8 % for the moment prediction

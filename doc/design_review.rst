@@ -344,7 +344,7 @@ rows yet, and the open ones are in the README known issues.
        held part in the statistics path, or removes it through the moments.
        An overrange in any lane freezes gain and skew of every lane. Neither
        form passes the held-lane run (399 and 1025 fs, 717 fs through the
-       moments), and a 8 ps spread is not acquired even with no lane held
+       moments), and an 8 ps spread is not acquired even with no lane held
      - open, listed in the known issues (model held-lane runs)
    * - In trim-only the DTC residual reached the solver with no noise, so the
        signs never reversed and the codes changed 127 to 155 times in 1,000

@@ -99,7 +99,7 @@ Ports
    * - ``irq``
      - out
      - 1
-     - level, high while any enabled status bit is set
+     - level, from a flop, see Status and counters
 
 There is no TREADY. The consumer must take every beat.
 
@@ -114,16 +114,99 @@ at the input pins at edge E_c = E+2+c. Lane k of input cycle c is sample
 16c + k before any SYSREF realignment.
 
 While the block is in reset ``pready``, ``m_axis_tvalid``, ``dtc_update`` and
-``irq`` are low and no APB transfer completes. The first APB access after the
-release is served normally, and can complete as early as E_0.
+``irq`` are low and no APB transfer completes. The state after an input cycle
+below 0 is the reset state.
 
 An APB access that completes at edge E_t (``psel``, ``penable`` and ``pready``
-high) **acts on cycle t**. Its effects apply from input cycle t on. Values it
-reads reflect the state after input cycle t-1 has been taken in, and a counter
-comparison it makes uses the cycle number cyc(t-1) + 1, which is written
-``now`` below (``now`` is 0 for an access that completes at E_0). In the same
-way, every scheduled comparison made for input cycle c uses cyc(c-1) + 1, the
-number that cycle c has unless it realigns itself.
+high) **acts on cycle t**. Its effects (writes, commit arming and cancelling,
+and the loading of the high-word latch) apply from input cycle t on. In the
+same way, every scheduled comparison made for input cycle c uses
+cyc(c-1) + 1, the number that cycle c has unless it realigns itself.
+
+APB timing
+~~~~~~~~~~
+
+``prdata``, ``pready``, ``pslverr`` and ``irq`` are driven straight from flops,
+as are ``dtc_code`` and ``dtc_update``. The response of an access is therefore
+registered at E_{t-1}, one edge before it completes, and the block decides it
+from what it holds during the cycle that ends there:
+
+* ``pready`` and ``pslverr``, and every refusal, are decided from the state
+  after input cycle t-2
+* a read returns the register values as they were after input cycle t-2,
+  whatever its number of wait states
+* a counter comparison the access makes uses ``now`` = cyc(t-2) + 2
+
+An access starts at the first edge E_s at which ``psel`` is seen high after
+the previous access completed, which is normally its setup phase. With k wait
+states it completes at E_{s+1+k}, so a read without wait states returns the
+values held in the cycle that ends at its setup edge. The address, direction,
+write data and strobes must be stable from E_s on, as APB4 requires.
+
+After the release of reset the first access completes at E_1 at the earliest.
+A setup phase seen at E_0 completes at E_1. An access phase seen at E_0
+without its setup phase (the master started the transfer while the block was
+in reset) counts as the start of the access, so it takes one wait state more
+than its own count.
+
+The table shows what a read acting on cycle t returns. Every value is the one
+held after input cycle t-2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - read acting on cycle t returns
+   * - control, configuration, shadow and dirty registers
+     - the value after cycle t-2, writes acting on t-2 included
+   * - STATUS, counters, WINDOW_COUNT
+     - events on cycles up to t-2, and clears acting on t-2 or earlier
+   * - TB_COUNT_LO
+     - idx(t-2), 0 for t = 1
+   * - SYSREF_CAPT_LO, SNAP_FIRST_LO
+     - the last rising edge or capture on cycle t-2 or earlier
+   * - COMMIT_CTRL
+     - armed, fired and stopped after cycle t-2
+   * - SNAP_STATUS
+     - the buffer state for cycle t-1, see Snapshot buffer
+   * - HI words
+     - the high-word latch, loaded by a LO read acting on t-2 or earlier
+   * - statistics
+     - the readout bank counted by WINDOW_COUNT after cycle t-2
+   * - ACT_OFS, ACT_GAIN, ACT_SKEW, ACT_TRIM
+     - as described under Registers
+
+For example, with a commit armed and not fired, a realignment on cycle r that
+cancels it, and REALIGN set in IRQ_EN, reads acting on cycles r to r + 2 and
+``irq`` at E_r to E_{r+2} go as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - read acting on
+     - r
+     - r + 1
+     - r + 2
+   * - TB_COUNT_LO
+     - idx(r-2)
+     - idx(r-1)
+     - RELOAD with bits [3:0] cleared
+   * - SYSREF_CAPT_LO
+     - previous edge
+     - previous edge
+     - idx(r-1) + 16
+   * - STATUS.REALIGN, STATUS.COMMIT_CANCELLED
+     - old
+     - old
+     - 1
+   * - COMMIT_CTRL armed
+     - 1
+     - 1
+     - 0
+   * - ``irq``
+     - old
+     - old
+     - 1
 
 Data path
 ---------
@@ -911,8 +994,15 @@ and no other effect, when:
 * a commit is already armed or fired and not yet landed
 * F - now < 1024, taken as a signed 60-bit difference (the minimum lead)
 * more than one of ARM, NOW and CANCEL is set (this refuses a CANCEL too)
-* a realignment happened on cycle t-3, t-2 or t-1, where t is the cycle the
+* a realignment happened on cycle t-4, t-3 or t-2, where t is the cycle the
   access acts on
+
+A realignment on cycle t-1 comes too late for the response. It cancels the
+commit that the ARM or NOW access arms on cycle t, so no commit is ever armed
+against a counter that has just jumped. The access completes without PSLVERR
+(a NOW still writes its N into COMMIT_N_LO and HI), the commit never fires and
+does not stop the schedule, and COMMIT_CANCELLED is set and its counter
+incremented on cycle t.
 
 A write of COMMIT_CTRL with none of the three bits does nothing. Writing
 COMMIT_CTRL with CANCEL cancels an armed commit that has not fired.
@@ -995,7 +1085,8 @@ end with PSLVERR. Writes to those blocks end with PSLVERR without a wait state.
 Writes to COMMIT_CTRL take exactly three.
 
 A 64-bit value is read low word first. Reading any LO word of TB_COUNT,
-SYSREF_CAPT, SNAP_FIRST or a statistic loads one shared high-word latch, and reading any
+SYSREF_CAPT, SNAP_FIRST or a statistic loads one shared high-word latch with
+the high half of the same 64-bit value whose low half it returns. Reading any
 HI word of those returns the latch.
 
 .. list-table::
@@ -1045,7 +1136,7 @@ HI word of those returns the latch.
      - TB_COUNT_LO, HI
      - RO
      - 0
-     - idx(t-1) for an access on cycle t (0 on cycle 0)
+     - idx(t-2) for a read acting on cycle t (0 for t = 1)
    * - 0x028
      - SYSREF_CTRL
      - RW
@@ -1335,7 +1426,9 @@ Status and counters
      - a snapshot capture cancelled by a realignment
 
 Writing 1 to a status bit clears it. When a bit is set and cleared on the same
-cycle, the set wins. ``irq`` is high while STATUS AND IRQ_EN is nonzero.
+cycle, the set wins. ``irq`` is high at the edge E_c when STATUS AND IRQ_EN was
+nonzero after input cycle c-2, which is the value a read acting on cycle c
+would see. It is low at E_0 and E_1.
 
 .. list-table::
    :header-rows: 1
@@ -1387,7 +1480,7 @@ takes whole beats.
 
 A realignment on cycle c cancels an index or marker capture that has not
 fired on an earlier cycle. The capture then never fires, SNAP_CANCELLED is
-set in STATUS on cycle c (seen by a read acting on c + 1), and the buffer is
+set in STATUS on cycle c (seen by a read acting on c + 2), and the buffer is
 idle from cycle c + 1. An immediate capture
 is never cancelled. A write of SNAP_CTRL with CANCEL acting on cycle k drops
 an armed capture that has not fired on an earlier cycle in the same way, but
@@ -1411,12 +1504,13 @@ cycle D - 1 SNAP_DONE is set in STATUS.
 
 The buffer is *busy* for cycle t when a capture armed on cycle a has
 a < t, and t < D if it has fired, or t <= k if it was cancelled on cycle k.
-SNAP_STATUS read by an access acting on cycle t shows:
+SNAP_STATUS read by an access acting on cycle t shows the buffer for cycle
+t - 1:
 
-* ARMED when busy and the capture has not fired by cycle t - 1
-* CAPTURING when busy and the capture fired on cycle t - 1 or earlier
-* DONE when a capture has completed (t >= D) since reset and no capture has
-  been armed since
+* ARMED when busy for t - 1 and the capture has not fired by cycle t - 2
+* CAPTURING when busy for t - 1 and the capture fired on cycle t - 2 or earlier
+* DONE when a capture has completed (t - 1 >= D) since reset and no capture
+  has been armed since
 
 Readback
 ~~~~~~~~
@@ -1425,12 +1519,11 @@ Beat b, lanes 2p and 2p + 1 (p = 0 to 7), is read at
 0x8000 + 32 b + 4 p, lane 2p in bits [15:0] and lane 2p + 1 in bits [31:16].
 Every word of 0x8000 to 0xFFFF is mapped.
 
-Let E_t be the edge at which a SNAP_DATA read is first seen in its access
-phase (``psel`` and ``penable`` high). If the buffer is busy for cycle t, the
-read completes at E_t with PSLVERR and no wait state, returns zero, and sets
-SNAP_READ_ERR (not APB_ERR). Otherwise it completes at E_{t+2}, exactly two
-wait states, with the word. Writes to SNAP_DATA complete with PSLVERR and
-APB_ERR and no wait state.
+Let E_s be the edge at which a SNAP_DATA read starts (see APB timing). If the
+buffer is busy for cycle s, the read completes at E_{s+1} with PSLVERR and no
+wait state, returns zero, and sets SNAP_READ_ERR (not APB_ERR). Otherwise it
+completes at E_{s+3}, exactly two wait states, with the word. Writes to
+SNAP_DATA complete with PSLVERR and APB_ERR and no wait state.
 
 The data of a word reads as captured by the last capture that completed. After
 a hardware reset, and until a capture completes, the contents are undefined.
@@ -1439,9 +1532,10 @@ A capture that was cancelled leaves the buffer contents as they were.
 Registers
 ~~~~~~~~~
 
-A write of SNAP_CTRL while the buffer is busy, other than one with CANCEL
-alone, is refused with PSLVERR and APB_ERR and changes nothing. So is a write
-with both ARM and CANCEL, or with ARM and TRIGGER = 3. SNAP_N_LO and HI can
+A write of SNAP_CTRL acting on cycle t while the buffer is busy for cycle
+t - 1, other than one with CANCEL alone, is refused with PSLVERR and APB_ERR
+and changes nothing. So is a write with both ARM and CANCEL, or with ARM and
+TRIGGER = 3. SNAP_N_LO and HI can
 be written at any time and are taken at arming. A write of SNAP_CTRL with
 neither ARM nor CANCEL only stores SOURCE and TRIGGER. A write with CANCEL
 leaves SOURCE and TRIGGER unchanged.
@@ -1464,6 +1558,10 @@ Requests that meet
      - belongs to the next commit, its dirty bit stays set
    * - arming while a commit is armed or fired
      - refused
+   * - a realignment on cycle t-4 to t-2 and an ARM or NOW acting on t
+     - refused
+   * - a realignment on cycle t-1 and an ARM or NOW acting on t
+     - no PSLVERR, the commit is cancelled as it arms
    * - a realignment on the firing cycle or earlier
      - cancels the commit, which does not fire
    * - a realignment after firing

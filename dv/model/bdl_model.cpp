@@ -21,6 +21,8 @@ void Model::reset() { state_ = std::make_unique<ModelState>(state_->trim_only); 
 
 ApbResult Model::apb(const ApbAccess& access) { return state_->access(access); }
 
+int Model::irq() const { return state_->irq(); }
+
 OutBeat Model::cycle(const InBeat& in, DtcDrive* dtc) { return state_->step(in, dtc); }
 
 int Model::latency() const { return state_->latency(); }
@@ -35,6 +37,8 @@ ModelState::ModelState(bool trim_only_variant) : trim_only(trim_only_variant) {
   restart_gear(ofs_gear_, kOfsStep);
   restart_gear(gain_gear_, kGainStep);
   restart_gear(skew_gear_, kSkewStep);
+  record_view();
+  views_[0] = views_[1];
 }
 
 // ONE INPUT CYCLE
@@ -125,6 +129,7 @@ OutBeat ModelState::step(const InBeat& in, DtcDrive* dtc) {
   if (status_.busy()) status_.retire(c);
   snapshot_history();
   ++cycle;
+  record_view();
   return out;
 }
 

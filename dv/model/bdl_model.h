@@ -53,9 +53,14 @@ class Model {
   void reset();
 
   // An APB access that completes on the rising edge sampling the next input
-  // cycle passed to cycle(). Several may be given before one cycle() call only
-  // in the order they complete; in practice at most one completes per edge.
+  // cycle passed to cycle(). Accesses complete at least two edges apart, as
+  // APB allows, so a read never depends on an access acting on the cycle
+  // before its own.
   ApbResult apb(const ApbAccess& access);
+
+  // Level of irq at the edge that samples the next input cycle: 0, 1, or -1
+  // while an enabled status bit may or may not be set
+  int irq() const;
 
   // Advance by one input cycle. Returns the output beat of that input cycle
   // and fills the DTC port as sampled on the same rising edge as the input.

@@ -160,47 +160,115 @@ ApbResult ModelState::access(const ApbAccess& request) {
   return result;
 }
 
-uint32_t ModelState::stat_word(const StatsBank& bank, int lane, int field, bool high) const {
+uint64_t ModelState::stat_value(const StatsBank& bank, int lane, int field) const {
   const LaneStats& stats = bank[lane];
-  int64_t value = 0;
   switch (field) {
     case 0:
-      value = stats.sum;
-      break;
+      return static_cast<uint64_t>(stats.sum);
     case 1:
-      value = stats.power;
-      break;
+      return static_cast<uint64_t>(stats.power);
     case 2:
-      value = stats.msd;
-      break;
+      return static_cast<uint64_t>(stats.msd);
     case 3:
-      value = stats.sens;
-      break;
+      return static_cast<uint64_t>(stats.sens);
     case 4:
-      value = stats.oob_b;
-      break;
+      return static_cast<uint64_t>(stats.oob_b);
     case 5:
-      value = stats.oob_c;
-      break;
+      return static_cast<uint64_t>(stats.oob_c);
     case 6:
-      value = stats.ovr;
-      break;
-    case 7:
-      value = stats.sat;
-      break;
+      return stats.ovr;
     default:
-      break;
+      return stats.sat;
   }
-  const uint64_t word = static_cast<uint64_t>(value);
-  return static_cast<uint32_t>(high ? word >> 32 : word);
 }
 
-bool ModelState::read_register(uint16_t addr, uint32_t* data, uint32_t* mask, int* waits) {
-  const uint64_t t = cycle;
-  *mask = ~0u;
+// REGISTER VIEW
+
+void ModelState::record_view() {
+  const uint64_t t = cycle;  // the state is the one after cycle t - 1
+  RegisterView& seen = views_[(t + 1) & 1];
 
   // Results of a completed window the model has not yet posted
-  const bool unposted = completing_.valid && t > completing_.last_beat + 1;
+  seen.unposted = completing_.valid && t > completing_.last_beat + 1;
+  seen.posting = t > bank_first_ && t <= bank_last_;
+  seen.bank = bank_;
+  seen.old_bank = old_bank_;
+
+  seen.status = status_.value() & kStatusMask;
+  seen.status_fixed = status_.fixed(t);
+  if (seen.unposted) seen.status_fixed &= ~kStWindowResult;
+  seen.irq_enable = irq_enable_;
+  seen.window_count = window_count_;
+  seen.window_count_fixed = window_count_ambiguity_.mask(t);
+  if (seen.unposted) seen.window_count_fixed &= ~(window_count_ ^ (window_count_ + 1));
+  for (int i = 0; i < kCounters; ++i) {
+    seen.counters[i] = counters_[i];
+    seen.counters_fixed[i] = counter_ambiguity_[i].mask(t);
+    if (seen.unposted && i < 7) seen.counters_fixed[i] &= ~(counters_[i] ^ (counters_[i] + 1));
+  }
+
+  seen.l_apply = static_cast<uint32_t>(l_apply_);
+  seen.sysref_control = sysref_mode_ | (sysref_arm_ ? 0x10u : 0u);
+  seen.sysref_period = sysref_period_;
+  seen.reload = reload_;
+  seen.marker_shift = static_cast<uint32_t>(marker_shift_);
+  seen.commit_n = commit_n_;
+  seen.commit_state =
+      (commit_.armed ? 1u : 0u) | (commit_.fired ? 2u : 0u) | (schedule_stopped_ ? 4u : 0u);
+  seen.last_realign = last_realign_;
+  seen.index = index_;
+  seen.capture = capture_;
+
+  seen.shadow_config = shadow_config_;
+  seen.dirty_cfg = dirty_cfg_;
+  seen.shadow_lanes = {shadow_ofs_, shadow_gain_, shadow_skew_, shadow_dtc_};
+  seen.dirty_lanes = {dirty_ofs_, dirty_gain_, dirty_skew_, dirty_dtc_};
+  for (int k = 0; k < kLanes; ++k) {
+    uint32_t* word = &seen.active[4 * k];
+    uint32_t* fixed = &seen.active_fixed[4 * k];
+    word[0] = static_cast<uint32_t>(active_ofs_[k]);
+    fixed[0] = active_ofs_ambiguity_[k].mask(t);
+    word[1] = static_cast<uint32_t>(active_gain_[k]);
+    fixed[1] = active_gain_ambiguity_[k].mask(t);
+    word[2] = static_cast<uint32_t>(trim_q_[k] * q_step_ + trim_c_[k]);
+    fixed[2] = skew_ambiguity_[k].mask(t);
+    word[3] = trim_word(trim_q_[k], trim_c_[k]);
+    fixed[3] = trim_ambiguity_[k].mask(t);
+  }
+
+  seen.snap_control = snapshot_.control;
+  seen.snap_status = snapshot_.status_word(t);
+  seen.snap_n = snapshot_.n_index;
+  seen.snap_first = snapshot_.first;
+  seen.high_latch = high_latch_;
+  seen.high_latch_fixed = high_latch_mask_;
+}
+
+// Level at the edge of input cycle t, from the state after t - 2
+int ModelState::irq() const {
+  const RegisterView& seen = view();
+  const uint32_t enabled = seen.irq_enable & kStatusMask;
+  if ((seen.status & seen.status_fixed & enabled) != 0) return 1;
+  if (((seen.status | ~seen.status_fixed) & enabled) == 0) return 0;
+  return -1;
+}
+
+// Every read returns the view of the state after cycle t - 2, and a LO read
+// loads the latch from the same view
+bool ModelState::read_register(uint16_t addr, uint32_t* data, uint32_t* mask, int* waits) {
+  const RegisterView& seen = view();
+  *mask = ~0u;
+
+  auto load_latch = [&](uint64_t value, uint64_t fixed) {
+    *data = static_cast<uint32_t>(value);
+    *mask = static_cast<uint32_t>(fixed);
+    high_latch_ = static_cast<uint32_t>(value >> 32);
+    high_latch_mask_ = static_cast<uint32_t>(fixed >> 32);
+  };
+  auto read_latch = [&]() {
+    *data = seen.high_latch;
+    *mask = seen.high_latch_fixed;
+  };
 
   if (addr >= 0x400 && addr < 0x800) {
     *waits = 1;
@@ -210,70 +278,51 @@ bool ModelState::read_register(uint16_t addr, uint32_t* data, uint32_t* mask, in
     const int field = offset < 0x30 ? offset >> 3 : 6 + ((offset - 0x30) >> 2);
     const bool high = offset < 0x30 && (offset & 4) != 0;
     if (high) {
-      *data = high_latch_;
-      *mask = high_latch_mask_;
+      read_latch();
       return true;
     }
-    const bool posting = t > bank_first_ && t <= bank_last_;
-    *data = stat_word(bank_, lane, field, false);
-    if (unposted) {
-      *mask = 0;
-    } else if (posting) {
-      *mask = ~(*data ^ stat_word(old_bank_, lane, field, false));
+    const uint64_t value = stat_value(seen.bank, lane, field);
+    uint64_t fixed = ~0ull;
+    if (seen.unposted) {
+      fixed = 0;
+    } else if (seen.posting) {
+      fixed = ~(value ^ stat_value(seen.old_bank, lane, field));
     }
     if (field < 6) {
-      high_latch_ = stat_word(bank_, lane, field, true);
-      high_latch_mask_ = ~0u;
-      if (unposted) {
-        high_latch_mask_ = 0;
-      } else if (posting) {
-        high_latch_mask_ = ~(high_latch_ ^ stat_word(old_bank_, lane, field, true));
-      }
+      load_latch(value, fixed);
+    } else {
+      *data = static_cast<uint32_t>(value);
+      *mask = static_cast<uint32_t>(fixed);
     }
     return true;
   }
 
   if (addr >= 0x200 && addr < 0x300) {
     *waits = 1;
-    const int lane = (addr - 0x200) >> 4;
-    switch (addr & 0xC) {
-      case 0x0:
-        *data = static_cast<uint32_t>(active_ofs_[lane]);
-        *mask = active_ofs_ambiguity_[lane].mask(t);
-        break;
-      case 0x4:
-        *data = static_cast<uint32_t>(active_gain_[lane]);
-        *mask = active_gain_ambiguity_[lane].mask(t);
-        break;
-      case 0x8:
-        *data = static_cast<uint32_t>(trim_q_[lane] * q_step_ + trim_c_[lane]);
-        *mask = skew_ambiguity_[lane].mask(t);
-        break;
-      default:
-        *data = trim_word(trim_q_[lane], trim_c_[lane]);
-        *mask = trim_ambiguity_[lane].mask(t);
-        break;
-    }
+    const int word = (addr - 0x200) >> 2;
+    *data = seen.active[word];
+    *mask = seen.active_fixed[word];
     return true;
   }
 
   *waits = 0;
   if (addr >= 0x100 && addr < 0x200) {
     const int lane = (addr - 0x100) >> 4;
-    const std::array<const LaneValues*, 4> shadows = {&shadow_ofs_, &shadow_gain_, &shadow_skew_,
-                                                      &shadow_dtc_};
-    *data = static_cast<uint32_t>((*shadows[(addr >> 2) & 3])[lane]);
+    *data = static_cast<uint32_t>(seen.shadow_lanes[(addr >> 2) & 3][lane]);
     return true;
   }
   if (addr >= 0x080 && addr < 0x080 + 4 * kConfigRegs) {
-    *data = shadow_config_[(addr - 0x080) >> 2];
+    *data = seen.shadow_config[(addr - 0x080) >> 2];
     return true;
   }
   if (addr >= 0x0C0 && addr < 0x0C0 + 4 * kCounters) {
     const int index = (addr - 0x0C0) >> 2;
-    *data = counters_[index];
-    *mask = counter_ambiguity_[index].mask(t);
-    if (unposted && index < 7) *mask &= ~(*data ^ (*data + 1));
+    *data = seen.counters[index];
+    *mask = seen.counters_fixed[index];
+    return true;
+  }
+  if (addr >= 0x060 && addr <= 0x06C) {
+    *data = seen.dirty_lanes[(addr - 0x060) >> 2];
     return true;
   }
 
@@ -288,76 +337,74 @@ bool ModelState::read_register(uint16_t addr, uint32_t* data, uint32_t* mask, in
       *data = 0;
       return true;
     case 0x00C:
-      *data = status_.value() & kStatusMask;
-      *mask = status_.fixed(t);
-      if (unposted) *mask &= ~kStWindowResult;
+      *data = seen.status;
+      *mask = seen.status_fixed;
       return true;
     case 0x010:
-      *data = irq_enable_;
+      *data = seen.irq_enable;
       return true;
     case 0x014:
-      *data = window_count_;
-      *mask = window_count_ambiguity_.mask(t);
-      if (unposted) *mask &= ~(*data ^ (*data + 1));
+      *data = seen.window_count;
+      *mask = seen.window_count_fixed;
       return true;
     case 0x018:
-      *data = static_cast<uint32_t>(l_apply_);
+      *data = seen.l_apply;
       return true;
     case 0x020:
-    case 0x038: {
-      const uint64_t value = addr == 0x020 ? index_ : capture_;
-      *data = static_cast<uint32_t>(value);
-      high_latch_ = static_cast<uint32_t>(value >> 32);
-      high_latch_mask_ = ~0u;
+      load_latch(seen.index, ~0ull);
       return true;
-    }
+    case 0x038:
+      load_latch(seen.capture, ~0ull);
+      return true;
+    case 0x0F8:
+      load_latch(seen.snap_first, ~0ull);
+      return true;
     case 0x024:
     case 0x03C:
-      *data = high_latch_;
-      *mask = high_latch_mask_;
+    case 0x0FC:
+      read_latch();
       return true;
     case 0x028:
-      *data = sysref_mode_ | (sysref_arm_ ? 0x10u : 0u);
+      *data = seen.sysref_control;
       return true;
     case 0x02C:
-      *data = sysref_period_;
+      *data = seen.sysref_period;
       return true;
     case 0x030:
-      *data = static_cast<uint32_t>(reload_);
+      *data = static_cast<uint32_t>(seen.reload);
       return true;
     case 0x034:
-      *data = static_cast<uint32_t>(reload_ >> 32);
+      *data = static_cast<uint32_t>(seen.reload >> 32);
       return true;
     case 0x040:
-      *data = static_cast<uint32_t>(marker_shift_);
+      *data = seen.marker_shift;
       return true;
     case 0x050:
-      *data = static_cast<uint32_t>(commit_n_);
+      *data = static_cast<uint32_t>(seen.commit_n);
       return true;
     case 0x054:
-      *data = static_cast<uint32_t>(commit_n_ >> 32);
+      *data = static_cast<uint32_t>(seen.commit_n >> 32);
       return true;
     case 0x058:
-      *data = (commit_.armed ? 1u : 0u) | (commit_.fired ? 2u : 0u) |
-              (schedule_stopped_ ? 4u : 0u);
-      return true;
-    case 0x060:
-      *data = dirty_ofs_;
-      return true;
-    case 0x064:
-      *data = dirty_gain_;
-      return true;
-    case 0x068:
-      *data = dirty_skew_;
-      return true;
-    case 0x06C:
-      *data = dirty_dtc_;
+      *data = seen.commit_state;
       return true;
     case 0x070:
-      *data = dirty_cfg_;
+      *data = seen.dirty_cfg;
+      return true;
+    case 0x0E8:
+      *data = seen.snap_control;
+      return true;
+    case 0x0EC:
+      *data = seen.snap_status;
+      return true;
+    case 0x0F0:
+      *data = static_cast<uint32_t>(seen.snap_n);
+      return true;
+    case 0x0F4:
+      *data = static_cast<uint32_t>(seen.snap_n >> 32);
       return true;
     default:
-      return read_snapshot_register(addr, data, mask);
+      return false;
   }
 }
 
@@ -396,7 +443,7 @@ bool ModelState::write_register(uint16_t addr, uint32_t data, uint32_t byte_mask
   switch (addr) {
     case 0x008:
       if ((data & byte_mask & 1u) == 0) return true;
-      if (commit_.armed || commit_.fired) {
+      if ((view().commit_state & 3u) != 0) {
         status_.set(kStRestartRefused);
         *quiet_error = true;
         return false;
@@ -410,7 +457,7 @@ bool ModelState::write_register(uint16_t addr, uint32_t data, uint32_t byte_mask
       irq_enable_ = merge(irq_enable_, data, byte_mask) & kStatusMask;
       return true;
     case 0x018:
-      if (commit_.armed || commit_.fired) return false;
+      if ((view().commit_state & 3u) != 0) return false;
       l_apply_ = static_cast<int>(merge(static_cast<uint32_t>(l_apply_), data, byte_mask) & 0x7F);
       return true;
     case 0x028: {
@@ -475,23 +522,33 @@ void ModelState::write_commit_ctrl(uint32_t op, bool* refused) {
     return;
   }
 
-  if (commit_.armed || commit_.fired) {
+  // Refusals see the state after cycle t - 2
+  const RegisterView& seen = view();
+  if ((seen.commit_state & 3u) != 0) {
     *refused = true;
     return;
   }
-  if (last_realign_ != kNever && last_realign_ + 3 >= t) {
+  if (seen.last_realign != kNever && seen.last_realign + 4 >= t) {
     *refused = true;
     return;
   }
 
-  const uint64_t number = now();
-  const uint64_t lead = static_cast<uint64_t>(l_apply_) + kCommitPrep;
+  const uint64_t number = ((seen.index >> 4) + 2) & kCycleMask;
+  const uint64_t lead = seen.l_apply + kCommitPrep;
   const uint64_t index =
-      op == kOpNow ? ((number + kCommitMinLead + lead) & kCycleMask) << 4 : commit_n_;
+      op == kOpNow ? ((number + kCommitMinLead + lead) & kCycleMask) << 4 : seen.commit_n;
   const uint64_t fire = ((index >> 4) - lead) & kCycleMask;
   const int64_t distance = sign_extend60(fire - number);
   if (distance < kCommitMinLead) {
     *refused = true;
+    return;
+  }
+  if (op == kOpNow) commit_n_ = index;
+
+  // A realignment on t - 1 came too late for the response, so it cancels the
+  // commit as it arms
+  if (last_realign_ != kNever && last_realign_ + 1 == t) {
+    count_event(kCntCommitCancelled, kStCommitCancelled);
     return;
   }
 
@@ -500,7 +557,6 @@ void ModelState::write_commit_ctrl(uint32_t op, bool* refused) {
   commit_.split = static_cast<int>(index & 15);
   commit_.fire_cycle = t + static_cast<uint64_t>(distance);
   commit_.stop_cycle = commit_.fire_cycle - kCommitMinLead;
-  if (op == kOpNow) commit_n_ = index;
 }
 
 void ModelState::cancel_commit() {

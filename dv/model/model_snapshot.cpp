@@ -97,40 +97,12 @@ void ModelState::snapshot_history() {
 
 // REGISTERS
 
-bool ModelState::read_snapshot_register(uint16_t addr, uint32_t* data, uint32_t* mask) {
-  const uint64_t t = cycle;
-  const Snapshot& snap = snapshot_;
-  switch (addr) {
-    case 0x0E8:
-      *data = snap.control;
-      return true;
-    case 0x0EC: {
-      uint32_t value = 0;
-      if (snap.busy(t)) {
-        value = snap.phase == Snapshot::Phase::kArmed ? kStatusArmed : kStatusCapturing;
-      }
-      if (snap.done) value |= kStatusDone;
-      *data = value;
-      return true;
-    }
-    case 0x0F0:
-      *data = static_cast<uint32_t>(snap.n_index);
-      return true;
-    case 0x0F4:
-      *data = static_cast<uint32_t>(snap.n_index >> 32);
-      return true;
-    case 0x0F8:
-      *data = static_cast<uint32_t>(snap.first);
-      high_latch_ = static_cast<uint32_t>(snap.first >> 32);
-      high_latch_mask_ = ~0u;
-      return true;
-    case 0x0FC:
-      *data = high_latch_;
-      *mask = high_latch_mask_;
-      return true;
-    default:
-      return false;
-  }
+// Taken from the state after cycle t - 1, as the buffer stands for cycle t
+uint32_t Snapshot::status_word(uint64_t t) const {
+  uint32_t value = 0;
+  if (busy(t)) value = phase == Phase::kArmed ? kStatusArmed : kStatusCapturing;
+  if (done) value |= kStatusDone;
+  return value;
 }
 
 bool ModelState::write_snapshot_register(uint16_t addr, uint32_t data, uint32_t byte_mask) {
@@ -153,7 +125,7 @@ bool ModelState::write_snapshot_register(uint16_t addr, uint32_t data, uint32_t 
   const uint32_t control = ((snap.control & ~byte_mask) | op) & kControlFields;
   const uint32_t trigger = control >> 1;
   if (arm && cancel) return false;
-  if (snap.busy(t) && !cancel) return false;
+  if (snap.busy(t - 1) && !cancel) return false;
   if (arm && trigger == kTriggerReserved) return false;
 
   // CANCEL leaves SOURCE and TRIGGER alone
@@ -180,20 +152,20 @@ bool ModelState::write_snapshot_register(uint16_t addr, uint32_t data, uint32_t 
 }
 
 // The bench hands an access to the model on its completion edge t. A refused
-// read began on t, a served one on t - 2. A read that completes on t while
-// the buffer is idle for t but was busy for t - 2 fits neither, so it returns
-// a wait-state count that no access can have.
+// read started on t - 1, a served one on t - 3. A read that completes on t
+// while the buffer is idle for t - 1 but was busy for t - 3 fits neither, so
+// it returns a wait-state count that no access can have.
 ApbResult ModelState::read_snapshot_data(uint16_t addr) {
   const uint64_t t = cycle;
   const Snapshot& snap = snapshot_;
   ApbResult result;
-  if (snap.busy(t)) {
+  if (snap.busy(t - 1)) {
     result.slverr = true;
     status_.set(kStSnapReadErr);
     return result;
   }
 
-  result.wait_states = (snap.busy_history & 2u) != 0 ? -1 : kDataWaits;
+  result.wait_states = (snap.busy_history & 4u) != 0 ? -1 : kDataWaits;
   const int beat = (addr - 0x8000) >> 5;
   const int pair = (addr >> 2) & 7;
   const SnapBeat& word = snap.data[beat];

@@ -127,8 +127,8 @@ class StatusRegister {
   std::array<uint64_t, kStatusBits> last_clear_{};
 };
 
-// A register value that reads either its old or its new value for reads
-// acting on cycles first + 1 to last.
+// A register value that may hold either its old or its new value after the
+// input cycles first to last - 1, so mask() takes the cycle after them.
 struct Ambiguity {
   uint32_t fixed = ~0u;
   uint64_t first = 0;
@@ -267,8 +267,48 @@ struct Snapshot {
   uint32_t busy_history = 0;  // bit i: busy for cycle - 1 - i
 
   bool busy(uint64_t t) const;
+  uint32_t status_word(uint64_t t) const;  // SNAP_STATUS for the buffer on cycle t
   std::array<SnapBeat, kSnapBeats> data{};
   std::array<SnapBeat, kSnapBeats> fill{};
+};
+
+// REGISTER VIEW
+// The registers as recorded after input cycle c, which a read acting on
+// c + 2 returns. Each mask marks the bits that read the same either way.
+struct RegisterView {
+  uint32_t status = 0;
+  uint32_t status_fixed = ~0u;
+  uint32_t irq_enable = 0;
+  uint32_t window_count = 0;
+  uint32_t window_count_fixed = ~0u;
+  std::array<uint32_t, kCounters> counters{};
+  std::array<uint32_t, kCounters> counters_fixed{};
+  uint32_t l_apply = 0;
+  uint32_t sysref_control = 0;
+  uint32_t sysref_period = 0;
+  uint64_t reload = 0;
+  uint32_t marker_shift = 0;
+  uint64_t commit_n = 0;
+  uint32_t commit_state = 0;  // COMMIT_CTRL read word
+  uint64_t last_realign = kNever;
+  uint64_t index = 0;
+  uint64_t capture = 0;
+  std::array<uint32_t, kConfigRegs> shadow_config{};
+  uint16_t dirty_cfg = 0;
+  std::array<LaneValues, 4> shadow_lanes{};  // OFS, GAIN, SKEW, DTC
+  std::array<uint16_t, 4> dirty_lanes{};
+  std::array<uint32_t, 4 * kLanes> active{};  // 0x200 to 0x2FC
+  std::array<uint32_t, 4 * kLanes> active_fixed{};
+  StatsBank bank{};
+  StatsBank old_bank{};
+  bool posting = false;   // either bank may be read
+  bool unposted = false;  // a completed window the model has not posted
+  uint32_t snap_control = 0;
+  uint32_t snap_status = 0;
+  uint64_t snap_n = 0;
+  uint64_t snap_first = 0;
+  uint32_t high_latch = 0;
+  uint32_t high_latch_fixed = ~0u;
 };
 
 // MODEL STATE
@@ -278,6 +318,8 @@ class ModelState {
 
   OutBeat step(const InBeat& in, DtcDrive* dtc);
   ApbResult access(const ApbAccess& access);
+  int irq() const;
+  void record_view();
   int latency() const { return trim_only ? kLatencyTrimOnly : kLatencyCorrector; }
 
   const bool trim_only;
@@ -317,7 +359,6 @@ class ModelState {
   void snapshot_step(uint64_t number, uint32_t side, const InBeat& in);
   void snapshot_output(uint64_t beat, const OutBeat& out);
   void snapshot_history();
-  bool read_snapshot_register(uint16_t addr, uint32_t* data, uint32_t* mask);
   bool write_snapshot_register(uint16_t addr, uint32_t data, uint32_t byte_mask);
   ApbResult read_snapshot_data(uint16_t addr);
 
@@ -330,11 +371,12 @@ class ModelState {
   void set_active(int lane, int ofs, int gain, int skew);
 
   // REGISTERS
+  const RegisterView& view() const { return views_[cycle & 1]; }
   bool read_register(uint16_t addr, uint32_t* data, uint32_t* mask, int* waits);
   bool write_register(uint16_t addr, uint32_t data, uint32_t byte_mask, uint8_t strb,
                       int* waits, bool* quiet_error);
   void write_commit_ctrl(uint32_t op, bool* refused);
-  uint32_t stat_word(const StatsBank& bank, int lane, int field, bool high) const;
+  uint64_t stat_value(const StatsBank& bank, int lane, int field) const;
   uint32_t config_field(ConfigReg reg, int lsb, int width) const;
 
   // Timebase
@@ -372,6 +414,7 @@ class ModelState {
   uint32_t high_latch_mask_ = ~0u;
   StatusRegister status_;
   bool restart_request_ = false;
+  std::array<RegisterView, 2> views_{};  // after cycle - 2 at [cycle & 1]
 
   // Coefficients in effect at the front and skew stages
   LaneValues active_ofs_{};

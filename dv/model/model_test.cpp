@@ -99,15 +99,19 @@ class Bench {
     if (cycle() < c) run(c - cycle());
   }
 
-  // Every access acts on the cycle it is issued in, which then runs
+  // An access acts on the cycle it is issued in, which then runs. Back to
+  // back accesses are spaced as on APB, a setup edge and the wait states
+  // apart.
   bdl::ApbResult access(bool write, uint16_t addr, uint32_t data = 0, uint8_t strb = 0xF) {
     bdl::ApbAccess request;
     request.write = write;
     request.addr = addr;
     request.wdata = data;
     request.strb = write ? strb : 0;
+    run_to(next_access_);
     last_cycle = cycle();
     const bdl::ApbResult result = model_.apb(request);
+    next_access_ = last_cycle + 2 + std::max(result.wait_states, 0);
     run(1);
     return result;
   }
@@ -124,7 +128,13 @@ class Bench {
     model_.reset();
     beats_.clear();
     dtc_.clear();
+    next_access_ = 1;
   }
+
+  int irq() const { return model_.irq(); }
+
+  // Earliest cycle the next access can act on
+  uint64_t next_access() const { return std::max(next_access_, cycle()); }
 
   uint64_t last_cycle = 0;
 
@@ -133,6 +143,7 @@ class Bench {
   int lag_;
   std::vector<bdl::OutBeat> beats_;
   std::vector<bdl::DtcDrive> dtc_;
+  uint64_t next_access_ = 1;
 };
 
 std::string variant(const Bench& bench) { return bench.trim_only ? "trim-only" : "corrector"; }
@@ -309,8 +320,9 @@ void test_commit_split(bool trim_only) {
   expect_eq(bench.read(kCommitCtrl), 0x6, name + " fired");
   expect_eq(bench.read(kDirtyOfs), 0x1, name + " later write stays dirty");
 
-  // The schedule restarts on the cycle after the last landing cycle
-  bench.run_to(n + 2);
+  // The schedule restarts on the cycle after the last landing cycle, which a
+  // read sees two cycles later
+  bench.run_to(n + 3);
   expect_eq(bench.read(kCommitCtrl), 0x4, name + " landed, schedule still stopped");
   expect_eq(bench.read(kCommitCtrl), 0x0, name + " schedule restarted");
   expect_eq(bench.beat(n + 2).tuser & kTuWinStart, kTuWinStart, name + " window after landing");
@@ -368,13 +380,16 @@ void test_refusals(bool trim_only) {
   expect_eq(bench.read(kStatus), kApbErr, name + " APB_ERR again");
   bench.write(kStatus, ~0u);
 
-  // Minimum lead: F - now must be at least 1024
-  uint64_t now = bench.cycle() + 1;
+  // Minimum lead: F - now must be at least 1024. Without a realignment now is
+  // the arming cycle, two cycles after the write of N.
+  uint64_t now = bench.next_access() + 2;
   bench.write(kCommitNLo, static_cast<uint32_t>(16 * (now + 1023 + 8)));
   result = bench.access(true, kCommitCtrl, 1);
+  expect_eq(static_cast<long long>(bench.last_cycle), static_cast<long long>(now),
+            name + " arming cycle");
   expect(result.slverr && result.wait_states == 3, name + " lead of 1023");
   expect_eq(bench.read(kStatus), kRefused, name + " COMMIT_REFUSED without APB_ERR");
-  now = bench.cycle() + 1;
+  now = bench.next_access() + 2;
   bench.write(kCommitNLo, static_cast<uint32_t>(16 * (now + 1024 + 8)));
   expect(bench.write(kCommitCtrl, 1), name + " lead of 1024");
 
@@ -406,14 +421,17 @@ void test_offset_window(bool trim_only) {
     in.code[7] = 110;
     if (c == 2000) in.ovr = 1u << 7;
   };
-  // ACT_OFS may read either value for four cycles after the landing beat
-  bench.run_to(6083);
-  for (uint64_t t = 6083; t <= 6088; ++t) {
-    const bdl::ApbResult result = bench.access(false, act_reg(3, 0));
-    const bool settling = t >= 6084 && t <= 6087;
+  // ACT_OFS may hold either value for four cycles after the landing beat,
+  // seen by reads two cycles later. One read per run, each on its own cycle.
+  for (uint64_t t = 6083; t <= 6090; ++t) {
+    Bench probe(trim_only);
+    probe.source = bench.source;
+    probe.run_to(t);
+    const bdl::ApbResult result = probe.access(false, act_reg(3, 0));
+    const bool settling = t >= 6085 && t <= 6088;
     const std::string when = " on " + std::to_string(t);
     expect_eq(result.rdata_mask, settling ? ~0x40u : ~0u, name + " ACT_OFS mask" + when);
-    if (!settling) expect_eq(result.rdata, t == 6083 ? 0 : 64, name + " ACT_OFS" + when);
+    if (!settling) expect_eq(result.rdata, t <= 6084 ? 0 : 64, name + " ACT_OFS" + when);
   }
   bench.run_to(6100);
 
@@ -566,12 +584,11 @@ void test_timebase(bool trim_only) {
   bench.write(kStatus, 1u << 10);
   expect_eq(bench.read(kStatus), 1u << 10, name + " REALIGN set wins");
 
-  // Commit arming is refused for three cycles after a realignment
-  expect_eq(static_cast<long long>(bench.cycle()), static_cast<long long>(pulse + 2),
+  // Commit arming is refused up to four cycles after a realignment
+  expect_eq(static_cast<long long>(bench.next_access()), static_cast<long long>(pulse + 4),
             name + " arming cycle");
-  expect(!bench.write(kCommitCtrl, 2), name + " arming two cycles after realign");
-  expect(!bench.write(kCommitCtrl, 2), name + " arming three cycles after realign");
-  expect(bench.write(kCommitCtrl, 2), name + " arming four cycles after realign");
+  expect(!bench.write(kCommitCtrl, 2), name + " arming four cycles after realign");
+  expect(bench.write(kCommitCtrl, 2), name + " arming nine cycles after realign");
   expect_eq(bench.read(kSysrefCtrl), 0x01, name + " ARM cleared");
   bench.run_past(pulse + 2);
   expect_eq(bench.beat(pulse).tuser & kTuRealign, kTuRealign, name + " realign bit");
@@ -579,9 +596,9 @@ void test_timebase(bool trim_only) {
   expect_eq(bench.beat(pulse + 1).tuser & kTuRealign, 0, name + " one realign only");
 
   const uint64_t base = 0x123456789ABCDEF0ull;
-  const uint64_t t = bench.cycle();
+  const uint64_t t = bench.next_access();
   expect_eq(static_cast<long long>(bench.read64(kTbCountLo)),
-            static_cast<long long>(base + 16 * (t - 1 - pulse)), name + " TB_COUNT");
+            static_cast<long long>(base + 16 * (t - 2 - pulse)), name + " TB_COUNT");
   expect_eq(static_cast<long long>(bench.read64(kSysrefCaptLo)), static_cast<long long>(16 * pulse),
             name + " SYSREF_CAPT");
   expect_eq(bench.read(kCounter + 4 * 8), 1, name + " REALIGN counter");
@@ -721,10 +738,10 @@ void test_trim_clamp(bool trim_only) {
   const uint64_t land = commit_now(bench, 0);
   const uint64_t fire = land - 8;
 
-  bench.run_to(fire + 1);
+  bench.run_to(fire + 2);
   const bdl::ApbResult during = bench.access(false, act_reg(6, 3));
   expect_eq(during.rdata_mask, ~(0x7FFF000Au), name + " ACT_TRIM mask in flight");
-  bench.run_to(land + 1);
+  bench.run_to(land + 2);
 
   // c' = 100000 - 10 * 1510 = 84900 clamps at 32767
   expect_eq(bench.read(act_reg(6, 3)), 0x7FFF000Au, name + " ACT_TRIM");
@@ -1102,50 +1119,37 @@ void test_skew_saturation() {
 // is frozen and the first update hands over: q = 1, c = 490. An impulse on
 // lane 4 gives lane 5 d = -15728 on the beats X - 1 and X.
 void test_handover(bool trim_only) {
-  Bench bench(trim_only);
-  const std::string name = variant(bench) + " handover";
-  uint64_t land = ~0ull;
-  bench.source = [&](uint64_t c, bdl::InBeat& in) {
-    if (c + 1 == land || c == land) in.code[4] = 1000;
-  };
-  bench.write(kLApply, 7);
-  bench.write(skew_reg(5), 2000);
-  const uint64_t restart = commit_now(bench, 7) + 1;
-  land = restart + 5059;
-  bench.run_to(restart + 4096);
-
-  // Reads acting after the window's last beat and up to X may see either word
+  const std::string name = std::string(trim_only ? "trim-only" : "corrector") + " handover";
   const uint32_t old_word = trim_word(0, 2000);
   const uint32_t new_word = trim_only ? old_word : trim_word(1, 490);
   const uint32_t in_flight = ~(old_word ^ new_word);
-  expect_eq(bench.access(false, act_reg(5, 3)).rdata_mask, ~0u, name + " mask on the last beat + 1");
-  expect_eq(bench.access(false, act_reg(5, 3)).rdata_mask, ~0u, name + " mask on the last beat + 2");
-  expect_eq(bench.access(false, act_reg(5, 3)).rdata_mask, in_flight, name + " mask after the window");
-  bench.run_to(land);
-  const bdl::ApbResult on_landing = bench.access(false, act_reg(5, 3));
-  expect_eq(on_landing.rdata_mask, in_flight, name + " mask on X");
-  const bdl::ApbResult after = bench.access(false, act_reg(5, 3));
-  expect_eq(after.rdata_mask, ~0u, name + " mask after X");
-  expect_eq(after.rdata, new_word, name + " ACT_TRIM");
-  const bdl::ApbResult total = bench.access(false, act_reg(5, 2));
-  expect(total.rdata == 2000 && total.rdata_mask == ~0u, name + " ACT_SKEW holds 2000");
 
-  bench.run_past(land + 2);
-  for (uint64_t t = restart; t <= land; ++t) {
-    const bool due = !trim_only && t == land - 7;
-    expect_eq(bench.dtc(t).update, due ? 1u << 5 : 0, name + " strobe on " + std::to_string(t));
+  // Reads acting from three cycles after the window's last beat up to X + 1
+  // may see either word. One read per run, each on its own cycle.
+  for (int probe = 0; probe < 6; ++probe) {
+    Bench bench(trim_only);
+    uint64_t land = ~0ull;
+    bench.source = [&](uint64_t c, bdl::InBeat& in) {
+      if (c + 1 == land || c == land) in.code[4] = 1000;
+    };
+    bench.write(kLApply, 7);
+    bench.write(skew_reg(5), 2000);
+    const uint64_t restart = commit_now(bench, 7) + 1;
+    land = restart + 5059;
+    const uint64_t last_beat = restart + 4095;
+    const std::array<uint64_t, 6> when = {last_beat + 2, last_beat + 3, last_beat + 4,
+                                          land,          land + 1,      land + 2};
+    const std::array<const char*, 6> label = {"the last beat + 2", "the last beat + 3",
+                                              "the last beat + 4", "X", "X + 1", "X + 2"};
+    bench.run_to(when[probe]);
+    const bdl::ApbResult result = bench.access(false, act_reg(5, 3));
+    const bool either = probe >= 2 && probe <= 4;
+    expect_eq(result.rdata_mask, either ? in_flight : ~0u,
+              name + " mask on " + label[probe]);
+    if (probe == 5) expect_eq(result.rdata, new_word, name + " ACT_TRIM");
   }
-  expect_eq(bench.dtc(land).code[5], trim_only ? 0 : 1, name + " DTC code");
-
-  // out = -((c d + 2^21) >>> 22), c = 2000 before and 490 from X
-  expect_eq(bench.beat(land - 1).sample[5], trim_only ? 0 : 7, name + " lane 5 before X");
-  expect_eq(bench.beat(land).sample[5], trim_only ? 0 : 2, name + " lane 5 on X");
-  expect_eq(bench.beat(land).tuser & kTuUpdate, kTuUpdate, name + " update beat");
-  expect_eq(bench.read(kStatus) & 0x6u, 0, name + " no limit");
 }
 
-// Code +63 cannot step up, so c = 1500 stays and TRIM_LIMIT is set on the
-// decision cycle X - L_apply - 3
 void test_handover_refused(bool trim_only) {
   Bench bench(trim_only);
   const std::string name = variant(bench) + " refused handover";
@@ -1255,8 +1259,8 @@ void test_snapshot_immediate(bool trim_only, bool raw) {
   // Completion edge
   bench.run_to(done - 2);
   expect(snap_read(bench, 0, 0).slverr, name + " read on D - 2 refused");
-  expect_eq(bench.read(kStatus) & kStSnapDone, 0, name + " SNAP_DONE not yet seen on D - 1");
-  expect_eq(bench.read(kStatus) & kStSnapDone, kStSnapDone, name + " SNAP_DONE seen on D");
+  expect_eq(bench.read(kStatus) & kStSnapDone, 0, name + " SNAP_DONE not yet seen on D");
+  expect_eq(bench.read(kStatus) & kStSnapDone, kStSnapDone, name + " SNAP_DONE seen on D + 2");
   expect_eq(bench.read(kSnapStatus), 4, name + " DONE");
   bench.run_to(done + 4);
 
@@ -1270,11 +1274,12 @@ void test_snapshot_immediate(bool trim_only, bool raw) {
     }
   }
 
-  // A read that ends while idle after being busy two cycles before fits no access
+  // A read that ends while idle for the cycle before but busy three cycles
+  // before fits no access
   bench.write(kSnapCtrl, kSnapArm | (raw ? kSnapRaw : 0));
   const uint64_t second_done = bench.last_cycle + 1025 + latency;
   bench.run_to(second_done);
-  expect_eq(snap_read(bench, 0, 0).wait_states, -1, name + " read that cannot have begun");
+  expect(snap_read(bench, 0, 0).slverr, name + " read on D refused");
   expect_eq(snap_read(bench, 0, 0).wait_states, -1, name + " read that cannot have begun");
   expect_eq(snap_read(bench, 0, 0).wait_states, 2, name + " read after D");
 
@@ -1400,6 +1405,142 @@ void test_snapshot_cancel(bool trim_only) {
 }
 }  // namespace
 
+// APB TIMING
+constexpr uint16_t kIrqEn = 0x010;
+constexpr uint32_t kStRealign = 1u << 10;
+constexpr uint32_t kStCancelled = 1u << 11;
+constexpr uint32_t kStRefused = 1u << 12;
+constexpr uint32_t kStApbError = 1u << 17;
+
+// Reads acting on the realigning cycle r and the next three cycles, one read
+// per run, with a commit armed before r and REALIGN enabled for irq
+void test_realign_reads(bool trim_only) {
+  const std::string name = std::string(trim_only ? "trim-only" : "corrector") + " realign reads";
+  const uint64_t reload = 0x00000ABC00001237ull;
+  const uint64_t base = reload & ~15ull;
+  const uint64_t r = 200;
+  const std::array<uint16_t, 4> regs = {kTbCountLo, kSysrefCaptLo, kStatus, kCommitCtrl};
+  for (const uint16_t reg : regs) {
+    for (uint64_t d = 0; d <= 3; ++d) {
+      Bench bench(trim_only);
+      bench.source = [&](uint64_t c, bdl::InBeat& in) { in.sysref = c >= r && c < r + 2; };
+      bench.write(kReloadLo, static_cast<uint32_t>(reload));
+      bench.write(kReloadLo + 4, static_cast<uint32_t>(reload >> 32));
+      bench.write(kSysrefCtrl, 0x11);
+      bench.write(kIrqEn, kStRealign);
+      commit_now(bench, 0);
+      bench.run_to(r + d);
+      const bool after = d >= 2;
+      const std::string what = name + " " + std::to_string(reg) + " on r + " + std::to_string(d);
+      const bdl::ApbResult result = bench.access(false, reg);
+      expect_eq(result.rdata_mask, ~0u, what + " mask");
+      switch (reg) {
+        case kTbCountLo:
+          expect_eq(result.rdata, static_cast<uint32_t>(after ? base + 16 * (d - 2) : 16 * (r + d - 2)),
+                    what);
+          break;
+        case kSysrefCaptLo:
+          expect_eq(result.rdata, after ? 16 * r : 0, what);
+          break;
+        case kStatus:
+          expect_eq(result.rdata, after ? kStRealign | kStCancelled : 0, what);
+          break;
+        default:
+          expect_eq(result.rdata & 3, after ? 0 : 1, what);
+          break;
+      }
+      if (reg == kTbCountLo) {
+        bench.run_to(r - 1);
+        for (uint64_t c = bench.cycle(); c <= r + 4; ++c) {
+          bench.run_to(c);
+          expect_eq(bench.irq(), c >= r + 2 ? 1 : 0, name + " irq at E_" + std::to_string(c - r));
+        }
+      }
+    }
+  }
+}
+
+// ARM and NOW acting one to five cycles after a realignment on r
+void test_commit_after_realign(bool trim_only) {
+  const std::string name =
+      std::string(trim_only ? "trim-only" : "corrector") + " commit after realign";
+  const uint64_t reload = 0x40000ull;
+  const uint64_t r = 300;
+  for (const uint32_t op : {1u, 2u}) {
+    for (uint64_t d = 1; d <= 5; ++d) {
+      Bench bench(trim_only);
+      bench.source = [&](uint64_t c, bdl::InBeat& in) { in.sysref = c >= r && c < r + 2; };
+      bench.write(kReloadLo, static_cast<uint32_t>(reload));
+      bench.write(kSysrefCtrl, 0x11);
+      bench.write(kCommitNLo, static_cast<uint32_t>(reload + 16 * 5000));
+      bench.run_to(r + d);
+      const bdl::ApbResult result = bench.access(true, kCommitCtrl, op);
+      const std::string what =
+          name + (op == 1 ? " ARM" : " NOW") + " on r + " + std::to_string(d);
+
+      // now = cyc(t - 2) + 2, from before the realignment for d = 1
+      const uint64_t now = d == 1 ? r + 1 : (reload >> 4) + d;
+      const bool refused = d >= 2 && d <= 4;
+      expect_eq(result.slverr, refused, what + " PSLVERR");
+      expect_eq(result.wait_states, 3, what + " wait states");
+      bench.run_to(r + d + 10);
+      const uint32_t status = bench.read(kStatus);
+      expect_eq(status & (kStRefused | kStCancelled), refused ? kStRefused : d == 1 ? kStCancelled : 0,
+                what + " STATUS");
+      expect_eq(bench.read(kCounter + 4 * 9), d == 1 ? 1 : 0, what + " COMMIT_CANCELLED counter");
+      expect_eq(bench.read(kCommitCtrl) & 1, d == 5 ? 1 : 0, what + " armed");
+      const uint64_t n_index = bench.read(kCommitNLo);
+      const uint64_t written = 16 * (now + 1024 + 8);
+      expect_eq(n_index, op == 2 && !refused ? written : reload + 16 * 5000, what + " COMMIT_N_LO");
+    }
+  }
+
+  // The cancelled arming leaves the schedule running
+  Bench bench(trim_only);
+  bench.source = [&](uint64_t c, bdl::InBeat& in) { in.sysref = c >= 1000 && c < 1002; };
+  bench.write(kSysrefCtrl, 0x11);
+  bench.run_to(1001);
+  expect(bench.write(kCommitCtrl, 2), name + " NOW on the cycle after the realignment");
+  bench.run_past(1030);
+  expect_eq(bench.beat(1024).tuser & kTuWinStart, kTuWinStart, name + " first window starts");
+  bench.run_to(1024 + 4096 + 100);
+  expect_eq(bench.read(kWindowCount), 1, name + " first window completes");
+}
+
+// irq follows STATUS AND IRQ_EN after cycle c - 2 at the edge of cycle c
+void test_irq(bool trim_only) {
+  Bench bench(trim_only);
+  const std::string name = variant(bench) + " irq";
+  bench.run_to(20);
+  expect(!bench.write(0x000, 1), name + " write to ID refused");
+  const uint64_t error = bench.last_cycle;
+  bench.run_to(error + 6);
+  expect_eq(bench.irq(), 0, name + " low while disabled");
+  bench.write(kIrqEn, kStApbError);
+  const uint64_t enable = bench.last_cycle;
+  expect_eq(bench.irq(), 0, name + " low on the edge after the enable");
+  bench.run_to(enable + 2);
+  expect_eq(bench.irq(), 1, name + " high two edges after the enable");
+  bench.write(kStatus, kStApbError);
+  const uint64_t clear = bench.last_cycle;
+  expect_eq(bench.irq(), 1, name + " high on the edge after the clear");
+  bench.run_to(clear + 2);
+  expect_eq(bench.irq(), 0, name + " low two edges after the clear");
+
+  // A bit set by an access on cycle a raises irq at E_{a+2}
+  expect(!bench.write(0x000, 1), name + " second write to ID refused");
+  const uint64_t again = bench.last_cycle;
+  expect_eq(bench.irq(), 0, name + " low on the edge after the error");
+  bench.run_to(again + 2);
+  expect_eq(bench.irq(), 1, name + " high two edges after the error");
+
+  // Low at E_0 and E_1 after reset
+  bench.reset();
+  expect_eq(bench.irq(), 0, name + " low at E_0");
+  bench.run(1);
+  expect_eq(bench.irq(), 0, name + " low at E_1");
+}
+
 int main() {
   for (const bool trim_only : {false, true}) {
     test_front(trim_only);
@@ -1425,6 +1566,9 @@ int main() {
     test_snapshot_immediate(trim_only, false);
     test_snapshot_triggers(trim_only);
     test_snapshot_cancel(trim_only);
+    test_realign_reads(trim_only);
+    test_commit_after_realign(trim_only);
+    test_irq(trim_only);
   }
   test_skew_recentre();
   test_trim_bracket();

@@ -186,6 +186,7 @@ void Bench::step(uint64_t count) {
       if (apb_phase_ == Phase::kSetup) apb_phase_ = Phase::kAccess;
     } else {
       finish_apb_edge();
+      if (compare_model) compare_irq(cycle_);
       bdl::DtcDrive drive{};
       const bdl::OutBeat out = model_->cycle(in, &drive);
       if (compare_model) compare_dtc(cycle_, drive);
@@ -281,6 +282,14 @@ void Bench::compare_dtc(uint64_t cycle, const bdl::DtcDrive& expected) {
   }
 }
 
+void Bench::compare_irq(uint64_t cycle) {
+  const int expected = model_->irq();
+  if (expected >= 0 && last_irq_ != (expected != 0)) {
+    fail("irq mismatch at " + where(cycle) + ": expected " + std::to_string(expected) + ", got " +
+         std::to_string(last_irq_));
+  }
+}
+
 void Bench::capture_after_update(uint64_t count) {
   capture_pending_ = count;
   capture_count_ = ~0ull;
@@ -298,9 +307,11 @@ void Bench::capture(uint64_t first, uint64_t count) {
 // APB
 
 void Bench::drive_apb() {
-  // A transfer may complete at E_0, so its setup phase can use the last
-  // synchronizer edge. Before that the buses carry noise the block must ignore.
-  const bool may_start = active_ || (!in_reset_ && sync_edges_ == 1);
+  // A transfer may be in its setup phase on the last synchronizer edge, when
+  // the block is still in reset. Before that the buses carry noise the block
+  // must ignore.
+  const bool may_start =
+      active_ || (apb_start_in_reset && !in_reset_ && sync_edges_ == 1);
   if (in_reset_) {
     top_->psel = random_.bits32() & 1u;
     top_->penable = random_.bits32() & 1u;
@@ -319,6 +330,7 @@ void Bench::drive_apb() {
       apb_queue_.pop_front();
       apb_phase_ = Phase::kSetup;
       apb_waits_ = 0;
+      apb_setup_in_reset_ = !active_;
     }
   }
 
@@ -364,7 +376,10 @@ void Bench::finish_apb_edge() {
   record.done = true;
   ++apb_count_;
 
-  const bdl::ApbResult expected = model_->apb(record.access);
+  bdl::ApbResult expected = model_->apb(record.access);
+  // The block sees an access phase on E_0 without its setup phase, which
+  // costs one more wait state
+  if (apb_setup_in_reset_ && expected.wait_states >= 0) ++expected.wait_states;
   if (compare_model) {
     const std::string what = std::string(record.access.write ? "write " : "read ") +
                              hex(record.access.addr, 4) + " at " + where(cycle_);

@@ -95,6 +95,7 @@ class Bench {
   void write64(uint16_t addr_lo, uint64_t data);
   int apb_gap_max = 0;  // random idle edges between queued accesses
   bool random_pprot = false;
+  bool apb_start_in_reset = true;  // a queued access may start on the last synchronizer edge
   uint64_t apb_count() const { return apb_count_; }
 
   // CHECKS
@@ -130,6 +131,7 @@ class Bench {
   void check_reset_outputs();
   void compare_output(uint64_t cycle, const bdl::OutBeat& expected);
   void compare_dtc(uint64_t cycle, const bdl::DtcDrive& expected);
+  void compare_irq(uint64_t cycle);
   std::string where(uint64_t cycle) const;
 
   Options options_;
@@ -152,6 +154,7 @@ class Bench {
   Phase apb_phase_ = Phase::kIdle;
   ApbRecord* apb_current_ = nullptr;
   int apb_waits_ = 0;
+  bool apb_setup_in_reset_ = false;
   int apb_gap_ = 0;
   uint64_t apb_count_ = 0;
 

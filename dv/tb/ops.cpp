@@ -39,8 +39,8 @@ int64_t counter_delta(Bench& bench) {
   const ApbRecord low = bench.apb(access);
   const uint64_t high = bench.read(reg::kTbCountHi);
   const uint64_t index = (high << 32) | low.result.rdata;
-  // TB_COUNT on input cycle t returns idx(t - 1)
-  return static_cast<int64_t>(index / 16) - static_cast<int64_t>(low.cycle - 1);
+  // TB_COUNT read on input cycle t returns idx(t - 2)
+  return static_cast<int64_t>(index / 16) - static_cast<int64_t>(low.cycle - 2);
 }
 
 static CommitTicket arm(Bench& bench, uint32_t command) {

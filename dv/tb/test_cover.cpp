@@ -124,8 +124,9 @@ TB_TEST(cover_restart_pending) { restart_pending(bench, {{5, -1}, {0, -1}}); }
 TB_TEST(cover_restart_on_decision) { restart_pending(bench, {{5, 0}, {0, 0}}); }
 
 // COMMIT_CTRL AS THE FIRST ACCESS AFTER A RESET
-// The access is in its setup phase on the last synchronizer edge, so it
-// starts before cycle 0 and acts three wait states into the run. COMMIT_N is
+// The access is in its setup phase on the last synchronizer edge, so the
+// block sees it start on E_0 and it acts on cycle 4 after four wait states.
+// COMMIT_N is
 // zero after reset, so ARM is refused for its lead, and NOW arms a commit
 // at 16 (now + 1024 + 8) that lands on its beat.
 TB_TEST(cover_first_access_commit) {
@@ -146,7 +147,7 @@ TB_TEST(cover_first_access_commit) {
     marks.clear();
     bench.release_reset();
     while (!record->done) bench.step();
-    bench.check(record->cycle == 3 && record->result.wait_states == 3,
+    bench.check(record->cycle == 4 && record->result.wait_states == 4,
                 "first COMMIT_CTRL write acted on input cycle " + std::to_string(record->cycle));
     const std::string what = command == reg::kArm ? "ARM" : "NOW";
     if (command == reg::kArm) {
@@ -368,9 +369,9 @@ struct Realigns {
 
 // COMMIT_CTRL AROUND FIRING AND REALIGNMENT
 // Between firing and landing, with L_apply = 127, ARM is refused and CANCEL
-// does nothing. With nothing pending, ARM acting one, two or three cycles
-// after a realignment is refused, and the same arming five cycles later is
-// taken.
+// does nothing. With nothing pending, ARM acting two, three or four cycles
+// after a realignment is refused, ARM acting on the cycle after it is taken
+// and cancelled at once, and the same arming five cycles later is taken.
 TB_TEST(cover_commit_around_fire) {
   busy_lanes(bench, 5.0, 0.005);
   Realigns realigns(bench);
@@ -400,26 +401,31 @@ TB_TEST(cover_commit_around_fire) {
   bench.check(read_counter(bench, reg::kCntCommitCancelled) == 0, "cancel counted after firing");
   bench.check(bench.read(reg::active_ofs(1)) == 0x20, "commit did not land after the CANCEL");
 
-  // Realignment on t - 1, t - 2 and t - 3
+  // Realignment on t - 1 to t - 4
   bench.write64(reg::kReloadLo, 0x1000);
   bench.write64(reg::kCommitNLo, 16ull << 22);
-  for (int distance = 1; distance <= 3; ++distance) {
+  for (int distance = 1; distance <= 4; ++distance) {
     bench.write(reg::kSysrefCtrl, reg::kSysrefOneShot | reg::kSysrefArm);
     clear_status(bench);
     const uint64_t acts = bench.cycle() + 20;
     realigns.rise = acts - distance;
-    const ApbRecord refused = commit_write_at(bench, acts, reg::kArm);
-    bench.check(refused.result.slverr, "ARM " + std::to_string(distance) +
-                                           " cycles after a realignment taken");
+    const ApbRecord early = commit_write_at(bench, acts, reg::kArm);
+    const std::string what = "ARM " + std::to_string(distance) + " cycles after a realignment";
+    bench.check(early.result.slverr == (distance > 1), what + ": PSLVERR " +
+                                                           std::to_string(early.result.slverr));
+    const uint32_t status = read_status(bench);
+    bench.check(bit(status, reg::kStCommitRefused) == (distance > 1) &&
+                    bit(status, reg::kStCommitCancelled) == (distance == 1),
+                what + ": STATUS " + hex(status));
+    bench.check((bench.read(reg::kCommitCtrl) & reg::kArmed) == 0, what + ": armed");
     const ApbRecord taken = commit_write_at(bench, acts + 5, reg::kArm);
     bench.check(!taken.result.slverr, "ARM after the realignment window refused");
-    bench.check(bit(read_status(bench), reg::kStCommitRefused), "no COMMIT_REFUSED");
     bench.write(reg::kCommitCtrl, reg::kCancel);
     bench.step(40);
     bench.check(!realigns.cycles.empty() && realigns.cycles.back() == realigns.rise,
                 "no realignment on the SYSREF edge");
   }
-  bench.check(realigns.cycles.size() == 3, "realignments");
+  bench.check(realigns.cycles.size() == 4, "realignments");
 }
 
 // SYSREF IN MODE 3 AND ONE-SHOT AFTER ARM HAS CLEARED

@@ -64,12 +64,14 @@ TB_TEST(reset_midtraffic) {
 
     bench.assert_reset();
     bench.step(random.range(1, 10));
-    // The first access after release completes on E_0
+    // The first access after release starts in reset and completes on E_1
     ApbRecord* first = bench.apb_queue({false, random.chance(0.5) ? reg::kId : reg::kCalCtrl, 0, 0});
     bench.release_reset();
     while (!first->done) bench.step();
-    bench.check(first->cycle == 0, "first access completed on input cycle " +
-                                       std::to_string(first->cycle) + ", not 0");
+    bench.check(first->cycle == 1 && first->result.wait_states == 1,
+                "first access completed on input cycle " + std::to_string(first->cycle) +
+                    " after " + std::to_string(first->result.wait_states) +
+                    " wait states, not on 1 after 1");
     const uint32_t expected = first->access.addr == reg::kId ? 0x42444C01u : reg::kCalCtrlReset;
     bench.check(first->result.rdata == expected, "register not at its reset value after reset");
     bench.check(bench.read(reg::kDirtyGain) == 0, "dirty bits survived reset");

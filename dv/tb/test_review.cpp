@@ -195,9 +195,9 @@ TB_TEST(review_cancel_restart) {
   recorder.disturb();
   rise = now.arm_cycle + 200;
   const ApbRecord counted =
-      access_at(bench, rise + 1, read_access(reg::kCounterBase + 4 * reg::kCntRealign));
+      access_at(bench, rise + 2, read_access(reg::kCounterBase + 4 * reg::kCntRealign));
   bench.check(counted.result.rdata == 1, "REALIGN counter " + std::to_string(counted.result.rdata) +
-                                             " on the cycle after the realignment");
+                                             " two cycles after the realignment");
   recorder.wait_beat(rise + 2);
   bench.check(recorder.realigns == std::vector<uint64_t>{rise}, "realignment not on the SYSREF edge");
   bench.check(read_counter(bench, reg::kCntCommitCancelled) == 2, "cancel counter after the realignment");
@@ -206,7 +206,7 @@ TB_TEST(review_cancel_restart) {
   expect_restart(bench, recorder, rise, rise + 1024, "realignment");
   const ApbRecord low = bench.apb(read_access(reg::kTbCountLo));
   const uint64_t index = (static_cast<uint64_t>(bench.read(reg::kTbCountHi)) << 32) | low.result.rdata;
-  const uint64_t expected_index = (reload & ~15ull) + 16 * (low.cycle - 1 - rise);
+  const uint64_t expected_index = (reload & ~15ull) + 16 * (low.cycle - 2 - rise);
   bench.check(index == expected_index, "TB_COUNT " + hex(index, 16) + ", expected " +
                                            hex(expected_index, 16));
 

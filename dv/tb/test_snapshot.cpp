@@ -105,8 +105,8 @@ void fired_on(Bench& bench, Capture& capture, uint64_t fire) {
   capture.done = completion(bench, capture.raw, fire);
 }
 
-// An access whose access phase is first seen at the edge of input cycle t0.
-// It needs an idle bus, so the setup phase goes out on t0 - 1.
+// An access whose access phase is first seen at the edge of input cycle t0,
+// so that it starts on t0 - 1. It needs an idle bus.
 ApbRecord access_at(Bench& bench, uint64_t t0, const bdl::ApbAccess& access) {
   bench.apb_wait();
   bench.check(bench.cycle() + 1 <= t0, "access wanted on cycle " + std::to_string(t0) +
@@ -252,13 +252,14 @@ TB_TEST(snap_immediate) {
     bench.check(bit(status, reg::kStApbErr) && !bit(status, reg::kStSnapReadErr),
                 name + ": STATUS " + hex(status) + " after refused writes");
 
-    // Completion on D. A refused read ends on its first access edge, so the
-    // next one can start two cycles later at the earliest.
-    const uint64_t busy_start = raw ? capture.done - 2 : capture.done - 1;
+    // Completion on D. A read that starts on D - 1 is refused and one that
+    // starts on D is served. A refused read ends on the edge after its start,
+    // so the next one can start two cycles later at the earliest.
+    const uint64_t busy_start = raw ? capture.done - 1 : capture.done;
     const ApbRecord last_busy = access_at(bench, busy_start, read_access(reg::snap_data(0, 0)));
-    expect_refused_read(bench, last_busy, busy_start, name + " before D");
+    expect_refused_read(bench, last_busy, busy_start, name + " started before D");
     const ApbRecord ready = access_at(bench, busy_start + 2, read_access(reg::snap_data(0, 0)));
-    expect_served_read(bench, ready, busy_start + 2, name + " from D");
+    expect_served_read(bench, ready, busy_start + 2, name + " started from D");
     expect_irq(bench, true, name + " after completion");
     status = status_and_clear(bench);
     bench.check(bit(status, reg::kStSnapDone), name + ": SNAP_DONE not set");
@@ -269,14 +270,15 @@ TB_TEST(snap_immediate) {
     bench.check(bench.read(reg::kSnapStatus) == reg::kSnapDone, name + ": DONE lost by reads");
   }
 
-  // The status bit is set on D - 1, so a STATUS read acting on D sees it
+  // The status bit is set on D - 1, so a STATUS read acting on D + 1 sees it
+  // and one acting on D does not
   clear_status(bench);
   Capture capture = arm(bench, true, reg::kSnapImmediate);
   fired_on(bench, capture, capture.arm);
-  const ApbRecord before = access_at(bench, capture.done - 1, read_access(reg::kStatus));
-  bench.check(!bit(before.result.rdata, reg::kStSnapDone), "SNAP_DONE seen on D - 1");
-  const ApbRecord after = access_at(bench, capture.done + 1, read_access(reg::kStatus));
-  bench.check(bit(after.result.rdata, reg::kStSnapDone), "SNAP_DONE not seen on D + 1");
+  const ApbRecord before = access_at(bench, capture.done, read_access(reg::kStatus));
+  bench.check(!bit(before.result.rdata, reg::kStSnapDone), "SNAP_DONE seen on D");
+  const ApbRecord after = access_at(bench, capture.done + 2, read_access(reg::kStatus));
+  bench.check(bit(after.result.rdata, reg::kStSnapDone), "SNAP_DONE not seen on D + 2");
   words += check_beats(bench, recorder, capture, some_beats(bench.random()));
   bench.figure("words", std::to_string(words));
 }
@@ -424,18 +426,20 @@ TB_TEST(snap_realign) {
     rise = round == 2 ? fire : capture.arm + random.range(20, 150);
     const std::string name = "realignment on cycle " + std::to_string(rise) + " round " + std::to_string(round);
 
-    // Busy through the realigning cycle, idle from the next. The status bits
-    // of the realignment are seen from the next cycle.
-    uint64_t start = rise + 1;
+    // Busy through the realigning cycle, idle from the next, so a read that
+    // starts on the realigning cycle is refused and one that starts on the
+    // next cycle is served. The status bits of the realignment are seen by a
+    // read acting two cycles after it.
+    uint64_t start = rise + 2;
     if (round == 0) {
-      const ApbRecord busy = access_at(bench, rise, read_access(reg::snap_data(5, 5)));
-      expect_refused_read(bench, busy, rise, name);
-      start = rise + 2;
-    } else if (round == 1) {
-      const ApbRecord seen = access_at(bench, rise + 1, read_access(reg::kStatus));
-      bench.check(bit(seen.result.rdata, reg::kStSnapCancelled) && bit(seen.result.rdata, reg::kStRealign),
-                  name + ": STATUS " + hex(seen.result.rdata) + " on the cycle after the realignment");
+      const ApbRecord busy = access_at(bench, rise + 1, read_access(reg::snap_data(5, 5)));
+      expect_refused_read(bench, busy, rise + 1, name);
       start = rise + 3;
+    } else if (round == 1) {
+      const ApbRecord seen = access_at(bench, rise + 2, read_access(reg::kStatus));
+      bench.check(bit(seen.result.rdata, reg::kStSnapCancelled) && bit(seen.result.rdata, reg::kStRealign),
+                  name + ": STATUS " + hex(seen.result.rdata) + " two cycles after the realignment");
+      start = rise + 4;
     }
     const ApbRecord idle = access_at(bench, start, read_access(reg::snap_data(5, 5)));
     expect_served_read(bench, idle, start, name);
@@ -600,11 +604,14 @@ TB_TEST(snap_reset) {
     ApbRecord* first = bench.apb_queue(read_access(first_addr));
     bench.release_reset();
     while (!first->done) bench.step();
+    // Started in reset, so the block sees the access start on E_0 and adds a
+    // wait state
     if (first_addr == reg::kSnapStatus) {
-      bench.check(first->cycle == 0, "first access completed on cycle " + std::to_string(first->cycle));
+      bench.check(first->cycle == 1 && first->result.wait_states == 1,
+                  "first access completed on cycle " + std::to_string(first->cycle));
       bench.check(first->result.rdata == 0, "SNAP_STATUS " + hex(first->result.rdata) + " after reset");
     } else {
-      bench.check(first->cycle == 2 && first->result.wait_states == 2 && !first->result.slverr,
+      bench.check(first->cycle == 3 && first->result.wait_states == 3 && !first->result.slverr,
                   "first SNAP_DATA read after reset completed on cycle " + std::to_string(first->cycle));
     }
     bench.check(bench.read64(reg::kSnapFirstLo) == 0, "SNAP_FIRST survived reset");

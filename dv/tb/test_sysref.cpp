@@ -50,7 +50,8 @@ TB_TEST(sysref_commit) {
     bench.check(!log.realigns.empty() && log.realigns.back() == sysref.rise,
                 "no realignment on the SYSREF edge");
     const uint64_t count = bench.read64(reg::kTbCountLo);
-    const uint64_t expected = (reload & ~15ull) + 16 * (bench.cycle() - 4 - sysref.rise);
+    // The LO read acts three cycles back and returns idx two cycles before that
+    const uint64_t expected = (reload & ~15ull) + 16 * (bench.cycle() - 5 - sysref.rise);
     bench.check(count == expected, "TB_COUNT " + hex(count, 16) + " after realignment, expected " +
                                        hex(expected, 16));
     bench.check((bench.read(reg::kCommitCtrl) & (reg::kArmed | reg::kFired)) == 0,
@@ -75,7 +76,7 @@ TB_TEST(sysref_commit) {
               "commit did not land on its beat after a realignment");
   bench.check(static_cast<int32_t>(bench.read(reg::active_ofs(3))) == 0x50, "offset not landed");
 
-  // Arming within three cycles of a realignment is refused
+  // Arming two to four cycles after a realignment is refused
   bench.write(reg::kSysrefCtrl, reg::kSysrefOneShot | reg::kSysrefArm);
   bench.write(reg::shadow_ofs(4), 0x30);
   const uint64_t acts = bench.cycle() + 4;
@@ -84,7 +85,8 @@ TB_TEST(sysref_commit) {
   bench.check(refused.cycle == acts, "arming timing");
   bench.check(refused.result.slverr, "arming two cycles after a realignment was taken");
   const ApbRecord taken = bench.apb({true, reg::kCommitCtrl, reg::kNow, 0xF});
-  bench.check(!taken.result.slverr, "arming six cycles after a realignment was refused");
+  bench.check(taken.cycle == acts + 5, "second arming timing");
+  bench.check(!taken.result.slverr, "arming seven cycles after a realignment was refused");
   bench.step(2000);
   bench.figure("realigns", std::to_string(log.realigns.size()));
 }

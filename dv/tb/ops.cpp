@@ -39,7 +39,9 @@ int64_t counter_delta(Bench& bench) {
   const ApbRecord low = bench.apb(access);
   const uint64_t high = bench.read(reg::kTbCountHi);
   const uint64_t index = (high << 32) | low.result.rdata;
-  // TB_COUNT read on input cycle t returns idx(t - 2)
+  // TB_COUNT read on input cycle t returns idx(t - 2), and the reset value
+  // on cycle 1, before any realignment can have happened
+  if (low.cycle < 2) return 0;
   return static_cast<int64_t>(index / 16) - static_cast<int64_t>(low.cycle - 2);
 }
 

@@ -413,13 +413,14 @@ TB_TEST(cover_commit_around_fire) {
     const std::string what = "ARM " + std::to_string(distance) + " cycles after a realignment";
     bench.check(early.result.slverr == (distance > 1), what + ": PSLVERR " +
                                                            std::to_string(early.result.slverr));
+
+    // Refused if the early arming had left a commit armed
+    const ApbRecord taken = commit_write_at(bench, acts + 5, reg::kArm);
+    bench.check(!taken.result.slverr, what + ": ARM after the realignment window refused");
     const uint32_t status = read_status(bench);
     bench.check(bit(status, reg::kStCommitRefused) == (distance > 1) &&
                     bit(status, reg::kStCommitCancelled) == (distance == 1),
                 what + ": STATUS " + hex(status));
-    bench.check((bench.read(reg::kCommitCtrl) & reg::kArmed) == 0, what + ": armed");
-    const ApbRecord taken = commit_write_at(bench, acts + 5, reg::kArm);
-    bench.check(!taken.result.slverr, "ARM after the realignment window refused");
     bench.write(reg::kCommitCtrl, reg::kCancel);
     bench.step(40);
     bench.check(!realigns.cycles.empty() && realigns.cycles.back() == realigns.rise,

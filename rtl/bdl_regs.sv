@@ -102,6 +102,11 @@ module bdl_regs
   localparam int MARKER_SHIFT_MIN = LANE_W;
   localparam int SYSREF_ARM_BIT = 4;
   localparam int TRIM_Q_FIELD_W = 16;  // ACT_TRIM holds q in [15:0] and c in [31:16]
+  localparam int LANE_BITS = INDEX_W - CYCLE_W;
+  localparam int MIN_LEAD_W = $clog2(COMMIT_MIN_LEAD);
+  localparam int NOW_FROM_BASE = COMMIT_WAIT + 1;  // now - cyc(t-4)
+  localparam int CONTROL_WORDS = 64;
+  localparam int SHADOW_WORDS = 4 * LANES;
 
   localparam logic [WAIT_W-1:0] WAIT_SLOW = WAIT_W'(1);
   localparam logic [WAIT_W-1:0] WAIT_COMMIT = WAIT_W'(COMMIT_WAIT);
@@ -125,57 +130,99 @@ module bdl_regs
   localparam logic [3:0] STAT_WORD_OVR = 4'(2 * int'(STAT_OVR));
   localparam logic [3:0] STAT_WORD_SAT = 4'(2 * int'(STAT_OVR) + 1);
 
+  // Words of the control block, one bit each
+  localparam logic [CONTROL_WORDS-1:0] ONE_WORD = CONTROL_WORDS'(1);
+  localparam logic [CONTROL_WORDS-1:0] CFG_WORDS =
+      ((ONE_WORD << CFG_REGS) - ONE_WORD) << REG_CAL_CTRL[7:2];
+  localparam logic [CONTROL_WORDS-1:0] COUNTER_WORDS =
+      ((ONE_WORD << COUNTERS) - ONE_WORD) << REG_CNT_BASE[7:2];
+  localparam logic [CONTROL_WORDS-1:0] CONTROL_WRITABLE =
+      (ONE_WORD << REG_CTRL[7:2]) | (ONE_WORD << REG_STATUS[7:2]) |
+      (ONE_WORD << REG_IRQ_EN[7:2]) | (ONE_WORD << REG_L_APPLY[7:2]) |
+      (ONE_WORD << REG_SYSREF_CTRL[7:2]) | (ONE_WORD << REG_SYSREF_PERIOD[7:2]) |
+      (ONE_WORD << REG_RELOAD_LO[7:2]) | (ONE_WORD << REG_RELOAD_HI[7:2]) |
+      (ONE_WORD << REG_MARKER_SHIFT[7:2]) | (ONE_WORD << REG_COMMIT_N_LO[7:2]) |
+      (ONE_WORD << REG_COMMIT_N_HI[7:2]) | (ONE_WORD << REG_COMMIT_CTRL[7:2]) | CFG_WORDS |
+      (ONE_WORD << REG_SNAP_CTRL[7:2]) | (ONE_WORD << REG_SNAP_N_LO[7:2]) |
+      (ONE_WORD << REG_SNAP_N_HI[7:2]);
+  localparam logic [CONTROL_WORDS-1:0] CONTROL_MAPPED = CONTROL_WRITABLE |
+      (ONE_WORD << REG_ID[7:2]) | (ONE_WORD << REG_VARIANT[7:2]) |
+      (ONE_WORD << REG_WINDOW_COUNT[7:2]) | (ONE_WORD << REG_TB_COUNT_LO[7:2]) |
+      (ONE_WORD << REG_TB_COUNT_HI[7:2]) | (ONE_WORD << REG_SYSREF_CAPT_LO[7:2]) |
+      (ONE_WORD << REG_SYSREF_CAPT_HI[7:2]) | (ONE_WORD << REG_DIRTY_OFS[7:2]) |
+      (ONE_WORD << REG_DIRTY_GAIN[7:2]) | (ONE_WORD << REG_DIRTY_SKEW[7:2]) |
+      (ONE_WORD << REG_DIRTY_DTC[7:2]) | (ONE_WORD << REG_DIRTY_CFG[7:2]) | COUNTER_WORDS |
+      (ONE_WORD << REG_SNAP_STATUS[7:2]) | (ONE_WORD << REG_SNAP_FIRST_LO[7:2]) |
+      (ONE_WORD << REG_SNAP_FIRST_HI[7:2]);
+
   typedef logic [WORD_W-1:0] word_t;
+
+  // Causes of PSLVERR, one per status bit they set
+  typedef struct packed {
+    logic apb;
+    logic commit;
+    logic restart;
+    logic snap_read;
+  } access_error_t;
 
   function automatic word_t merge(word_t old_value, word_t data, word_t mask);
     return (old_value & ~mask) | (data & mask);
   endfunction
 
   // UNUSED INPUTS
-  // PPROT is ignored, and the byte offset is not decoded.
+  // PPROT is ignored, and the byte offset is not decoded. The refusal of the
+  // timebase comes a cycle too late for PSLVERR and is read only by the
+  // register checker.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [2:0] unused_prot;
   logic [1:0] unused_byte;
-  assign unused_prot = pprot;
-  assign unused_byte = paddr[1:0];
+  logic unused_refuse;
+  assign unused_prot   = pprot;
+  assign unused_byte   = paddr[1:0];
+  assign unused_refuse = tb_regs_commit_refuse;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // ACCESS PHASE
-  // PREADY and every access strobe are gated by the reset itself rather
-  // than by a flop, so that an access can complete at the first edge after
-  // the release.
-  logic access_phase;
-  logic access_first;
-  logic access_done;
+  // ACCESS SEQUENCE
+  // An access starts on the first edge that sees PSEL, which is its setup
+  // phase unless the master began it during reset, and its response is
+  // registered access_waits edges later. Read ports are started on the start
+  // edge.
+  logic access_open;  // started and not complete
+  logic access_start;
+  logic access_respond;
+  logic access_complete;
   logic read_done;
   logic write_ok;
-  logic access_error;
-  logic [WAIT_W-1:0] wait_count;
+  logic [WAIT_W-1:0] wait_left;
   logic [WAIT_W-1:0] access_waits;
 
-  assign access_phase = rst_n && psel && penable;
-  assign access_first = access_phase && wait_count == '0;
-  assign access_done = access_phase && wait_count == access_waits;
-  assign read_done = access_done && !pwrite;
-  assign write_ok = access_done && pwrite && !access_error;
+  assign access_start = psel && !access_open;
+  assign access_respond = access_start ? access_waits == '0 :
+      access_open && !pready && wait_left == WAIT_W'(1);
+  assign access_complete = psel && penable && pready;
+  assign read_done = access_complete && !pwrite;
+  assign write_ok = access_complete && pwrite && !pslverr;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wait_count <= '0;
-    end else if (access_phase) begin
-      wait_count <= access_done ? '0 : wait_count + WAIT_W'(1);
+      access_open <= 1'b0;
+      wait_left   <= '0;
+    end else begin
+      if (access_start) begin
+        access_open <= 1'b1;
+        wait_left   <= access_waits;
+      end else if (access_complete) begin
+        access_open <= 1'b0;
+      end else if (access_open && !pready) begin
+        wait_left <= wait_left - WAIT_W'(1);
+      end
     end
   end
 
-  assign pready  = access_done;
-  assign pslverr = access_done && access_error;
-
   // SNAPSHOT DECODE
-  logic snap_control_hit;
-  logic snap_first_low_hit;
-  logic snap_control_read_only;
   logic snap_control_refused;
   word_t snap_control_rdata;
+  word_t snap_status_rdata;
   logic snap_data_hit;
   logic snap_data_refused;
   logic snap_data_wait;
@@ -194,9 +241,10 @@ module bdl_regs
   logic [3:0] stats_word;
   logic stats_mapped;
   logic stats_low;
-  logic [3:0] block_index;  // configuration and counter blocks
+  logic [3:0] block_index;  // configuration block
   logic cfg_hit;
-  logic counter_hit;
+  logic [CONTROL_WORDS-1:0] control_select;
+  logic [SHADOW_WORDS-1:0] shadow_select;
   logic control_mapped;
   logic control_read_only;
   logic addr_mapped;
@@ -217,13 +265,18 @@ module bdl_regs
 
   assign block_index = paddr[5:2];
   assign cfg_hit = in_control && paddr[7:6] == REG_CAL_CTRL[7:6] && 32'(block_index) < CFG_REGS;
-  assign counter_hit = in_control && paddr[7:6] == REG_CNT_BASE[7:6] && 32'(block_index) < COUNTERS;
 
-  assign addr_mapped = (in_control && control_mapped) || in_shadow || in_active || stats_mapped ||
-      snap_data_hit;
+  assign control_select = in_control ? ONE_WORD << paddr[7:2] : '0;
+  assign shadow_select = in_shadow ? SHADOW_WORDS'(1) << paddr[7:2] : '0;
+  assign control_mapped = |(control_select & CONTROL_MAPPED);
+  assign control_read_only = !(|(control_select & CONTROL_WRITABLE));
+
+  assign addr_mapped = control_mapped || in_shadow || in_active || stats_mapped || snap_data_hit;
   assign addr_read_only = in_control ? control_read_only : (in_active || in_stats || snap_data_hit);
 
   // ERRORS AND REFUSALS
+  // Every refusal is decided on the response edge, from the state after
+  // cycle t-2 of an access that acts on t.
   logic commit_busy;
   logic win_log2_bad;
   logic marker_bad;
@@ -234,7 +287,10 @@ module bdl_regs
   logic commit_write;
   bdl_commit_op_t commit_op;
   logic commit_op_multiple;
+  logic commit_realigned;
+  logic commit_lead_short;
   logic commit_refused;
+  access_error_t access_error;
 
   assign commit_busy = tb_regs_commit_armed || tb_regs_commit_fired;
 
@@ -249,24 +305,76 @@ module bdl_regs
   assign restart_request = pwrite && word_addr == REG_CTRL && pstrb[0] && pwdata[CTRL_CAL_RESTART];
   assign restart_refused = restart_request && commit_busy;
 
-  // A write of COMMIT_CTRL with no op bit does nothing, so a refusal from
-  // the timebase is ignored for it.
-  assign commit_write = access_phase && pwrite && word_addr == REG_COMMIT_CTRL;
+  // A write of COMMIT_CTRL with no op bit does nothing and is never refused
+  assign commit_write = pwrite && word_addr == REG_COMMIT_CTRL;
   assign commit_op = (commit_write && pstrb[0]) ? bdl_commit_op_t'(pwdata[2:0]) : '0;
   assign commit_op_multiple = (commit_op.arm && commit_op.now) ||
       (commit_op.arm && commit_op.cancel) || (commit_op.now && commit_op.cancel);
-  assign commit_refused = commit_op != '0 && (tb_regs_commit_refuse || commit_op_multiple);
+  assign commit_refused = commit_op != '0 && (commit_op_multiple ||
+      ((commit_op.arm || commit_op.now) && (commit_busy || commit_realigned)) ||
+      (commit_op.arm && commit_lead_short));
 
-  assign access_error = apb_error || restart_refused || commit_refused || snap_data_refused;
+  assign access_error.apb = apb_error;
+  assign access_error.commit = commit_refused;
+  assign access_error.restart = restart_refused;
+  assign access_error.snap_read = snap_data_refused;
 
   // WAIT STATES
   assign access_waits = commit_write ? WAIT_COMMIT :
       (!pwrite && (in_active || in_stats)) ? WAIT_SLOW : snap_data_wait ? WAIT_SNAP : '0;
 
-  // COMMIT HANDSHAKE
-  assign regs_tb_commit_start = access_first && commit_write;
+  // COMMIT CHECK
+  // The timebase has its refusal only on the completing cycle, one cycle
+  // after PSLVERR is registered. The lead F - now is therefore formed here as
+  // well, from the count seen on the start pulse (cycle t-4), and the
+  // realignments of cycles t-4 to t-2 refuse the access.
+  logic commit_check;
+  logic realign_d1;
+  logic realign_d2;
+  logic [CYCLE_W-1:0] commit_base;  // cyc(t-4)
+  logic [CYCLE_W-1:0] commit_lead;
+  logic commit_arming;
+  logic commit_arm_cancelled;  // armed on a cycle after a realignment
+
+  assign regs_tb_commit_start = access_open && !pready && wait_left == WAIT_COMMIT && commit_write;
   assign regs_tb_commit_op = commit_op;
-  assign regs_tb_commit_go = access_done && commit_op != '0 && !commit_refused;
+  assign commit_lead = regs_tb_commit_n[INDEX_W-1:LANE_BITS] - commit_base -
+      CYCLE_W'(regs_l_apply) - CYCLE_W'(COMMIT_PREP + NOW_FROM_BASE);
+  assign commit_realigned = tb_regs_evt_realign || realign_d1 || realign_d2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_check <= 1'b0;
+      realign_d1 <= 1'b0;
+      realign_d2 <= 1'b0;
+      commit_base <= '0;
+      commit_lead_short <= 1'b0;
+    end else begin
+      commit_check <= regs_tb_commit_start;
+      realign_d1   <= tb_regs_evt_realign;
+      realign_d2   <= realign_d1;
+      if (regs_tb_commit_start) commit_base <= tb_regs_count[INDEX_W-1:LANE_BITS];
+      if (commit_check) begin
+        commit_lead_short <= commit_lead[CYCLE_W-1] || commit_lead[CYCLE_W-1:MIN_LEAD_W] == '0;
+      end
+    end
+  end
+
+  // COMMIT HANDSHAKE
+  // A realignment on the cycle before the arming cycle cancels the commit
+  // instead of arming it, so the timebase never arms against a counter that
+  // has just jumped.
+  assign commit_arming = access_complete && !pslverr && (commit_op.arm || commit_op.now);
+  assign regs_tb_commit_go = access_complete && !pslverr && commit_op != '0 &&
+      !(commit_arming && tb_regs_evt_realign);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_arm_cancelled <= 1'b0;
+    end else begin
+      commit_arm_cancelled <= commit_arming && tb_regs_evt_realign;
+    end
+  end
 
   assign regs_loop_restart_next = write_ok && restart_request;
 
@@ -282,23 +390,19 @@ module bdl_regs
   bdl_regs_snap u_snap (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .access_first        (access_first),
+      .access_start        (access_start),
       .write_ok            (write_ok),
       .bus_write           (pwrite),
       .word_addr           (word_addr),
       .write_data          (pwdata),
       .write_mask          (write_mask),
-      .high_word           (high_word),
       .snap_regs_busy      (snap_regs_busy),
       .snap_regs_armed     (snap_regs_armed),
       .snap_regs_capturing (snap_regs_capturing),
       .snap_regs_done      (snap_regs_done),
-      .first_low           (snap_regs_first[WORD_W-1:0]),
-      .control_hit         (snap_control_hit),
-      .first_low_hit       (snap_first_low_hit),
-      .control_read_only   (snap_control_read_only),
       .control_refused     (snap_control_refused),
       .control_rdata       (snap_control_rdata),
+      .status_rdata        (snap_status_rdata),
       .data_hit            (snap_data_hit),
       .data_refused        (snap_data_refused),
       .data_wait           (snap_data_wait),
@@ -365,7 +469,7 @@ module bdl_regs
   // COMMIT INDEX
   logic commit_now_load;
 
-  assign commit_now_load = regs_tb_commit_go && commit_op.now;
+  assign commit_now_load = access_complete && !pslverr && commit_op.now;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -462,6 +566,8 @@ module bdl_regs
   logic [COUNTERS-1:0][COUNT_W-1:0] event_count;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [WINDOW_COUNT_W-1:0] window_count;
+  access_error_t response_error;
+  logic commit_cancelled_event;
   logic apb_error_event;
   logic commit_refused_event;
   logic restart_refused_event;
@@ -469,10 +575,11 @@ module bdl_regs
   logic status_write;
   logic irq_enable_write;
 
-  assign apb_error_event = access_done && apb_error;
-  assign commit_refused_event = access_done && commit_refused;
-  assign restart_refused_event = access_done && restart_refused;
-  assign snap_read_error_event = access_done && snap_data_refused;
+  assign commit_cancelled_event = tb_regs_evt_cancelled || commit_arm_cancelled;
+  assign apb_error_event = access_complete && response_error.apb;
+  assign commit_refused_event = access_complete && response_error.commit;
+  assign restart_refused_event = access_complete && response_error.restart;
+  assign snap_read_error_event = access_complete && response_error.snap_read;
   assign status_write = write_ok && word_addr == REG_STATUS;
   assign irq_enable_write = write_ok && word_addr == REG_IRQ_EN;
 
@@ -490,7 +597,7 @@ module bdl_regs
       .trim_regs_int_limit     (trim_regs_int_limit),
       .trim_regs_trim_limit    (trim_regs_trim_limit),
       .tb_regs_evt_landed      (tb_regs_evt_landed),
-      .tb_regs_evt_cancelled   (tb_regs_evt_cancelled),
+      .tb_regs_evt_cancelled   (commit_cancelled_event),
       .tb_regs_evt_realign     (tb_regs_evt_realign),
       .apb_error_event         (apb_error_event),
       .commit_refused_event    (commit_refused_event),
@@ -512,131 +619,122 @@ module bdl_regs
   );
 
   // CONTROL BLOCK READ
+  // Each word is selected one-hot and merged by an AND-OR tree, which keeps
+  // the path from PADDR in the setup phase to PRDATA short.
+  word_t control_word  [CONTROL_WORDS];
   word_t control_rdata;
 
   always_comb begin
-    control_mapped = 1'b1;
-    control_read_only = 1'b1;
+    control_word = '{default: '0};
+    control_word[REG_ID[7:2]] = BDL_ID;
+    control_word[REG_VARIANT[7:2]] = word_t'(TRIM_ONLY);
+    control_word[REG_STATUS[7:2]] = word_t'(status_read);
+    control_word[REG_IRQ_EN[7:2]] = word_t'(irq_enable);
+    control_word[REG_WINDOW_COUNT[7:2]] = word_t'(window_count);
+    control_word[REG_L_APPLY[7:2]] = word_t'(regs_l_apply);
+    control_word[REG_TB_COUNT_LO[7:2]] = tb_regs_count[WORD_W-1:0];
+    control_word[REG_TB_COUNT_HI[7:2]] = high_word;
+    control_word[REG_SYSREF_CTRL[7:2]][1:0] = regs_tb_sysref_mode;
+    control_word[REG_SYSREF_CTRL[7:2]][SYSREF_ARM_BIT] = regs_tb_sysref_arm;
+    control_word[REG_SYSREF_PERIOD[7:2]] = word_t'(regs_tb_sysref_period);
+    control_word[REG_RELOAD_LO[7:2]] = regs_tb_reload[WORD_W-1:0];
+    control_word[REG_RELOAD_HI[7:2]] = regs_tb_reload[INDEX_W-1:WORD_W];
+    control_word[REG_SYSREF_CAPT_LO[7:2]] = tb_regs_capture[WORD_W-1:0];
+    control_word[REG_SYSREF_CAPT_HI[7:2]] = high_word;
+    control_word[REG_MARKER_SHIFT[7:2]] = word_t'(regs_tb_marker_shift);
+    control_word[REG_COMMIT_N_LO[7:2]] = regs_tb_commit_n[WORD_W-1:0];
+    control_word[REG_COMMIT_N_HI[7:2]] = regs_tb_commit_n[INDEX_W-1:WORD_W];
+    control_word[REG_COMMIT_CTRL[7:2]][2:0] = {
+      tb_regs_sched_stopped, tb_regs_commit_fired, tb_regs_commit_armed
+    };
+    control_word[REG_DIRTY_OFS[7:2]] = word_t'(regs_dirty_ofs);
+    control_word[REG_DIRTY_GAIN[7:2]] = word_t'(regs_dirty_gain);
+    control_word[REG_DIRTY_SKEW[7:2]] = word_t'(regs_dirty_skew);
+    control_word[REG_DIRTY_DTC[7:2]] = word_t'(regs_dirty_dtc);
+    control_word[REG_DIRTY_CFG[7:2]] = word_t'(regs_dirty_cfg);
+    for (int i = 0; i < CFG_REGS; i++) begin
+      control_word[int'(REG_CAL_CTRL[7:2])+i] = cfg_shadow_word[i];
+    end
+    for (int i = 0; i < COUNTERS; i++) begin
+      control_word[int'(REG_CNT_BASE[7:2])+i] = word_t'(count_read[i]);
+    end
+    control_word[REG_SNAP_CTRL[7:2]] = snap_control_rdata;
+    control_word[REG_SNAP_STATUS[7:2]] = snap_status_rdata;
+    control_word[REG_SNAP_N_LO[7:2]] = regs_snap_n[WORD_W-1:0];
+    control_word[REG_SNAP_N_HI[7:2]] = regs_snap_n[INDEX_W-1:WORD_W];
+    control_word[REG_SNAP_FIRST_LO[7:2]] = snap_regs_first[WORD_W-1:0];
+    control_word[REG_SNAP_FIRST_HI[7:2]] = high_word;
+  end
+
+  always_comb begin
     control_rdata = '0;
-    if (cfg_hit) begin
-      control_read_only = 1'b0;
-      control_rdata = cfg_shadow_word[block_index];
-    end else if (counter_hit) begin
-      control_rdata = word_t'(count_read[block_index]);
-    end else if (snap_control_hit) begin
-      control_read_only = snap_control_read_only;
-      control_rdata = snap_control_rdata;
-    end else begin
-      case (word_addr)
-        REG_ID: control_rdata = BDL_ID;
-        REG_VARIANT: control_rdata = word_t'(TRIM_ONLY);
-        REG_CTRL: control_read_only = 1'b0;
-        REG_STATUS: begin
-          control_read_only = 1'b0;
-          control_rdata = word_t'(status_read);
-        end
-        REG_IRQ_EN: begin
-          control_read_only = 1'b0;
-          control_rdata = word_t'(irq_enable);
-        end
-        REG_WINDOW_COUNT: control_rdata = word_t'(window_count);
-        REG_L_APPLY: begin
-          control_read_only = 1'b0;
-          control_rdata = word_t'(regs_l_apply);
-        end
-        REG_TB_COUNT_LO: control_rdata = tb_regs_count[WORD_W-1:0];
-        REG_TB_COUNT_HI: control_rdata = high_word;
-        REG_SYSREF_CTRL: begin
-          control_read_only = 1'b0;
-          control_rdata[1:0] = regs_tb_sysref_mode;
-          control_rdata[SYSREF_ARM_BIT] = regs_tb_sysref_arm;
-        end
-        REG_SYSREF_PERIOD: begin
-          control_read_only = 1'b0;
-          control_rdata = word_t'(regs_tb_sysref_period);
-        end
-        REG_RELOAD_LO: begin
-          control_read_only = 1'b0;
-          control_rdata = regs_tb_reload[WORD_W-1:0];
-        end
-        REG_RELOAD_HI: begin
-          control_read_only = 1'b0;
-          control_rdata = regs_tb_reload[INDEX_W-1:WORD_W];
-        end
-        REG_SYSREF_CAPT_LO: control_rdata = tb_regs_capture[WORD_W-1:0];
-        REG_SYSREF_CAPT_HI: control_rdata = high_word;
-        REG_MARKER_SHIFT: begin
-          control_read_only = 1'b0;
-          control_rdata = word_t'(regs_tb_marker_shift);
-        end
-        REG_COMMIT_N_LO: begin
-          control_read_only = 1'b0;
-          control_rdata = regs_tb_commit_n[WORD_W-1:0];
-        end
-        REG_COMMIT_N_HI: begin
-          control_read_only = 1'b0;
-          control_rdata = regs_tb_commit_n[INDEX_W-1:WORD_W];
-        end
-        REG_COMMIT_CTRL: begin
-          control_read_only  = 1'b0;
-          control_rdata[2:0] = {tb_regs_sched_stopped, tb_regs_commit_fired, tb_regs_commit_armed};
-        end
-        REG_DIRTY_OFS: control_rdata = word_t'(regs_dirty_ofs);
-        REG_DIRTY_GAIN: control_rdata = word_t'(regs_dirty_gain);
-        REG_DIRTY_SKEW: control_rdata = word_t'(regs_dirty_skew);
-        REG_DIRTY_DTC: control_rdata = word_t'(regs_dirty_dtc);
-        REG_DIRTY_CFG: control_rdata = word_t'(regs_dirty_cfg);
-        default: control_mapped = 1'b0;
-      endcase
+    for (int i = 0; i < CONTROL_WORDS; i++) begin
+      control_rdata = control_rdata | (control_word[i] & {WORD_W{control_select[i]}});
     end
   end
 
   // SHADOW BLOCK READ
+  word_t shadow_word  [SHADOW_WORDS];
   word_t shadow_rdata;
 
   always_comb begin
-    case (lane_kind)
-      KIND_OFS:  shadow_rdata = word_t'($signed(regs_shadow_ofs[lane]));
-      KIND_GAIN: shadow_rdata = word_t'($signed(regs_shadow_gain[lane]));
-      KIND_SKEW: shadow_rdata = word_t'($signed(regs_shadow_skew[lane]));
-      default:   shadow_rdata = word_t'($signed(regs_shadow_dtc[lane]));
-    endcase
+    for (int k = 0; k < LANES; k++) begin
+      shadow_word[4*k+int'(KIND_OFS)]  = word_t'($signed(regs_shadow_ofs[k]));
+      shadow_word[4*k+int'(KIND_GAIN)] = word_t'($signed(regs_shadow_gain[k]));
+      shadow_word[4*k+int'(KIND_SKEW)] = word_t'($signed(regs_shadow_skew[k]));
+      shadow_word[4*k+int'(KIND_DTC)]  = word_t'($signed(regs_shadow_dtc[k]));
+    end
+  end
+
+  always_comb begin
+    shadow_rdata = '0;
+    for (int i = 0; i < SHADOW_WORDS; i++) begin
+      shadow_rdata = shadow_rdata | (shadow_word[i] & {WORD_W{shadow_select[i]}});
+    end
   end
 
   // ACTIVE BLOCK READ
-  // The value is formed in the wait state and held for the completing cycle.
+  // The lane and word come from the address held since the start edge, so the
+  // multiply for ACT_SKEW starts at a flop and has the whole wait state.
+  logic [LANE_W-1:0] held_lane;
+  logic [1:0] held_kind;
   logic signed [DTC_W-1:0] active_q;
   logic signed [SKEW_W-1:0] active_c;
   logic signed [TOTAL_W-1:0] active_total;
-  word_t active_value;
   word_t active_rdata;
 
-  assign active_q = trim_regs_q[lane];
-  assign active_c = trim_regs_c[lane];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_lane <= '0;
+      held_kind <= '0;
+    end else if (access_start) begin
+      held_lane <= lane;
+      held_kind <= lane_kind;
+    end
+  end
+
+  assign active_q = trim_regs_q[held_lane];
+  assign active_c = trim_regs_c[held_lane];
   assign active_total = TOTAL_W'(active_q) * TOTAL_W'($signed(
       {1'b0, trim_regs_q_step}
   )) + TOTAL_W'(active_c);
 
   always_comb begin
-    case (lane_kind)
-      KIND_OFS:  active_value = word_t'($signed(front_regs_ofs_active[lane]));
-      KIND_GAIN: active_value = word_t'($signed(front_regs_gain_active[lane]));
-      KIND_SKEW: active_value = word_t'(active_total);
-      default:   active_value = {active_c, TRIM_Q_FIELD_W'(active_q)};
+    case (held_kind)
+      KIND_OFS:  active_rdata = word_t'($signed(front_regs_ofs_active[held_lane]));
+      KIND_GAIN: active_rdata = word_t'($signed(front_regs_gain_active[held_lane]));
+      KIND_SKEW: active_rdata = word_t'(active_total);
+      default:   active_rdata = {active_c, TRIM_Q_FIELD_W'(active_q)};
     endcase
   end
 
-  always_ff @(posedge clk) begin
-    if (access_first && !pwrite && in_active) active_rdata <= active_value;
-  end
-
   // STATISTICS READ
-  // The read port is started in the wait state, and its data arrive for the
-  // completing cycle.
+  // The read port is started on the start edge, and its data arrive for the
+  // response edge.
   logic [INDEX_W-1:0] stats_wide;
   word_t stats_rdata;
 
-  assign regs_stats_rd_en   = access_first && !pwrite && stats_mapped;
+  assign regs_stats_rd_en   = access_start && !pwrite && stats_mapped;
   assign regs_stats_rd_lane = stats_lane;
 
   always_comb begin
@@ -664,18 +762,21 @@ module bdl_regs
   end
 
   // HIGH WORD LATCH
-  logic  high_load;
+  // The high half is taken on the response edge with the low half, and the
+  // latch loads it as the LO read completes.
+  logic  high_low_hit;
   word_t high_value;
+  word_t high_pending;
 
-  assign high_load = read_done && (word_addr == REG_TB_COUNT_LO ||
-      word_addr == REG_SYSREF_CAPT_LO || snap_first_low_hit || stats_low);
+  assign high_low_hit = word_addr == REG_TB_COUNT_LO || word_addr == REG_SYSREF_CAPT_LO ||
+      word_addr == REG_SNAP_FIRST_LO || stats_low;
 
   always_comb begin
     if (word_addr == REG_TB_COUNT_LO) begin
       high_value = tb_regs_count[INDEX_W-1:WORD_W];
     end else if (word_addr == REG_SYSREF_CAPT_LO) begin
       high_value = tb_regs_capture[INDEX_W-1:WORD_W];
-    end else if (snap_first_low_hit) begin
+    end else if (word_addr == REG_SNAP_FIRST_LO) begin
       high_value = snap_regs_first[INDEX_W-1:WORD_W];
     end else begin
       high_value = stats_wide[INDEX_W-1:WORD_W];
@@ -684,29 +785,53 @@ module bdl_regs
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      high_pending <= '0;
+    end else if (access_respond && !pwrite && high_low_hit) begin
+      high_pending <= high_value;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       high_word <= '0;
-    end else if (high_load) begin
-      high_word <= high_value;
+    end else if (read_done && high_low_hit) begin
+      high_word <= high_pending;
     end
   end
 
   // READ DATA
   word_t read_value;
+  word_t read_data;
 
   always_comb begin
-    if (snap_data_hit) begin
-      read_value = snap_data_refused ? '0 : snap_regs_read_data;
-    end else if (in_active) begin
-      read_value = active_rdata;
-    end else if (in_stats) begin
-      read_value = stats_rdata;
-    end else if (in_shadow) begin
-      read_value = shadow_rdata;
-    end else begin
-      read_value = control_rdata;
-    end
+    read_value = control_rdata | shadow_rdata;
+    if (in_active) read_value = read_value | active_rdata;
+    if (in_stats) read_value = read_value | stats_rdata;
+    if (snap_data_hit) read_value = read_value | snap_regs_read_data;
   end
 
-  assign prdata = (read_done && addr_mapped) ? read_value : '0;
+  assign read_data = (!pwrite && addr_mapped && !snap_data_refused) ? read_value : '0;
+
+  // RESPONSE
+  // PREADY, PSLVERR and PRDATA are loaded on the response edge and cleared as
+  // the access completes.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pready <= 1'b0;
+      pslverr <= 1'b0;
+      prdata <= '0;
+      response_error <= '0;
+    end else if (access_respond) begin
+      pready <= 1'b1;
+      pslverr <= access_error != '0;
+      prdata <= read_data;
+      response_error <= access_error;
+    end else if (access_complete) begin
+      pready <= 1'b0;
+      pslverr <= 1'b0;
+      prdata <= '0;
+      response_error <= '0;
+    end
+  end
 
 endmodule

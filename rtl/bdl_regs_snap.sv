@@ -7,28 +7,24 @@ module bdl_regs_snap
     input logic clk,
     input logic rst_n,
 
-    input logic                  access_first,
+    input logic                  access_start,
     input logic                  write_ok,
     input logic                  bus_write,
     input logic [APB_ADDR_W-1:0] word_addr,
     input logic [APB_DATA_W-1:0] write_data,
     input logic [APB_DATA_W-1:0] write_mask,
-    input logic [APB_DATA_W-1:0] high_word,
 
-    input logic                  snap_regs_busy,
-    input logic                  snap_regs_armed,
-    input logic                  snap_regs_capturing,
-    input logic                  snap_regs_done,
-    input logic [APB_DATA_W-1:0] first_low,
+    input logic snap_regs_busy,
+    input logic snap_regs_armed,
+    input logic snap_regs_capturing,
+    input logic snap_regs_done,
 
-    output logic                  control_hit,        // one of the snapshot control words
-    output logic                  first_low_hit,
-    output logic                  control_read_only,
-    output logic                  control_refused,    // SNAP_CTRL write refused
-    output logic [APB_DATA_W-1:0] control_rdata,
+    output logic                  control_refused,  // SNAP_CTRL write refused
+    output logic [APB_DATA_W-1:0] control_rdata,    // SNAP_CTRL
+    output logic [APB_DATA_W-1:0] status_rdata,     // SNAP_STATUS
     output logic                  data_hit,
-    output logic                  data_refused,       // buffer read while busy
-    output logic                  data_wait,          // buffer read with wait states
+    output logic                  data_refused,     // buffer read while busy
+    output logic                  data_wait,        // buffer read with wait states
 
     output logic                             regs_snap_arm,
     output logic                             regs_snap_cancel,
@@ -47,11 +43,8 @@ module bdl_regs_snap
   localparam logic [TRIGGER_W-1:0] TRIGGER_NONE = 2'd3;
 
   localparam logic [APB_ADDR_W-1:0] ADDR_CTRL = REG_SNAP_CTRL;
-  localparam logic [APB_ADDR_W-1:0] ADDR_STATUS = REG_SNAP_STATUS;
   localparam logic [APB_ADDR_W-1:0] ADDR_N_LO = REG_SNAP_N_LO;
   localparam logic [APB_ADDR_W-1:0] ADDR_N_HI = REG_SNAP_N_HI;
-  localparam logic [APB_ADDR_W-1:0] ADDR_FIRST_LO = REG_SNAP_FIRST_LO;
-  localparam logic [APB_ADDR_W-1:0] ADDR_FIRST_HI = REG_SNAP_FIRST_HI;
 
   typedef logic [WORD_W-1:0] word_t;
 
@@ -112,44 +105,26 @@ module bdl_regs_snap
 
   // CONTROL READ
   always_comb begin
-    control_hit = 1'b1;
-    control_read_only = 1'b1;
     control_rdata = '0;
-    case (word_addr)
-      ADDR_CTRL: begin
-        control_read_only = 1'b0;
-        control_rdata[SNAP_CTRL_SOURCE] = source_field;
-        control_rdata[SNAP_CTRL_TRIG_LSB+:TRIGGER_W] = trigger_field;
-      end
-      ADDR_STATUS: begin
-        control_rdata[SNAP_ST_ARMED] = snap_regs_armed;
-        control_rdata[SNAP_ST_CAPTURING] = snap_regs_capturing;
-        control_rdata[SNAP_ST_DONE] = snap_regs_done;
-      end
-      ADDR_N_LO: begin
-        control_read_only = 1'b0;
-        control_rdata = regs_snap_n[WORD_W-1:0];
-      end
-      ADDR_N_HI: begin
-        control_read_only = 1'b0;
-        control_rdata = regs_snap_n[INDEX_W-1:WORD_W];
-      end
-      ADDR_FIRST_LO: control_rdata = first_low;
-      ADDR_FIRST_HI: control_rdata = high_word;
-      default: control_hit = 1'b0;
-    endcase
+    control_rdata[SNAP_CTRL_SOURCE] = source_field;
+    control_rdata[SNAP_CTRL_TRIG_LSB+:TRIGGER_W] = trigger_field;
   end
 
-  assign first_low_hit = word_addr == ADDR_FIRST_LO;
+  always_comb begin
+    status_rdata = '0;
+    status_rdata[SNAP_ST_ARMED] = snap_regs_armed;
+    status_rdata[SNAP_ST_CAPTURING] = snap_regs_capturing;
+    status_rdata[SNAP_ST_DONE] = snap_regs_done;
+  end
 
   // BUFFER DATA
-  // A read is refused or accepted on its first access cycle. The buffer
-  // cannot turn busy later in the access, because only a write arms it.
+  // A read is refused or accepted on its start edge. The buffer cannot turn
+  // busy later in the access, because only a write arms it.
   assign data_hit = word_addr >= REG_SNAP_DATA_BASE;
   assign data_refused = !bus_write && data_hit && snap_regs_busy;
   assign data_wait = !bus_write && data_hit && !snap_regs_busy;
 
-  assign regs_snap_read_start = access_first && data_wait;
+  assign regs_snap_read_start = access_start && data_wait;
   assign regs_snap_read_beat = word_addr[BEAT_LSB+:SNAP_ADDR_W];
   assign regs_snap_read_word = word_addr[WORD_LSB+:WORD_SEL_W];
 

@@ -46,8 +46,8 @@ module bdl_regs_status
   localparam int FRZ_REASONS = $bits(bdl_frz_t);
 
   // A realignment and what it cancels are decided while their beat is in
-  // stage 1, which is the cycle before the one a read completing now acts
-  // on. Reads and irq therefore see these events before the flops take them.
+  // stage 1, and the read data and irq registered on that cycle must already
+  // show them. They are therefore added to the flop values on the way out.
   localparam logic [STATUS_W-1:0] EARLY_STATUS = STATUS_W'((1 << ST_REALIGN) |
       (1 << ST_COMMIT_CANCELLED) | (1 << ST_SNAP_CANCELLED));
   localparam logic [COUNTERS-1:0] EARLY_COUNT = COUNTERS'((1 << CNT_REALIGN) |
@@ -108,9 +108,13 @@ module bdl_regs_status
 
   assign status_read = status_value | (status_set & EARLY_STATUS);
 
-  // The reset also gates irq directly, so that irq is low in reset even
-  // before the flops have been cleared.
-  assign irq = rst_n && |(status_read & irq_enable);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq <= 1'b0;
+    end else begin
+      irq <= |(status_read & irq_enable);
+    end
+  end
 
   // COUNTERS
   // The next value and the full flag are kept in flops, so that an early
@@ -118,14 +122,14 @@ module bdl_regs_status
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       event_count <= '0;
-      count_plus <= {COUNTERS{COUNT_W'(1)}};
-      count_full <= '0;
+      count_plus  <= {COUNTERS{COUNT_W'(1)}};
+      count_full  <= '0;
     end else begin
       for (int i = 0; i < COUNTERS; i++) begin
         if (count_event[i] && !count_full[i]) begin
           event_count[i] <= count_plus[i];
-          count_plus[i] <= count_plus[i] + COUNT_W'(1);
-          count_full[i] <= count_plus[i] == '1;
+          count_plus[i]  <= count_plus[i] + COUNT_W'(1);
+          count_full[i]  <= count_plus[i] == '1;
         end
       end
     end

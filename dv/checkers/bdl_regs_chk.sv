@@ -68,8 +68,8 @@ module bdl_regs_chk
     input logic [        31:0]       window_count
 );
 
-  // PREADY and PSLVERR are gated by the reset directly, so the reference
-  // flops below also sample the reset. The checker never drives anything.
+  // Some reference flops below sample the reset as data. The checker never
+  // drives anything.
   /* verilator lint_off SYNCASYNCNET */
 
   localparam int FRZ_REASONS = $bits(bdl_frz_t);
@@ -92,7 +92,6 @@ module bdl_regs_chk
   logic stats_low;
   logic high_word_read;
   logic [2:0] expected_waits;
-  logic [2:0] access_cycles;
 
   assign addr = {paddr[APB_ADDR_W-1:2], 2'b00};
   assign byte_mask = {{8{pstrb[3]}}, {8{pstrb[2]}}, {8{pstrb[1]}}, {8{pstrb[0]}}};
@@ -123,22 +122,54 @@ module bdl_regs_chk
     end
   end
 
+  // TRANSFER TRACKING
+  // A transfer starts on the first edge that sees PSEL, normally its setup
+  // phase, and PREADY must rise exactly its wait states plus one edges later.
+  // A transfer begun during reset has its first edge in the access phase and
+  // so shows one wait state more.
+  logic [2:0] transfer_cycles;  // edges of the transfer before this one
+  logic transfer_start;
+  logic [2:0] transfer_waits;
+  logic ready_expected;
+  logic start_d1;
+  logic snap_busy_at_start;
+  logic transfer_end;
+
+  assign transfer_end   = !psel || (penable && pready);
+  assign transfer_start = psel && transfer_cycles == '0;
+  assign ready_expected = transfer_cycles != '0 && transfer_cycles == transfer_waits + 3'd1;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      access_cycles <= '0;
-    end else if (access) begin
-      access_cycles <= pready ? '0 : (access_cycles == '1 ? access_cycles : access_cycles + 3'd1);
+      transfer_cycles <= '0;
+      transfer_waits <= '0;
+      start_d1 <= 1'b0;
+      snap_busy_at_start <= 1'b0;
+    end else begin
+      start_d1 <= transfer_start;
+      if (transfer_end) begin
+        transfer_cycles <= '0;
+      end else begin
+        transfer_cycles <= transfer_cycles == '1 ? transfer_cycles : transfer_cycles + 3'd1;
+      end
+      if (transfer_start) begin
+        transfer_waits <= expected_waits;
+        snap_busy_at_start <= snap_regs_busy;
+      end
     end
   end
 
   // APB PROTOCOL
-  // The reset is checked as a level, not at a clock edge, because it is
-  // asserted asynchronously.
-  always_comb begin
-    if (!rst_n) begin
-      a_low_in_reset : assert (!pready && !pslverr && !irq);
-    end
-  end
+  // The outputs are flops cleared by the reset itself, so they are checked
+  // half a cycle into every reset cycle. A reset that is low from time zero
+  // has no edge to clear them before the first clock edge, so the check starts
+  // after that edge.
+  logic clocked = 1'b0;
+
+  always_ff @(posedge clk) clocked <= 1'b1;
+
+  a_low_in_reset :
+  assert property (@(negedge clk) clocked && !rst_n |-> !pready && !pslverr && !irq);
 
   a_ready_only_in_access :
   assert property (@(posedge clk) disable iff (!rst_n) pready |-> access);
@@ -147,8 +178,7 @@ module bdl_regs_chk
   assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> pready);
 
   a_wait_states :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      access |-> pready == (access_cycles == expected_waits));
+  assert property (@(posedge clk) disable iff (!rst_n) access |-> pready == ready_expected);
 
   a_setup_then_access :
   assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> access);
@@ -162,7 +192,7 @@ module bdl_regs_chk
 
   always_ff @(posedge clk) begin
     bus_held <= bus_request;
-    bus_waiting <= rst_n && access && !pready;
+    bus_waiting <= rst_n && psel && !(penable && pready);
   end
 
   a_bus_stable_in_wait :
@@ -178,6 +208,19 @@ module bdl_regs_chk
   a_unmapped_read_zero :
   assert property (@(posedge clk) disable iff (!rst_n) done_read && pslverr |-> prdata == '0);
 
+  // VALUES OF THE RESPONSE CYCLE
+  // A read that completes at E_t returns what the block held in the cycle
+  // that ends at E_(t-1), so every value it is compared with is one cycle old.
+  logic [INDEX_W-1:0] count_prev;
+  logic [INDEX_W-1:0] capture_prev;
+  logic [INDEX_W-1:0] first_prev;
+  logic [ACC_W-1:0] stats_prev;
+  logic [STATUS_W-1:0] status_read_prev;
+  logic commit_busy_prev;
+  logic [2:0] realign_history;  // cycles t-2, t-3 and t-4 at E_t
+  logic [L_APPLY_W-1:0] l_apply_resp;
+  logic [INDEX_W-1:0] commit_n_resp;
+
   // HIGH WORD LATCH
   logic [APB_DATA_W-1:0] latch_model;
 
@@ -185,15 +228,13 @@ module bdl_regs_chk
     if (!rst_n) begin
       latch_model <= '0;
     end else if (done_read && addr == REG_TB_COUNT_LO) begin
-      latch_model <= tb_regs_count[INDEX_W-1:APB_DATA_W];
+      latch_model <= count_prev[INDEX_W-1:APB_DATA_W];
     end else if (done_read && addr == REG_SYSREF_CAPT_LO) begin
-      latch_model <= tb_regs_capture[INDEX_W-1:APB_DATA_W];
+      latch_model <= capture_prev[INDEX_W-1:APB_DATA_W];
     end else if (done_read && addr == SNAP_FIRST_LO) begin
-      latch_model <= snap_regs_first[INDEX_W-1:APB_DATA_W];
+      latch_model <= first_prev[INDEX_W-1:APB_DATA_W];
     end else if (done_read && stats_low) begin
-      latch_model <= {
-        {(INDEX_W - ACC_W) {stats_regs_rd_data[ACC_W-1]}}, stats_regs_rd_data[ACC_W-1:APB_DATA_W]
-      };
+      latch_model <= {{(INDEX_W - ACC_W) {stats_prev[ACC_W-1]}}, stats_prev[ACC_W-1:APB_DATA_W]};
     end
   end
 
@@ -203,15 +244,23 @@ module bdl_regs_chk
 
   a_count_low_word :
   assert property (@(posedge clk) disable iff (!rst_n)
-      done_read && addr == REG_TB_COUNT_LO |-> prdata == tb_regs_count[APB_DATA_W-1:0]);
+      done_read && addr == REG_TB_COUNT_LO |-> prdata == count_prev[APB_DATA_W-1:0]);
 
   a_capture_low_word :
   assert property (@(posedge clk) disable iff (!rst_n)
-      done_read && addr == REG_SYSREF_CAPT_LO |-> prdata == tb_regs_capture[APB_DATA_W-1:0]);
+      done_read && addr == REG_SYSREF_CAPT_LO |-> prdata == capture_prev[APB_DATA_W-1:0]);
 
-  a_stats_read_in_wait :
+  a_snap_first_low_word :
   assert property (@(posedge clk) disable iff (!rst_n)
-      regs_stats_rd_en |-> access && !pwrite && !pready && stats_mapped);
+      done_read && addr == SNAP_FIRST_LO |-> prdata == first_prev[APB_DATA_W-1:0]);
+
+  a_status_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_read && addr == REG_STATUS |-> prdata == APB_DATA_W'(status_read_prev));
+
+  a_stats_read_at_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_stats_rd_en |-> transfer_start && !pwrite && stats_mapped);
 
   // REFERENCE STATE
   // Every flop below holds the value its register must take at the next
@@ -245,15 +294,34 @@ module bdl_regs_chk
   end
 
   // COMMIT HANDSHAKE
+  // The refusal is recomputed from the response cycle (t-1), in which the
+  // count is cyc(t-2), so now = cyc(t-2) + 2.
   logic commit_write;
+  logic commit_op_valid;
+  logic commit_op_arming;
   logic commit_op_multiple;
+  logic [CYCLE_W-1:0] commit_now;
+  logic [CYCLE_W-1:0] commit_lead;
+  logic commit_refuse_expected;
+  logic commit_accepted;
+  logic arm_cancel;
 
   assign commit_write = access && pwrite && addr == REG_COMMIT_CTRL;
+  assign commit_op_valid = commit_write && pstrb[0] && pwdata[2:0] != '0;
+  assign commit_op_arming = pwdata[0] || pwdata[1];
   assign commit_op_multiple = $countones(pwdata[2:0]) > 1;
+  assign commit_now = count_prev[INDEX_W-1:4] + CYCLE_W'(2);
+  assign commit_lead = commit_n_resp[INDEX_W-1:4] - CYCLE_W'(l_apply_resp) -
+      CYCLE_W'(COMMIT_PREP) - commit_now;
+  assign commit_refuse_expected = commit_op_multiple ||
+      (commit_op_arming && (commit_busy_prev || realign_history != '0)) ||
+      (pwdata[0] && (commit_lead[CYCLE_W-1] || commit_lead < CYCLE_W'(COMMIT_MIN_LEAD)));
+  assign commit_accepted = commit_op_valid && pready && !commit_refuse_expected;
+  assign arm_cancel = commit_accepted && commit_op_arming && tb_regs_evt_realign;
 
   a_commit_start :
   assert property (@(posedge clk) disable iff (!rst_n)
-      regs_tb_commit_start == (commit_write && access_cycles == '0));
+      regs_tb_commit_start == (commit_write && start_d1));
 
   a_commit_go :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -263,13 +331,23 @@ module bdl_regs_chk
 
   a_commit_refused :
   assert property (@(posedge clk) disable iff (!rst_n)
-      commit_write && pready && pstrb[0] && pwdata[2:0] != '0 &&
-      (tb_regs_commit_refuse || commit_op_multiple) |-> pslverr && !regs_tb_commit_go);
+      commit_op_valid && pready && commit_refuse_expected |-> pslverr && !regs_tb_commit_go);
 
   a_commit_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
-      commit_write && pready && pstrb[0] && pwdata[2:0] != '0 && !commit_op_multiple &&
-      !tb_regs_commit_refuse |-> regs_tb_commit_go && !pslverr);
+      commit_accepted |-> !pslverr && regs_tb_commit_go == !arm_cancel);
+
+  // Both lead computations must agree wherever the timebase is told to arm
+  a_commit_timebase_agrees :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_tb_commit_go |-> !tb_regs_commit_refuse);
+
+  a_commit_now_value :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_accepted && pwdata[1] |-> tb_regs_commit_n_now == {
+        commit_now + CYCLE_W'(COMMIT_MIN_LEAD) + CYCLE_W'(l_apply_resp) + CYCLE_W'(COMMIT_PREP),
+        4'd0
+      });
 
   a_commit_now_index :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -288,11 +366,11 @@ module bdl_regs_chk
 
   a_restart_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
-      restart_write && !commit_busy |-> regs_loop_restart_next);
+      restart_write && !commit_busy_prev |-> regs_loop_restart_next);
 
   a_restart_refused :
   assert property (@(posedge clk) disable iff (!rst_n)
-      restart_write && commit_busy |-> pslverr && !regs_loop_restart_next);
+      restart_write && commit_busy_prev |-> pslverr && !regs_loop_restart_next);
 
   a_l_apply_locked :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -428,6 +506,7 @@ module bdl_regs_chk
   assert property (@(posedge clk) disable iff (!rst_n) tracking |-> regs_cal_cfg == cal_cfg_next);
 
   // STATUS
+  logic arm_cancel_d1;  // COMMIT_CANCELLED of an arming after a realignment
   logic [STATUS_W-1:0] status_set;
   logic [STATUS_W-1:0] status_clear;
 
@@ -438,7 +517,7 @@ module bdl_regs_chk
     status_set[ST_TRIM_LIMIT] = trim_regs_trim_limit;
     status_set[ST_FRZ_OVR+:FRZ_REASONS] = loop_regs_frz;
     status_set[ST_REALIGN] = tb_regs_evt_realign;
-    status_set[ST_COMMIT_CANCELLED] = tb_regs_evt_cancelled;
+    status_set[ST_COMMIT_CANCELLED] = tb_regs_evt_cancelled || arm_cancel_d1;
     status_set[ST_COMMIT_REFUSED] = pslverr && pwrite && addr == REG_COMMIT_CTRL;
     status_set[ST_COMMIT_LANDED] = tb_regs_evt_landed;
     status_set[ST_WINDOW_DONE] = stats_regs_window_done;
@@ -458,16 +537,17 @@ module bdl_regs_chk
 
   a_snapshot_read_refused :
   assert property (@(posedge clk) disable iff (!rst_n)
-      access && !pwrite && in_snap_data && snap_regs_busy |-> pready && pslverr);
+      done_read && in_snap_data |-> pslverr == snap_busy_at_start);
 
   logic [STATUS_W-1:0] status_early;
 
   assign status_early = status_set &
       STATUS_W'((1 << ST_REALIGN) | (1 << ST_COMMIT_CANCELLED) | (1 << ST_SNAP_CANCELLED));
 
+  logic irq_next;
+
   a_irq :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      irq == |((status_value | status_early) & irq_enable));
+  assert property (@(posedge clk) disable iff (!rst_n) tracking |-> irq == irq_next);
 
   // COUNTERS
   logic [COUNTERS-1:0] count_event;
@@ -477,7 +557,7 @@ module bdl_regs_chk
     count_event[CNT_FRZ_OVR+:FRZ_REASONS] = loop_regs_frz;
     count_event[CNT_UPDATE_DROPPED] = loop_regs_update_dropped;
     count_event[CNT_REALIGN] = tb_regs_evt_realign;
-    count_event[CNT_COMMIT_CANCELLED] = tb_regs_evt_cancelled;
+    count_event[CNT_COMMIT_CANCELLED] = tb_regs_evt_cancelled || arm_cancel_d1;
   end
 
   a_counters :
@@ -506,9 +586,9 @@ module bdl_regs_chk
         regs_cal_cfg, fired_cfg, fired_dirty
     ) : regs_cal_cfg;
 
-    l_apply_hold <= commit_busy;
+    l_apply_hold <= commit_busy_prev;
     l_apply_prev <= regs_l_apply;
-    commit_now_check <= regs_tb_commit_go && regs_tb_commit_op.now;
+    commit_now_check <= commit_accepted && pwdata[1];
     commit_n_next <= tb_regs_commit_n_now;
     arm_clear_check <= tb_regs_sysref_arm_clear &&
         !(write_taken && addr == REG_SYSREF_CTRL && pstrb[0]);
@@ -518,6 +598,26 @@ module bdl_regs_chk
       count_next[i] <= event_count[i] + 16'(count_event[i] && event_count[i] != '1);
     end
     window_count_next <= window_count + 32'(stats_regs_window_done);
+    irq_next <= |((status_value | status_early) & irq_enable);
+
+    count_prev <= tb_regs_count;
+    capture_prev <= tb_regs_capture;
+    first_prev <= snap_regs_first;
+    stats_prev <= stats_regs_rd_data;
+    status_read_prev <= status_value | status_early;
+    commit_busy_prev <= commit_busy;
+    l_apply_resp <= regs_l_apply;
+    commit_n_resp <= regs_tb_commit_n;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      realign_history <= '0;
+      arm_cancel_d1   <= 1'b0;
+    end else begin
+      realign_history <= {realign_history[1:0], tb_regs_evt_realign};
+      arm_cancel_d1   <= arm_cancel;
+    end
   end
 
 endmodule

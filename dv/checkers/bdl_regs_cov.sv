@@ -5,10 +5,12 @@ module bdl_regs_cov
     input logic clk,
     input logic rst_n,
 
-    input logic       access_done,
+    input logic       access_respond,
+    input logic       access_start,
+    input logic       penable,
+    input logic [3:0] access_error,
     input logic       pwrite,
     input logic [3:0] pstrb,
-    input logic       pslverr,
     input logic       irq,
     input logic [1:0] access_waits,
     input logic       addr_mapped,
@@ -26,13 +28,22 @@ module bdl_regs_cov
     input logic       commit_op_multiple,
     input logic       commit_refused,
     input logic       commit_write,
+    input logic       commit_realigned,
+    input logic       realign_d2,
+    input logic       commit_arm_cancelled,
     input logic       stats_low
 );
 
+  // Every decision is made on the response edge, one edge before the access
+  // completes.
   logic read_done;
   logic write_done;
+  logic access_done;
+  logic pslverr;
 
-  assign read_done  = access_done && !pwrite;
+  assign access_done = access_respond;
+  assign pslverr = access_error != '0;
+  assign read_done = access_done && !pwrite;
   assign write_done = access_done && pwrite;
 
   // WAIT STATES
@@ -80,6 +91,12 @@ module bdl_regs_cov
   cover property (@(posedge clk) write_done && restart_request && !restart_refused);
   c_restart_refused :
   cover property (@(posedge clk) access_done && restart_refused);
+  c_commit_refused_realign_t4 :
+  cover property (@(posedge clk) access_done && commit_refused && realign_d2 && commit_realigned);
+  c_commit_cancelled_on_arming :
+  cover property (@(posedge clk) commit_arm_cancelled);
+  c_access_without_setup :
+  cover property (@(posedge clk) access_start && penable);
 
   // STROBES, LATCH AND INTERRUPT
   c_write_partial_strobe :

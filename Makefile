@@ -29,7 +29,8 @@ lint-slang:
 
 # ELABORATION
 # Latches, logic loops, undriven and multiply driven nets fail the build, and
-# so does any cell other than a flop driving the DTC port.
+# so does any cell other than a flop driving the DTC port, the APB response or
+# irq.
 elab:
 	@mkdir -p $(BUILD)/elab
 	@for f in $(VARIANT_FILES); do \
@@ -41,7 +42,9 @@ elab:
 	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
 	    opt_clean -purge; \
 	    select -assert-none o:dtc_update o:dtc_code %u %ci1 t:* %i t:*dff* %d; \
-	    select -assert-count 2 o:dtc_update o:dtc_code %u %ci1 t:*dff* %i" || exit 1; \
+	    select -assert-count 2 o:dtc_update o:dtc_code %u %ci1 t:*dff* %i; \
+	    select -assert-none o:prdata o:pready %u o:pslverr %u o:irq %u %ci1 t:* %i t:*dff* %d; \
+	    select -assert-count 4 o:prdata o:pready %u o:pslverr %u o:irq %u %ci1 t:*dff* %i" || exit 1; \
 	done
 
 -include dv/dv.mk

@@ -30,14 +30,3 @@ set_output_delay -min $output_delay_min -clock clk [all_outputs]
 if {[current_design] in {bdl_top bdl_reset_sync}} {
   set_false_path -from [get_ports rst_n]
 }
-
-# APB keeps PSEL, PADDR, PWRITE, PWDATA, PSTRB and PPROT stable from the setup
-# phase to the end of the transfer, and no response is sampled before the end
-# of the first access cycle. Request to response paths therefore get two
-# cycles. PENABLE rises in the access phase itself and keeps one cycle.
-set apb_request [get_ports -quiet {psel paddr* pwrite pwdata* pstrb* pprot*}]
-set apb_response [get_ports -quiet {pready prdata* pslverr}]
-if {[llength $apb_request] > 0 && [llength $apb_response] > 0} {
-  set_multicycle_path -setup 2 -from $apb_request -to $apb_response
-  set_multicycle_path -hold 1 -from $apb_request -to $apb_response
-}

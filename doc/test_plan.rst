@@ -42,6 +42,28 @@ Tests in the suite
    * - ``sysref_commit``
      - SYSREF in every mode, jumps both ways, a reload with its low bits set,
        and realignments with a commit armed
+   * - ``apb_realign_reads``
+     - TB_COUNT, SYSREF_CAPT, STATUS and COMMIT_CTRL read on a realigning
+       cycle and the two after it, with a commit armed. Only the read acting
+       two cycles after the realignment sees it
+   * - ``apb_back_to_back``
+     - a write and a read of the same register back to back for every kind
+       of writable register, back-to-back reads with their wait states, and
+       LO and HI reads of one value while the counter crosses 2^32
+   * - ``apb_irq``
+     - ``irq`` at every edge against STATUS AND IRQ_EN two cycles back, for
+       enable writes, clears, access errors, realignments and a set that
+       meets a clear
+   * - ``apb_commit_after_realign``
+     - ARM and NOW one to five cycles after a realignment: cancelled as they
+       arm on the first cycle (NOW still writes COMMIT_N), refused on the
+       next three, armed on the fifth
+   * - ``apb_first_access``
+     - the first access after a reset in mid-traffic for every wait-state
+       class, started on E_0 or in its setup phase during reset
+   * - ``apb_window_end``
+     - statistics and snapshot reads with their wait states on the last
+       beat of a window and through the copy into the readout bank
    * - ``freeze_fs32``, ``freeze_zero``
      - tones at multiples of fs/32 and zero input freeze the loops, with the
        freeze counters and status
@@ -153,7 +175,7 @@ Tests in the suite
    * - ``cover_first_access_commit``
      - COMMIT_CTRL as the first access after a reset in mid-traffic, in its
        setup phase on the last synchronizer edge: ARM is refused because
-       COMMIT_N is zero, and NOW arms at 16 (1035) and lands there
+       COMMIT_N is zero, and NOW arms at 16 (1036) and lands there
    * - ``cover_leak``
      - offset and gain leak shifts of 6 and 10. With every lane alike the
        first window only leaks lanes 1 to 15, and the coefficients are
@@ -168,9 +190,10 @@ Tests in the suite
        every window to the 275th, so the run count saturates at 255
    * - ``cover_commit_around_fire``
      - with L_apply = 127, ARM between firing and landing is refused and
-       CANCEL does nothing. With nothing pending, ARM acting one, two or
-       three cycles after a realignment is refused and taken five cycles
-       after it
+       CANCEL does nothing. With nothing pending, ARM acting one cycle after
+       a realignment completes without PSLVERR and its commit is cancelled,
+       ARM acting two to four cycles after it is refused, and ARM acting five
+       cycles after it is taken
    * - ``cover_sysref_modes``
      - SYSREF edges in mode 3 and in one-shot mode after ARM has cleared
        capture the index of their cycle and do not realign
@@ -653,6 +676,12 @@ No pragma in the RTL switches coverage off.
        ``c_restart``, ``c_restart_refused``
      - a snapshot read refused while busy, refused commits (also with more
        than one op bit) and an accepted and a refused restart
+     - ``bdl_regs_cov``
+   * - ``c_commit_refused_realign_t4``, ``c_commit_cancelled_on_arming``,
+       ``c_access_without_setup``
+     - an arming refused for a realignment four cycles back, an arming
+       cancelled by a realignment on the cycle before it, and an access
+       whose first edge is already its access phase
      - ``bdl_regs_cov``
    * - ``c_write_partial_strobe``, ``c_write_no_strobe``,
        ``c_stats_low_read``, ``c_irq``

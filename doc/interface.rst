@@ -149,8 +149,8 @@ without its setup phase (the master started the transfer while the block was
 in reset) counts as the start of the access, so it takes one wait state more
 than its own count.
 
-The table shows what a read acting on cycle t returns. Every value is the one
-held after input cycle t-2.
+The table shows what a read acting on cycle t returns for each class of
+register.
 
 .. list-table::
    :header-rows: 1

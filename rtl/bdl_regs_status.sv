@@ -46,12 +46,13 @@ module bdl_regs_status
   localparam int FRZ_REASONS = $bits(bdl_frz_t);
 
   // A realignment and what it cancels are decided while their beat is in
-  // stage 1, and the read data and irq registered on that cycle must already
-  // show them. They are therefore added to the flop values on the way out.
+  // stage 1, and a dropped update is reported on the cycle after its stop
+  // cycle. The read data and irq registered on that cycle must already show
+  // them, so they are added to the flop values on the way out.
   localparam logic [STATUS_W-1:0] EARLY_STATUS = STATUS_W'((1 << ST_REALIGN) |
-      (1 << ST_COMMIT_CANCELLED) | (1 << ST_SNAP_CANCELLED));
+      (1 << ST_COMMIT_CANCELLED) | (1 << ST_SNAP_CANCELLED) | (1 << ST_UPDATE_DROPPED));
   localparam logic [COUNTERS-1:0] EARLY_COUNT = COUNTERS'((1 << CNT_REALIGN) |
-      (1 << CNT_COMMIT_CANCELLED));
+      (1 << CNT_COMMIT_CANCELLED) | (1 << CNT_UPDATE_DROPPED));
 
   logic [STATUS_W-1:0] status_set;
   logic [STATUS_W-1:0] status_clear;

@@ -541,8 +541,8 @@ module bdl_regs_chk
 
   logic [STATUS_W-1:0] status_early;
 
-  assign status_early = status_set &
-      STATUS_W'((1 << ST_REALIGN) | (1 << ST_COMMIT_CANCELLED) | (1 << ST_SNAP_CANCELLED));
+  assign status_early = status_set & STATUS_W'((1 << ST_REALIGN) | (1 << ST_COMMIT_CANCELLED) |
+      (1 << ST_SNAP_CANCELLED) | (1 << ST_UPDATE_DROPPED));
 
   logic irq_next;
 

@@ -197,8 +197,8 @@ module bdl_timebase
   end
 
   // The phase is kept plus one, so that no increment sits in front of the
-  // realignment, which reaches PRDATA and irq in the cycle it is decided. It
-  // resets to 2^24 so that cycle 0 computes p = 0 for any period.
+  // realignment, which reaches the status and the commit in the cycle it is
+  // decided. It resets to 2^24 so that cycle 0 computes p = 0 for any period.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       phase_plus <= {1'b1, {PERIOD_W{1'b0}}};

@@ -12,10 +12,13 @@ TAP_SHIFT = 16        # G has a gain of 2^16 at Nyquist
 TWIDDLE_SHIFT = 14
 SIGNAL_EDGE = 3.2e9
 NOISE_PASS = 3.0e9
+DIGIT_TARGET = -56.0  # dB, worst H below 3.2 GHz for the signed-digit G
+DIGIT_LEAKAGE = -78.0  # dB, noise-weighted leakage of the signed-digit G
+DIGIT_SCALE = 0.8     # gain of the signed-digit G against 2^16, chosen for fewest digits
 
 
 # G is a Kaiser low-pass modulated to Nyquist by (-1)^i, H = G * G
-def design(half, attenuation):
+def ideal(half, attenuation):
     beta = 0.1102 * (attenuation - 8.7)
     width = (attenuation - 7.95) / (2.285 * 2 * np.pi * 2 * half) * SAMPLE_RATE
     stop = SAMPLE_RATE / 2 - STOP_EDGE
@@ -23,7 +26,79 @@ def design(half, attenuation):
     i = np.arange(-half, half + 1)
     low = 2 * cutoff * np.sinc(2 * cutoff * i) * np.kaiser(2 * half + 1, beta)
     low /= low.sum()
-    return np.round(low * (-1.0) ** i * 2**TAP_SHIFT).astype(np.int64)
+    return low * (-1.0) ** i * 2**TAP_SHIFT
+
+
+def design(half, attenuation):
+    return np.round(ideal(half, attenuation)).astype(np.int64)
+
+
+# SIGNED-DIGIT ROUNDING
+
+def digits(value):
+    """Nonzero digits of the canonic signed-digit form of an integer."""
+    value = abs(int(value))
+    count = 0
+    while value:
+        if value & 1:
+            count += 1
+            value += 1 if value & 2 else -1
+        value >>= 1
+    return count
+
+
+def noise_taper(freqs):
+    return np.clip((SIGNAL_EDGE - freqs) / (SIGNAL_EDGE - NOISE_PASS), 0.0, 1.0)
+
+
+# The rounding starts from the nearest integers and takes one digit off one
+# tap at a time. Each step takes the tap, and the neighbour below or above
+# with one digit fewer, that leaves the lowest worst stopband and leakage
+# against their targets, and it stops when no step keeps both under them.
+# Naive rounding to two or three digits a tap lifts the stopband to -32 or
+# -44 dB. The leakage target keeps the leaked signal small against the
+# converter noise in u, which the stopband target alone does not.
+def signed_digit(half, attenuation, target, leakage, scale):
+    exact = ideal(half, attenuation)[half:] * scale
+    limit = 1 << 15
+    values = np.arange(-limit, limit + 1)
+    weight = np.array([digits(v) for v in values])
+    by_digits = [values[weight <= count] for count in range(weight.max() + 1)]
+    freqs = np.linspace(0.0, SIGNAL_EDGE, 3201)
+    basis = np.cos(2 * np.pi * np.outer(freqs / SAMPLE_RATE, np.arange(half + 1)))
+    basis[:, 1:] *= 2
+    bound = 10 ** (target / 20) * scale * 2**TAP_SHIFT
+    taper = noise_taper(freqs) / noise_taper(freqs).sum()
+    leak_bound = 10 ** (leakage / 10) * (scale * 2**TAP_SHIFT) ** 2
+    taps = np.round(exact)
+    response = basis @ taps
+    while True:
+        best = None
+        for side in (0, 1):
+            candidate = taps.copy()
+            usable = np.zeros(half + 1, dtype=bool)
+            for t in range(half + 1):
+                count = digits(taps[t])
+                if count == 0:
+                    continue
+                allowed = by_digits[count - 1]
+                k = np.searchsorted(allowed, exact[t]) - 1 + side
+                candidate[t] = allowed[min(max(k, 0), len(allowed) - 1)]
+                usable[t] = True
+            moved = response[:, None] + basis * (candidate - taps)[None, :]
+            worst = np.maximum(np.abs(moved).max(axis=0) / bound,
+                               np.sqrt(taper @ (moved * moved) / leak_bound))
+            worst[~usable] = np.inf
+            t = int(np.argmin(worst))
+            if best is None or worst[t] < best[0]:
+                best = (worst[t], t, candidate[t])
+        if best[0] > 1.0:
+            break
+        _, t, value = best
+        response += basis[:, t] * (value - taps[t])
+        taps[t] = value
+    taps = taps.astype(np.int64)
+    return np.concatenate([taps[:0:-1], taps])
 
 
 def power_gain(taps, freqs):
@@ -37,10 +112,14 @@ def db(value):
     return 10 * np.log10(np.maximum(value, 1e-30))
 
 
-def report(taps):
+def report(taps, scale=1.0):
     half = (len(taps) - 1) // 2
-    print("G: %d taps, sum of |g| %d, largest %d, shift %d" %
-          (len(taps), np.abs(taps).sum(), np.abs(taps).max(), TAP_SHIFT))
+    print("G: %d taps, sum of |g| %d, largest %d, shift %d, gain %.3f of 2^%d" %
+          (len(taps), np.abs(taps).sum(), np.abs(taps).max(), TAP_SHIFT, scale, TAP_SHIFT))
+    total = sum(digits(v) for v in taps)
+    print("signed digits: %d in all, %.2f a tap, %d adders an instant for the lane parts of u" %
+          (total, total / len(taps), total - 16))
+    taps = taps / scale
     print("H = G * G: %d taps; H(f) = G(f)^2 is the power gain of G" % (4 * half + 1))
     for ghz in (0.5, 1.0, 2.0, 2.8, 3.0, 3.1, 3.15, 3.2, 3.25, 3.3, 3.35, 3.4, 3.5, 3.6):
         print("  %.2f GHz  H %7.1f dB" % (ghz, db(power_gain(taps, np.array([ghz * 1e9])))[0]))
@@ -48,7 +127,7 @@ def report(taps):
     worst = db(power_gain(taps, band)).max()
     print("worst H over 0 to %.1f GHz: %.1f dB (budget -55 dB)" % (SIGNAL_EDGE / 1e9, worst))
     # Leakage of the test noise (flat to 3.0 GHz, taper to 3.2 GHz) against its own power
-    taper = np.clip((SIGNAL_EDGE - band) / (SIGNAL_EDGE - NOISE_PASS), 0.0, 1.0)
+    taper = noise_taper(band)
     leak = np.sum(power_gain(taps, band) * taper) / np.sum(taper)
     print("noise-weighted leakage: %.1f dB" % db(leak))
     # No stage is decimated before the products, so nothing aliases
@@ -68,7 +147,14 @@ def twiddles():
             np.round(np.sin(2 * np.pi * k / 16) * 2**TWIDDLE_SHIFT).astype(int))
 
 
-def header(taps):
+def table(name, taps):
+    lines = [f"constexpr std::array<int64_t, {len(taps)}> {name} = {{"]
+    for start in range(0, len(taps), 8):
+        lines.append("    " + ", ".join(str(v) for v in taps[start:start + 8]) + ",")
+    return lines + ["};"]
+
+
+def header(taps, signed):
     half = (len(taps) - 1) // 2
     cos, sin = twiddles()
     lines = [
@@ -85,12 +171,14 @@ def header(taps):
         f"constexpr int kTwiddleShift = {TWIDDLE_SHIFT};",
         "",
         "// G taps from -kSolverHalf to +kSolverHalf",
-        f"constexpr std::array<int64_t, {len(taps)}> kSolverTap = {{",
     ]
-    for start in range(0, len(taps), 8):
-        lines.append("    " + ", ".join(str(v) for v in taps[start:start + 8]) + ",")
+    lines += table("kSolverTap", taps)
     lines += [
-        "};",
+        "",
+        f"// Same G rounded to few signed digits a tap, gain {DIGIT_SCALE} of the above",
+    ]
+    lines += table("kSolverTapSignedDigit", signed)
+    lines += [
         "",
         "// cos and sin of 2 pi k / 16",
         "constexpr std::array<int64_t, 16> kTwiddleCos = {" + ", ".join(map(str, cos)) + "};",
@@ -108,13 +196,20 @@ def main():
     parser.add_argument("--report", action="store_true")
     parser.add_argument("--half", type=int, default=HALF)
     parser.add_argument("--attenuation", type=float, default=ATTENUATION)
+    parser.add_argument("--digit-target", type=float, default=DIGIT_TARGET)
+    parser.add_argument("--digit-leakage", type=float, default=DIGIT_LEAKAGE)
     args = parser.parse_args()
     taps = design(args.half, args.attenuation)
+    signed = signed_digit(args.half, args.attenuation, args.digit_target, args.digit_leakage,
+                          DIGIT_SCALE)
     if args.report:
         report(taps)
+        print()
+        print("signed-digit G")
+        report(signed, DIGIT_SCALE)
         return 0
     with open(args.out, "w") as handle:
-        handle.write(header(taps))
+        handle.write(header(taps, signed))
     return 0
 
 

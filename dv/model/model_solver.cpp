@@ -20,6 +20,12 @@ constexpr int kSkewFineWidth = 28;
 constexpr double kPi = 3.14159265358979323846;
 constexpr double kSamplePeriodFs = 1e15 / 7.2e9;
 
+SolverArithmetic arithmetic;
+
+const std::array<int64_t, 2 * kSolverHalf + 1>& solver_taps() {
+  return arithmetic.signed_digit_taps ? kSolverTapSignedDigit : kSolverTap;
+}
+
 int64_t saturate(int64_t value, int width, bool* clamped) {
   const int64_t high = (int64_t{1} << (width - 1)) - 1;
   const int64_t low = -high - 1;
@@ -122,6 +128,10 @@ int instant_phase(int i, int per_beat) {
 }  // namespace
 
 // SETTINGS
+
+void set_solver_arithmetic(const SolverArithmetic& value) { arithmetic = value; }
+
+const SolverArithmetic& solver_arithmetic() { return arithmetic; }
 
 void ModelState::set_solver(const SolverSettings& settings) {
   solver_.settings = settings;
@@ -248,20 +258,31 @@ void ModelState::solver_instant(uint64_t beat, int phase, bool moment) {
   const int64_t j = static_cast<int64_t>(beat) * kLanes + phase;
 
   // Lane parts of u = G * y and v = G * d at sample j
+  const std::array<int64_t, 2 * kSolverHalf + 1>& taps = solver_taps();
+  const int drop = arithmetic.operand_drop;
   std::array<int64_t, kLanes> u{}, v{};
   for (int t = -kSolverHalf; t <= kSolverHalf; ++t) {
     const int64_t n = j + t;
     if (n < 0) continue;
     const SolverBeat& source = stats.ring[(n / kLanes) % kSolverRing];
     const int lane = static_cast<int>(n % kLanes);
-    u[lane] += kSolverTap[t + kSolverHalf] * source.y[lane];
-    v[lane] += kSolverTap[t + kSolverHalf] * source.d[lane];
+    u[lane] += taps[t + kSolverHalf] * round_shift(source.y[lane], drop);
+    v[lane] += taps[t + kSolverHalf] * round_shift(source.d[lane], drop);
   }
   int64_t total = 0;
   for (int k = 0; k < kLanes; ++k) {
-    u[k] = round_shift(u[k], kSolverUShift);
-    v[k] = round_shift(v[k], kSolverUShift);
+    u[k] = round_shift(u[k], kSolverUShift - drop);
+    v[k] = round_shift(v[k], kSolverUShift - drop);
     total += u[k];
+  }
+
+  // The total keeps the full lane parts, so their rounding below is not
+  // correlated with u and adds no bias to B and C
+  if (arithmetic.lane_drop > 0) {
+    for (int k = 0; k < kLanes; ++k) {
+      u[k] = round_shift(u[k], arithmetic.lane_drop) * (int64_t{1} << arithmetic.lane_drop);
+      v[k] = round_shift(v[k], arithmetic.lane_drop) * (int64_t{1} << arithmetic.lane_drop);
+    }
   }
 
   stats.energy += total * total;
@@ -635,7 +656,7 @@ void ModelState::check_gradient() {
       if (n < 0 || n / kLanes >= count) continue;
       const SolverBeat& source = beats[static_cast<size_t>(n / kLanes)];
       const int lane = static_cast<int>(n % kLanes);
-      const double tap = static_cast<double>(kSolverTap[s + kSolverHalf]) / (1 << kSolverUShift);
+      const double tap = static_cast<double>(solver_taps()[s + kSolverHalf]) / (1 << kSolverUShift);
       u[lane] += tap * source.y[lane];
       v[lane] += tap * source.d[lane];
     }

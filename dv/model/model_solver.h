@@ -24,6 +24,17 @@ constexpr int kSolverErrorWidth = 56; // e_G and e_T
 constexpr int kPatterns = 8;
 constexpr int kWantedWidth = 36;      // wanted gain and total skew, beyond the clamps
 
+// Arithmetic of the statistics, set only by the study driver. The defaults
+// are the design that the residual filter note measured.
+struct SolverArithmetic {
+  bool signed_digit_taps = false;  // G from kSolverTapSignedDigit
+  int operand_drop = 0;  // low bits of y and d rounded off before G
+  int lane_drop = 0;     // low bits of u_k and v_k rounded off before the products and moments
+};
+
+void set_solver_arithmetic(const SolverArithmetic& arithmetic);
+const SolverArithmetic& solver_arithmetic();
+
 struct SolverBeat {
   std::array<int32_t, kLanes> raw{};  // trim-only front output
   std::array<int32_t, kLanes> y{};

@@ -15,7 +15,7 @@
 
 #include "adc.h"
 #include "bdl_model.h"
-#include "model_solver_taps.h"
+#include "model_solver.h"
 
 namespace {
 
@@ -209,21 +209,26 @@ void inject(Run& run, tb::Random& random, const Options& options) {
   for (const auto& [lane, skew] : options.set_skew) run.adc.lane[lane].skew_fs = skew;
 }
 
-// Power gain of G, which is the response of H = G * G, from the model's own taps
+// Power gain of G, which is the response of H = G * G, from the model's own
+// taps and against its gain at Nyquist
 double power_gain(double freq_hz) {
+  const auto& taps = bdl::solver_arithmetic().signed_digit_taps ? bdl::kSolverTapSignedDigit : bdl::kSolverTap;
   double sum = 0.0;
+  double nyquist = 0.0;
   for (int t = -bdl::kSolverHalf; t <= bdl::kSolverHalf; ++t) {
-    sum += static_cast<double>(bdl::kSolverTap[t + bdl::kSolverHalf]) *
-           std::cos(2.0 * M_PI * freq_hz / tb::kSampleRate * t);
+    const double tap = static_cast<double>(taps[t + bdl::kSolverHalf]);
+    sum += tap * std::cos(2.0 * M_PI * freq_hz / tb::kSampleRate * t);
+    nyquist += (t & 1) ? -tap : tap;
   }
-  const double g = sum / static_cast<double>(1 << bdl::kSolverTapShift);
+  const double g = sum / nyquist;
   return g * g;
 }
 
 // Leakage budget of the signal band, checked on the taps the model uses
 int filter_report() {
   constexpr double kBudgetDb = -55.0;
-  std::printf("G: %d taps, H = G * G\n", 2 * bdl::kSolverHalf + 1);
+  std::printf("G: %d taps%s, H = G * G\n", 2 * bdl::kSolverHalf + 1,
+              bdl::solver_arithmetic().signed_digit_taps ? " in signed digits" : "");
   for (double ghz : {0.5, 1.0, 2.0, 2.8, 3.0, 3.1, 3.2, 3.25, 3.3, 3.35, 3.4, 3.5, 3.6}) {
     std::printf("  %.2f GHz  H %7.1f dB\n", ghz, 10.0 * std::log10(std::max(power_gain(ghz * 1e9), 1e-30)));
   }
@@ -297,6 +302,13 @@ Options parse(int argc, char** argv) {
 }  // namespace
 
 int main(int argc, char** argv) {
+  bdl::SolverArithmetic arithmetic;
+  for (int i = 1; i < argc; ++i) {
+    if (std::strcmp(argv[i], "--signed-digit") == 0) arithmetic.signed_digit_taps = true;
+    if (std::strncmp(argv[i], "--operand-drop=", 15) == 0) arithmetic.operand_drop = std::atoi(argv[i] + 15);
+    if (std::strncmp(argv[i], "--lane-drop=", 12) == 0) arithmetic.lane_drop = std::atoi(argv[i] + 12);
+  }
+  bdl::set_solver_arithmetic(arithmetic);
   for (int i = 1; i < argc; ++i) {
     if (std::strcmp(argv[i], "--filter") == 0) return filter_report();
   }

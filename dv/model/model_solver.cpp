@@ -45,6 +45,34 @@ int64_t round_shift(int64_t value, int shift) {
   return (value + (int64_t{1} << (shift - 1))) >> shift;
 }
 
+// Canonic signed digits of a tap, as +-(1 + position) from the lowest
+struct TapDigits {
+  std::array<int8_t, 8> digit{};
+  int count = 0;
+};
+
+std::array<TapDigits, 2 * kSolverHalf + 1> signed_digits(const std::array<int64_t, 2 * kSolverHalf + 1>& taps) {
+  std::array<TapDigits, 2 * kSolverHalf + 1> result{};
+  for (size_t t = 0; t < taps.size(); ++t) {
+    int64_t value = taps[t];
+    for (int position = 0; value != 0; ++position, value >>= 1) {
+      if ((value & 1) == 0) continue;
+      const int sign = (value & 2) ? -1 : 1;
+      value -= sign;
+      result[t].digit[static_cast<size_t>(result[t].count++)] = static_cast<int8_t>(sign * (position + 1));
+    }
+  }
+  return result;
+}
+
+// Lane part with every signed-digit term rounded to guard bits below u_k
+// before the adders, so the adders need not carry the bits below them
+int64_t truncated_term(int64_t operand, int digit, int shift, int guard) {
+  const int position = std::abs(digit) - 1;
+  const int64_t term = (digit > 0 ? operand : -operand) * (int64_t{1} << position);
+  return round_shift(term, shift - guard);
+}
+
 void add_saturating(int64_t& acc, int64_t value, bool& sat) {
   acc += value;
   if (acc > kAccMax) {
@@ -260,19 +288,34 @@ void ModelState::solver_instant(uint64_t beat, int phase, bool moment) {
   // Lane parts of u = G * y and v = G * d at sample j
   const std::array<int64_t, 2 * kSolverHalf + 1>& taps = solver_taps();
   const int drop = arithmetic.operand_drop;
+  const int guard = arithmetic.term_guard;
+  static const std::array<TapDigits, 2 * kSolverHalf + 1> reference_digits = signed_digits(kSolverTap);
+  static const std::array<TapDigits, 2 * kSolverHalf + 1> rounded_digits = signed_digits(kSolverTapSignedDigit);
+  const auto& tap_digits = arithmetic.signed_digit_taps ? rounded_digits : reference_digits;
   std::array<int64_t, kLanes> u{}, v{};
   for (int t = -kSolverHalf; t <= kSolverHalf; ++t) {
     const int64_t n = j + t;
     if (n < 0) continue;
     const SolverBeat& source = stats.ring[(n / kLanes) % kSolverRing];
     const int lane = static_cast<int>(n % kLanes);
-    u[lane] += taps[t + kSolverHalf] * round_shift(source.y[lane], drop);
-    v[lane] += taps[t + kSolverHalf] * round_shift(source.d[lane], drop);
+    const int64_t y = round_shift(source.y[lane], drop);
+    const int64_t d = round_shift(source.d[lane], drop);
+    if (guard < 0) {
+      u[lane] += taps[t + kSolverHalf] * y;
+      v[lane] += taps[t + kSolverHalf] * d;
+      continue;
+    }
+    const TapDigits& digits = tap_digits[t + kSolverHalf];
+    for (int i = 0; i < digits.count; ++i) {
+      u[lane] += truncated_term(y, digits.digit[i], kSolverUShift - drop, guard);
+      v[lane] += truncated_term(d, digits.digit[i], kSolverUShift - drop, guard);
+    }
   }
+  const int shift = guard < 0 ? kSolverUShift - drop : guard;
   int64_t total = 0;
   for (int k = 0; k < kLanes; ++k) {
-    u[k] = round_shift(u[k], kSolverUShift - drop);
-    v[k] = round_shift(v[k], kSolverUShift - drop);
+    u[k] = round_shift(u[k], shift);
+    v[k] = round_shift(v[k], shift);
     total += u[k];
   }
 

@@ -30,6 +30,7 @@ struct SolverArithmetic {
   bool signed_digit_taps = false;  // G from kSolverTapSignedDigit
   int operand_drop = 0;  // low bits of y and d rounded off before G
   int lane_drop = 0;     // low bits of u_k and v_k rounded off before the products and moments
+  int term_guard = -1;   // bits kept below u_k in each signed-digit term of G, -1 keeps all
 };
 
 void set_solver_arithmetic(const SolverArithmetic& arithmetic);

@@ -307,6 +307,7 @@ int main(int argc, char** argv) {
     if (std::strcmp(argv[i], "--signed-digit") == 0) arithmetic.signed_digit_taps = true;
     if (std::strncmp(argv[i], "--operand-drop=", 15) == 0) arithmetic.operand_drop = std::atoi(argv[i] + 15);
     if (std::strncmp(argv[i], "--lane-drop=", 12) == 0) arithmetic.lane_drop = std::atoi(argv[i] + 12);
+    if (std::strncmp(argv[i], "--term-guard=", 13) == 0) arithmetic.term_guard = std::atoi(argv[i] + 13);
   }
   bdl::set_solver_arithmetic(arithmetic);
   for (int i = 1; i < argc; ++i) {

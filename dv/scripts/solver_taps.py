@@ -190,10 +190,89 @@ def header(taps, signed):
     return "\n".join(lines)
 
 
+# COST OF THE STATISTICS
+
+MULTIPLIER_CELLS = 600.0  # 16x16 on ASAP7, scaled by the product of the operand widths
+ADDER_CELLS_PER_BIT = 2.5  # 40 cells for a 16-bit adder
+Y_BITS = 16
+D_BITS = 18
+U_BITS = 16  # total u into the products, assumed, the model does not limit it
+MOMENT_MULTIPLIES = 16  # a beat at two instants a beat, from the moment engine
+U_SHIFT = 12
+
+
+def bits(bound):
+    return int(np.ceil(np.log2(bound + 1))) + 1
+
+
+def multiplier(width_a, width_b):
+    return MULTIPLIER_CELLS * width_a * width_b / 256.0
+
+
+# One lane part is a sum over one residue class of the taps. A signed-digit
+# tap with n digits costs n terms, and a lane part of t terms costs t - 1
+# adders, as wide as the full sum or, with the terms rounded, as the lane
+# part and its guard bits. With multipliers, each tap is one multiply and the
+# lane part costs one adder fewer than its taps.
+def cost(taps, instants, drop, lane_drop, signed, guard):
+    tap_bits = bits(np.abs(taps).max())
+    lane_sum = max(np.abs(taps[r::16]).sum() for r in range(16))
+    cells = 0.0
+    adders = 0
+    multiplies = 0
+    widths = []
+    for operand in (Y_BITS, D_BITS):
+        width = operand - drop
+        full = bits(lane_sum * 2.0 ** (width - 1))
+        part = full - (U_SHIFT - drop)
+        widths.append(part - lane_drop)
+        if signed:
+            count = instants * (sum(digits(v) for v in taps) - 16)
+        else:
+            count = instants * (len(taps) - 16)
+            multiplies += instants * len(taps)
+            cells += instants * len(taps) * multiplier(width, tap_bits)
+        adders += count
+        cells += count * (part + guard if guard >= 0 else full) * ADDER_CELLS_PER_BIT
+        cells += 16 * instants * multiplier(U_BITS, part - lane_drop)
+    multiplies += 32 * instants + MOMENT_MULTIPLIES * instants // 2
+    cells += MOMENT_MULTIPLIES * instants / 2 * MULTIPLIER_CELLS
+    return adders, multiplies, widths, cells
+
+
+def cost_report(taps, signed, budget_only):
+    print("cells: %.0f a 16x16 multiplier scaled by operand widths, %.1f an adder bit; "
+          "u into the products %d bits" % (MULTIPLIER_CELLS, ADDER_CELLS_PER_BIT, U_BITS))
+    print("%-50s %4s %7s %6s %4s %4s %7s" %
+          ("option", "inst", "adders", "mults", "u_k", "v_k", "kcells"))
+    # Name, taps, instants a beat, operand bits dropped, lane-part bits
+    # dropped, signed digits, guard bits of rounded terms
+    options = [
+        ("reference, multipliers", taps, 2, 0, 0, False, -1),
+        ("reference taps in signed digits", taps, 2, 0, 0, True, -1),
+        ("signed-digit rounding, stopband only", budget_only, 2, 0, 0, True, -1),
+        ("signed-digit rounding", signed, 2, 0, 0, True, -1),
+        ("signed-digit rounding, operands 2, lanes 8", signed, 2, 2, 8, True, -1),
+        ("reference taps, operands 2, lanes 8", taps, 2, 2, 8, True, -1),
+        ("reference taps, operands 3, lanes 8", taps, 2, 3, 8, True, -1),
+        ("reference taps, operands 4, lanes 8", taps, 2, 4, 8, True, -1),
+        ("reference taps, operands 2, lanes 8, guard 2", taps, 2, 2, 8, True, 2),
+        ("reference taps, operands 2, lanes 8, guard 4", taps, 2, 2, 8, True, 4),
+        ("one instant a beat, multipliers", taps, 1, 0, 0, False, -1),
+        ("one instant a beat, reference taps in signed digits", taps, 1, 0, 0, True, -1),
+        ("one instant a beat, operands 2, lanes 8, guard 4", taps, 1, 2, 8, True, 4),
+    ]
+    for name, values, instants, drop, lane_drop, use_digits, guard in options:
+        adders, multiplies, widths, cells = cost(values, instants, drop, lane_drop, use_digits, guard)
+        print("%-50s %4d %7d %6d %4d %4d %7.0f" %
+              (name, instants, adders, multiplies, widths[0], widths[1], cells / 1000))
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", default="dv/model/model_solver_taps.h")
     parser.add_argument("--report", action="store_true")
+    parser.add_argument("--cost", action="store_true")
     parser.add_argument("--half", type=int, default=HALF)
     parser.add_argument("--attenuation", type=float, default=ATTENUATION)
     parser.add_argument("--digit-target", type=float, default=DIGIT_TARGET)
@@ -202,6 +281,10 @@ def main():
     taps = design(args.half, args.attenuation)
     signed = signed_digit(args.half, args.attenuation, args.digit_target, args.digit_leakage,
                           DIGIT_SCALE)
+    if args.cost:
+        budget_only = signed_digit(args.half, args.attenuation, args.digit_target, 0.0, DIGIT_SCALE)
+        cost_report(taps, signed, budget_only)
+        return 0
     if args.report:
         report(taps)
         print()

@@ -133,7 +133,8 @@ about 16 multiplies a beat averaged over the beats. The whole statistics
 path is therefore about 850 multiplies a beat, or about ten times the
 squarers and products of today's statistics. One instant a beat (the first
 design below) halves that. The lane parts need a history of about 15 beats
-of y and d.
+of y and d. Cheaper forms of the same statistics are given under "Cost of
+the statistics" below.
 
 The solver
 ----------
@@ -687,10 +688,308 @@ about two and a half times of it, the rest being the sign loops' gears and
 the moments of pattern 1.
 
 
+Cost of the statistics
+----------------------
+
+The figures above use the reference arithmetic, 193 multiplies for each
+lane-part set of an instant. The model also carries cheaper forms of the same
+statistics. The study driver selects them (``--signed-digit``,
+``--operand-drop``, ``--lane-drop`` and ``--term-guard``), and without these
+options the model computes exactly the reference sums.
+
+* Signed-digit taps. A tap written in canonic signed digits is a sum of
+  shifted copies of y, so a lane part with t nonzero digits costs t - 1
+  adders and no multiply. The reference taps have 630 digits (3.26 a tap),
+  and in this form they give exactly the reference sums and figures
+  (``--term-guard=12`` adds them term by term and gives the same output).
+* Rounded taps. The generator also writes ``kSolverTapSignedDigit``, the
+  same G at a gain of 0.8, rounded by taking one digit off one tap at a
+  time while the worst H below 3.2 GHz stays under -56 dB and the
+  noise-weighted leakage under -78 dB. It has 533 digits. With the stopband
+  target alone the rounding reaches 372 digits at -56.2 dB, but the leakage
+  rises from -81.8 to -63.2 dB, and the leaked signal in u is then about
+  three times the converter noise there. The budget of -55 dB alone is
+  therefore not enough for the solver.
+* Narrower operands. y and d are rounded by 2 to 4 bits before G, and the
+  final shift is reduced to match, so u keeps its scale. Rounding y to a step
+  q adds q^2/12 to the converter floor of 0.173 LSB^2 per sample, which is 3,
+  12 and 48 % for 2, 3 and 4 bits, since y has 4 fraction bits.
+* Narrower lane parts. The lane parts that enter the products and the
+  moments are rounded by a further 8 bits, to whole LSB for u_k. u is summed
+  before that rounding, so the rounding is not correlated with u and adds no
+  bias. u_k then enters the products with 10 bits and v_k with 12, against
+  18 and 20.
+* Rounded terms. Each signed-digit term is rounded to a few guard bits below
+  the lane part before it is added, and the rounding constants can be summed
+  ahead. The adders are then 22 and 24 bits wide with 4 guard bits, against
+  30 and 32 for the exact sums. With 4 guard bits the rounding adds about
+  0.02 % of the converter noise to u, and with 2 bits about 0.3 %.
+* Fewer instants. One instant a beat (``--per-beat=1``) or two instants on
+  every second beat (``--decimation=2``) halve every count. Every phase is
+  still weighted equally.
+
+Two structures were counted but not run. In lanes p and p + 8 of an instant
+the taps come in mirrored pairs, so the two samples of a pair can be added
+before the tap. That saves 12 of the 193 taps, or 38 of the 630 digits, for
+12 pre-adders, so about 4 % of the adders. The adjoint form takes B_k as the
+sum of y r over lane k's samples, with r = G applied back to u at the
+instants, so one r serves B and C. At two instants a beat it needs 386 terms for u, 386 for r and 32
+products, against 772 terms and 64 products, and the moments still need the
+lane parts. No structure shares terms between instants, because each pair of
+a sample and a tap belongs to one instant only, and a decimated stage is
+ruled out by its aliasing.
+
+Counts and cells
+~~~~~~~~~~~~~~~~
+
+We count, per beat, the adders of the lane parts and the data multiplies of
+B, C and the moments (about 16 a beat for the moments). The cell estimate
+takes 600 cells for a 16x16 multiplier, scaled by the product of the operand
+widths, and 40 cells for a 16-bit adder, scaled by its width. It covers the
+lane parts and the products only, not the accumulators, the pipeline
+registers or the history of y and d. It assumes that u enters the products
+with 16 bits, which the model does not enforce.
+``python3 dv/scripts/solver_taps.py --cost`` prints it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - form
+     - adders a beat
+     - multiplies a beat
+     - cells (thousands)
+   * - reference, multipliers
+     - 708
+     - 852
+     - 541
+   * - reference taps in signed digits
+     - 2456
+     - 80
+     - 246
+   * - rounded taps, stopband target only
+     - 1424
+     - 80
+     - 160
+   * - rounded taps
+     - 2068
+     - 80
+     - 208
+   * - rounded taps, operands 2 bits, lane parts 8 bits
+     - 2068
+     - 80
+     - 178
+   * - reference taps, operands 2 bits, lane parts 8 bits
+     - 2456
+     - 80
+     - 214
+   * - same, operands 3 bits
+     - 2456
+     - 80
+     - 208
+   * - same, operands 4 bits
+     - 2456
+     - 80
+     - 202
+   * - reference taps, operands 2 bits, lane parts 8 bits, terms 2 guard bits
+     - 2456
+     - 80
+     - 165
+   * - same, terms 4 guard bits (recommended)
+     - 2456
+     - 80
+     - 177
+   * - one instant a beat, multipliers
+     - 354
+     - 426
+     - 270
+   * - one instant a beat, reference taps in signed digits
+     - 1228
+     - 40
+     - 123
+   * - one instant a beat, operands 2 bits, lane parts 8 bits, terms 4 guard bits
+     - 1228
+     - 40
+     - 89
+
+Two instants on every second beat cost the same as one instant a beat.
+
+Figures
+~~~~~~~
+
+Every run adds the arguments below to ``--seed=N --solver=hybrid
+--solver-gears --drift=1 --drift-cycles=2097152`` in ``make model-study
+MODEL_STUDY_ARGS="..."``. The stopband-only rounding is written by ``python3
+dv/scripts/solver_taps.py --digit-leakage 0`` and the generator is run again
+without arguments afterwards. H is the worst below 3.2 GHz, from ``--filter``
+(with ``--signed-digit`` for the rounded taps). The targets are 10 fs rms
+within 2^21 cycles and 15 fs under drift.
+
+.. list-table:: Corrector, hybrid mode, seeds 1, 2 and 3
+   :header-rows: 1
+
+   * - form
+     - arguments
+     - H (dB)
+     - residual at 2^21 (fs rms)
+     - worst under drift (fs rms)
+   * - reference, or its taps in signed digits
+     - (none)
+     - -59.8
+     - 5.35, 8.89, 7.04
+     - 13.25, 11.36, 11.85
+   * - rounded taps, stopband target only
+     - ``--signed-digit``
+     - -56.2
+     - 10.34, 264.08, 6.45
+     - 16.19, 263.40, 15.88
+   * - rounded taps
+     - ``--signed-digit``
+     - -56.9
+     - 8.57, 7.30, 9.95
+     - 10.93, 11.50, 12.32
+   * - rounded taps, operands 2 bits, lane parts 8 bits
+     - ``--signed-digit --operand-drop=2 --lane-drop=8``
+     - -56.9
+     - 7.48, 7.36, 7.91
+     - 15.24, 10.59, 10.78
+   * - operands 2 bits, lane parts 8 bits
+     - ``--operand-drop=2 --lane-drop=8``
+     - -59.8
+     - 6.69, 9.24, 7.32
+     - 9.53, 11.63, 12.28
+   * - operands 3 bits, lane parts 8 bits
+     - ``--operand-drop=3 --lane-drop=8``
+     - -59.8
+     - 7.91, 9.33, 4.76
+     - 12.11, 11.11, 11.32
+   * - operands 4 bits, lane parts 8 bits
+     - ``--operand-drop=4 --lane-drop=8``
+     - -59.8
+     - 10.39, 8.94, 6.95
+     - 11.65, 11.84, 13.75
+   * - same as operands 2 bits, terms 2 guard bits
+     - ``--operand-drop=2 --lane-drop=8 --term-guard=2``
+     - -59.8
+     - 7.65, 16.66, 6.93
+     - 10.58, 19.75, 12.75
+   * - same, terms 4 guard bits (recommended)
+     - ``--operand-drop=2 --lane-drop=8 --term-guard=4``
+     - -59.8
+     - 7.96, 5.30, 6.65
+     - 10.69, 11.42, 9.61
+   * - one instant a beat
+     - ``--per-beat=1``
+     - -59.8
+     - 5.77, 6.46, 15.51
+     - 17.10, 14.58, 15.01
+   * - one instant a beat, gears of 48 windows
+     - ``--per-beat=1 --skew-gear=48 --gain-gear=48``
+     - -59.8
+     - 5.48, 11.69, 6.99
+     - 16.81, 15.76, 10.62
+   * - one instant a beat, final skew exponent 16
+     - ``--per-beat=1 --skew-step=0x1016``
+     - -59.8
+     - 9.26, 11.16, 11.03
+     - 17.67, 14.72, 12.92
+   * - one instant a beat, recommended arithmetic
+     - ``--per-beat=1 --operand-drop=2 --lane-drop=8 --term-guard=4``
+     - -59.8
+     - 9.40, 9.54, 10.94
+     - 12.33, 14.94, 11.69
+   * - two instants on every second beat
+     - ``--decimation=2``
+     - -59.8
+     - 9.16, 9.35, 9.50
+     - 13.91, 13.16, 13.16
+   * - same, operands 2 bits, lane parts 8 bits
+     - ``--decimation=2 --operand-drop=2 --lane-drop=8``
+     - -59.8
+     - 6.59, 7.63, 11.81
+     - 14.58, 12.04, 14.54
+
+The stopband-only rounding stalls pattern 1 along its valley on seed 2 (4863
+ppm of gain error), as the leakage suggests. The rounded taps with their
+leakage target meet both targets on their own, seed 3 by 0.05 fs, but not
+together with the narrower operands (15.24 fs under drift on seed 1). Rounding y by 4 bits
+costs the acquisition target on seed 1. One instant a beat misses in every
+tuning that we tried, and two instants on every second beat meet the targets
+with the reference arithmetic by 0.5 to 0.8 fs only and miss them with the
+narrower operands.
+
+Any change to the arithmetic changes the loops' path, so one run per seed
+resolves only large differences. On seed 2 with operands 2 bits and lane
+parts 8 bits, terms with 2, 3 and 4 guard bits ended at 16.66, 6.66 and
+5.30 fs (``--operand-drop=2 --lane-drop=8 --term-guard=N``), and 2 guard
+bits with full operands ended at 7.76 fs (``--term-guard=2``). One instant
+a beat on seed 3 ended at 15.51 fs with the reference arithmetic and at 9.14
+fs with operands 2 bits, lane parts 8 bits and 2 guard bits
+(``--per-beat=1 --operand-drop=2 --lane-drop=8 --term-guard=2``). We therefore
+count a miss on any seed as a miss of the form, and a pass by less than
+about 1 fs as marginal.
+
+Recommended form
+~~~~~~~~~~~~~~~~
+
+We recommend the reference statistics (193-tap G, two instants a beat) with
+the reference taps in signed digits, y and d rounded by 2 bits, the lane
+parts rounded by 8 bits before the products and the terms rounded to 4 guard
+bits. It needs about 2456 adders of 22 and 24 bits and 80 multiplies a
+beat, about 177,000 cells by the estimate above against 541,000 for the
+reference. The filter and its budget figure are the reference's.
+
+.. list-table:: Recommended form, further runs
+   :header-rows: 1
+
+   * - run
+     - residual at 2^21 (fs rms)
+     - worst under drift (fs rms)
+     - code changes, windows 215 to 430
+   * - seed 4
+     - 8.99
+     - 11.02
+     - 2
+   * - seed 5
+     - 7.21
+     - 11.43
+     - 0
+   * - seed 6
+     - 8.53
+     - 9.53
+     - 4
+   * - trim-only, seed 1
+     - 12.78
+     - 17.99
+     - 2
+   * - trim-only, seed 2
+     - 17.64
+     - 24.60
+     - 6
+   * - trim-only, seed 3
+     - 13.71
+     - 19.00
+     - 3
+
+The trim-only runs add ``--trim-only``. Seed 4 meets the target here, where
+the reference missed it at 12.99 fs, which we put down to the scatter above
+and not to the arithmetic. The same form without rounded terms
+(``--operand-drop=2 --lane-drop=8``) missed on seed 4 at 12.51 fs and gave
+8.56 and 6.90 fs on seeds 5 and 6. Trim-only misses both targets, as with
+the reference arithmetic.
+
 Weak points
 -----------
 
-* The statistics cost about 850 multiplies a beat, far more than today's.
+* The statistics cost about 850 multiplies a beat in the reference form.
+  The recommended signed-digit form needs no multiplies in the lane parts
+  and comes to about 177,000 cells, still nearly twice today's bdl_stats.
+  The only forms that halve it, with fewer instants, did not hold the
+  targets. The cell figures are estimates from counts, not synthesis.
+* The width of u in the products (16 bits in the estimate) is assumed, and
+  the model does not limit it.
+* The options were compared on one run per seed, and a change of the
+  arithmetic moves a seed's result by several fs. Only large differences
+  between forms are resolved.
 * Large skew spreads (8 ps) are not acquired, and the held-lane handling is
   unproven as a result.
 * The residual-skew target is missed on one seed in six (12.99 fs on seed

@@ -20,9 +20,11 @@ constexpr int kSkewFineWidth = 28;
 constexpr double kPi = 3.14159265358979323846;
 constexpr double kSamplePeriodFs = 1e15 / 7.2e9;
 
+using TapTable = std::array<int64_t, 2 * kSolverHalf + 1>;
+
 SolverArithmetic arithmetic;
 
-const std::array<int64_t, 2 * kSolverHalf + 1>& solver_taps() {
+const TapTable& solver_taps() {
   return arithmetic.signed_digit_taps ? kSolverTapSignedDigit : kSolverTap;
 }
 
@@ -51,7 +53,7 @@ struct TapDigits {
   int count = 0;
 };
 
-std::array<TapDigits, 2 * kSolverHalf + 1> signed_digits(const std::array<int64_t, 2 * kSolverHalf + 1>& taps) {
+std::array<TapDigits, 2 * kSolverHalf + 1> signed_digits(const TapTable& taps) {
   std::array<TapDigits, 2 * kSolverHalf + 1> result{};
   for (size_t t = 0; t < taps.size(); ++t) {
     int64_t value = taps[t];
@@ -65,9 +67,9 @@ std::array<TapDigits, 2 * kSolverHalf + 1> signed_digits(const std::array<int64_
   return result;
 }
 
-// Lane part with every signed-digit term rounded to guard bits below u_k
-// before the adders, so the adders need not carry the bits below them
-int64_t truncated_term(int64_t operand, int digit, int shift, int guard) {
+// Signed-digit term rounded to guard bits below the lane part, so the
+// adders need not carry the bits below them
+int64_t rounded_term(int64_t operand, int digit, int shift, int guard) {
   const int position = std::abs(digit) - 1;
   const int64_t term = (digit > 0 ? operand : -operand) * (int64_t{1} << position);
   return round_shift(term, shift - guard);
@@ -286,7 +288,7 @@ void ModelState::solver_instant(uint64_t beat, int phase, bool moment) {
   const int64_t j = static_cast<int64_t>(beat) * kLanes + phase;
 
   // Lane parts of u = G * y and v = G * d at sample j
-  const std::array<int64_t, 2 * kSolverHalf + 1>& taps = solver_taps();
+  const TapTable& taps = solver_taps();
   const int drop = arithmetic.operand_drop;
   const int guard = arithmetic.term_guard;
   static const std::array<TapDigits, 2 * kSolverHalf + 1> reference_digits = signed_digits(kSolverTap);
@@ -307,8 +309,8 @@ void ModelState::solver_instant(uint64_t beat, int phase, bool moment) {
     }
     const TapDigits& digits = tap_digits[t + kSolverHalf];
     for (int i = 0; i < digits.count; ++i) {
-      u[lane] += truncated_term(y, digits.digit[i], kSolverUShift - drop, guard);
-      v[lane] += truncated_term(d, digits.digit[i], kSolverUShift - drop, guard);
+      u[lane] += rounded_term(y, digits.digit[i], kSolverUShift - drop, guard);
+      v[lane] += rounded_term(d, digits.digit[i], kSolverUShift - drop, guard);
     }
   }
   const int shift = guard < 0 ? kSolverUShift - drop : guard;

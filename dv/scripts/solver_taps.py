@@ -14,7 +14,7 @@ SIGNAL_EDGE = 3.2e9
 NOISE_PASS = 3.0e9
 DIGIT_TARGET = -56.0  # dB, worst H below 3.2 GHz for the signed-digit G
 DIGIT_LEAKAGE = -78.0  # dB, noise-weighted leakage of the signed-digit G
-DIGIT_SCALE = 0.8     # gain of the signed-digit G against 2^16, chosen for fewest digits
+DIGIT_SCALE = 0.8     # gain of the signed-digit G against 2^16, moves the digit count by a few %
 
 
 # G is a Kaiser low-pass modulated to Nyquist by (-1)^i, H = G * G
@@ -47,6 +47,17 @@ def digits(value):
     return count
 
 
+# Nearest value with at most count digits to every tap
+def naive(taps, count):
+    limit = 1 << 15
+    values = np.arange(-limit, limit + 1)
+    allowed = values[np.array([digits(v) for v in values]) <= count]
+    index = np.clip(np.searchsorted(allowed, taps), 1, len(allowed) - 1)
+    below = allowed[index - 1]
+    above = allowed[index]
+    return np.where(np.abs(taps - below) <= np.abs(above - taps), below, above)
+
+
 def noise_taper(freqs):
     return np.clip((SIGNAL_EDGE - freqs) / (SIGNAL_EDGE - NOISE_PASS), 0.0, 1.0)
 
@@ -55,8 +66,8 @@ def noise_taper(freqs):
 # tap at a time. Each step takes the tap, and the neighbour below or above
 # with one digit fewer, that leaves the lowest worst stopband and leakage
 # against their targets, and it stops when no step keeps both under them.
-# Naive rounding to two or three digits a tap lifts the stopband to -32 or
-# -44 dB. The leakage target keeps the leaked signal small against the
+# Naive rounding to a fixed digit count a tap (see --report) costs far more
+# stopband for the digits saved. The leakage target keeps the leaked signal small against the
 # converter noise in u, which the stopband target alone does not.
 def signed_digit(half, attenuation, target, leakage, scale):
     exact = ideal(half, attenuation)[half:] * scale
@@ -154,7 +165,7 @@ def table(name, taps):
     return lines + ["};"]
 
 
-def header(taps, signed):
+def header(taps, signed, scale):
     half = (len(taps) - 1) // 2
     cos, sin = twiddles()
     lines = [
@@ -175,7 +186,7 @@ def header(taps, signed):
     lines += table("kSolverTap", taps)
     lines += [
         "",
-        f"// Same G rounded to few signed digits a tap, gain {DIGIT_SCALE} of the above",
+        f"// Same G rounded to few signed digits a tap, gain {scale} of the above",
     ]
     lines += table("kSolverTapSignedDigit", signed)
     lines += [
@@ -277,22 +288,32 @@ def main():
     parser.add_argument("--attenuation", type=float, default=ATTENUATION)
     parser.add_argument("--digit-target", type=float, default=DIGIT_TARGET)
     parser.add_argument("--digit-leakage", type=float, default=DIGIT_LEAKAGE)
+    parser.add_argument("--digit-scale", type=float, default=DIGIT_SCALE)
     args = parser.parse_args()
     taps = design(args.half, args.attenuation)
     signed = signed_digit(args.half, args.attenuation, args.digit_target, args.digit_leakage,
-                          DIGIT_SCALE)
+                          args.digit_scale)
     if args.cost:
-        budget_only = signed_digit(args.half, args.attenuation, args.digit_target, 0.0, DIGIT_SCALE)
+        budget_only = signed_digit(args.half, args.attenuation, args.digit_target, 0.0,
+                                   args.digit_scale)
         cost_report(taps, signed, budget_only)
         return 0
     if args.report:
         report(taps)
         print()
         print("signed-digit G")
-        report(signed, DIGIT_SCALE)
+        report(signed, args.digit_scale)
+        band = np.linspace(0.0, SIGNAL_EDGE, 64001)
+        taper = noise_taper(band)
+        for count in (2, 3, 4):
+            rounded = naive(taps, count)
+            gain = power_gain(rounded, band)
+            print("naive rounding to %d digits a tap: %d digits, worst H below %.1f GHz %.1f dB, "
+                  "leakage %.1f dB" % (count, sum(digits(v) for v in rounded), SIGNAL_EDGE / 1e9,
+                                       db(gain).max(), db(np.sum(gain * taper) / np.sum(taper))))
         return 0
     with open(args.out, "w") as handle:
-        handle.write(header(taps, signed))
+        handle.write(header(taps, signed, args.digit_scale))
     return 0
 
 

@@ -701,7 +701,8 @@ options the model computes exactly the reference sums.
   shifted copies of y, so a lane part with t nonzero digits costs t - 1
   adders and no multiply. The reference taps have 630 digits (3.26 a tap),
   and in this form they give exactly the reference sums and figures
-  (``--term-guard=12`` adds them term by term and gives the same output).
+  (``--term-guard=12`` adds them term by term, and gave the same output as
+  the reference on seed 1).
 * Rounded taps. The generator also writes ``kSolverTapSignedDigit``, the
   same G at a gain of 0.8, rounded by taking one digit off one tap at a
   time while the worst H below 3.2 GHz stays under -56 dB and the
@@ -709,7 +710,10 @@ options the model computes exactly the reference sums.
   target alone the rounding reaches 372 digits at -56.2 dB, but the leakage
   rises from -81.8 to -63.2 dB, and the leaked signal in u is then about
   three times the converter noise there. The budget of -55 dB alone is
-  therefore not enough for the solver.
+  therefore not enough for the solver. Naive rounding of every tap to 2, 3
+  or 4 digits gives 374, 509 and 592 digits at -32.2, -44.4 and -58.5 dB,
+  with leakages of -38.0, -50.8 and -66.8 dB
+  (``python3 dv/scripts/solver_taps.py --report``).
 * Narrower operands. y and d are rounded by 2 to 4 bits before G, and the
   final shift is reduced to match, so u keeps its scale. Rounding y to a step
   q adds q^2/12 to the converter floor of 0.173 LSB^2 per sample, which is 3,

@@ -707,7 +707,9 @@ options the model computes exactly the reference sums.
   same G at a gain of 0.8, rounded by taking one digit off one tap at a
   time while the worst H below 3.2 GHz stays under -56 dB and the
   noise-weighted leakage under -78 dB. It has 533 digits. With the stopband
-  target alone the rounding reaches 372 digits at -56.2 dB, but the leakage
+  target alone (written by ``python3 dv/scripts/solver_taps.py
+  --digit-leakage 0``, with the generator run again without arguments
+  afterwards) the rounding reaches 372 digits at -56.2 dB, but the leakage
   rises from -81.8 to -63.2 dB, and the leaked signal in u is then about
   three times the converter noise there. The budget of -55 dB alone is
   therefore not enough for the solver. Naive rounding of every tap to 2, 3
@@ -726,8 +728,8 @@ options the model computes exactly the reference sums.
 * Rounded terms. Each signed-digit term is rounded to a few guard bits below
   the lane part before it is added, and the rounding constants can be summed
   ahead. The adders are then 22 and 24 bits wide with 4 guard bits, against
-  30 and 32 for the exact sums. With 4 guard bits the rounding adds about
-  0.02 % of the converter noise to u, and with 2 bits about 0.3 %.
+  30 and 32 for the exact sums. The scatter below sets the number of guard
+  bits.
 * Fewer instants. One instant a beat (``--per-beat=1``) or two instants on
   every second beat (``--decimation=2``) halve every count. Every phase is
   still weighted equally.
@@ -817,14 +819,168 @@ with 16 bits, which the model does not enforce.
 
 Two instants on every second beat cost the same as one instant a beat.
 
+Per-window scatter
+~~~~~~~~~~~~~~~~~~
+
+The scatter of the per-window Newton estimate, measured as under "Design
+history" with no mismatch and the loops off (``--ctrl=0x0C00 --skew=0
+--gain=0 --offset=0 --noise-from=20 --cycles=600000 --solver=hybrid`` and
+the arguments below), shows the cost of each form in information without
+the loops' path. Figures are fs rms over the lanes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - form
+     - arguments
+     - m = 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+     - 8
+   * - reference
+     - (none)
+     - 44.0
+     - 10.8
+     - 30.6
+     - 12.5
+     - 24.5
+     - 15.5
+     - 19.6
+     - 13.8
+   * - rounded taps
+     - ``--signed-digit``
+     - 44.1
+     - 11.2
+     - 32.2
+     - 12.8
+     - 25.5
+     - 16.5
+     - 19.9
+     - 14.0
+   * - rounded taps, stopband target only
+     - ``--signed-digit``
+     - 82.6
+     - 21.2
+     - 54.8
+     - 22.8
+     - 51.7
+     - 29.1
+     - 34.7
+     - 23.3
+   * - terms rounded, 0 guard bits
+     - ``--term-guard=0``
+     - 48.0
+     - 16.0
+     - 40.6
+     - 18.2
+     - 32.9
+     - 22.3
+     - 24.8
+     - 19.5
+   * - 1 guard bit
+     - ``--term-guard=1``
+     - 46.4
+     - 13.9
+     - 36.4
+     - 15.9
+     - 28.7
+     - 19.4
+     - 22.3
+     - 17.3
+   * - 2 guard bits
+     - ``--term-guard=2``
+     - 44.7
+     - 11.5
+     - 31.9
+     - 13.3
+     - 25.0
+     - 16.6
+     - 19.9
+     - 14.9
+   * - 4 guard bits
+     - ``--term-guard=4``
+     - 44.4
+     - 10.8
+     - 30.6
+     - 12.6
+     - 24.4
+     - 15.7
+     - 19.5
+     - 14.0
+   * - lane parts 8 bits
+     - ``--lane-drop=8``
+     - 36.2
+     - 10.7
+     - 29.2
+     - 12.3
+     - 24.2
+     - 15.5
+     - 19.6
+     - 13.8
+   * - recommended
+     - ``--operand-drop=2 --lane-drop=8 --term-guard=4``
+     - 36.5
+     - 10.7
+     - 29.4
+     - 12.4
+     - 24.1
+     - 15.7
+     - 19.5
+     - 14.0
+   * - one instant a beat
+     - ``--per-beat=1``
+     - 59.4
+     - 17.2
+     - 43.0
+     - 18.8
+     - 40.1
+     - 21.1
+     - 28.2
+     - 20.0
+   * - same, recommended arithmetic
+     - ``--per-beat=1 --operand-drop=2 --lane-drop=8 --term-guard=4``
+     - 50.4
+     - 17.1
+     - 42.0
+     - 18.7
+     - 39.2
+     - 21.2
+     - 28.3
+     - 20.0
+   * - two instants on every second beat
+     - ``--decimation=2``
+     - 56.4
+     - 13.1
+     - 38.8
+     - 16.6
+     - 29.9
+     - 19.7
+     - 24.3
+     - 17.1
+
+The stopband-only rounding nearly doubles the scatter of every pattern,
+which is its leakage. Rounded terms need 4 guard bits to leave the scatter
+where it was. Halving the instants raises it by 20 to 60 %, a little less
+with two instants on every second beat than with one a beat.
+
+Two effects hide in this test. With no offset or gain correction y is a
+multiple of 16, so rounding y by up to 4 bits changes nothing here, and only
+the runs below test the operand width. Rounding the lane parts by 8 bits
+lowers pattern 1 to 36 fs because the rounding noise also enters P0 and P2
+and raises det(M_1) from 0.0013 to 0.0016 of P0 P2 (``--lane-drop=8``
+against no arguments, last report line). That shrinks the estimate along
+the valley and is not more information.
+
 Figures
 ~~~~~~~
 
 Every run adds the arguments below to ``--seed=N --solver=hybrid
 --solver-gears --drift=1 --drift-cycles=2097152`` in ``make model-study
-MODEL_STUDY_ARGS="..."``. The stopband-only rounding is written by ``python3
-dv/scripts/solver_taps.py --digit-leakage 0`` and the generator is run again
-without arguments afterwards. H is the worst below 3.2 GHz, from ``--filter``
+MODEL_STUDY_ARGS="..."``. H is the worst below 3.2 GHz, from ``--filter``
 (with ``--signed-digit`` for the rounded taps). The targets are 10 fs rms
 within 2^21 cycles and 15 fs under drift.
 
@@ -991,6 +1147,9 @@ Weak points
   targets. The cell figures are estimates from counts, not synthesis.
 * The width of u in the products (16 bits in the estimate) is assumed, and
   the model does not limit it.
+* The rounded lane parts also feed the moments and raise det(M_1) by about
+  a quarter. The moment engine could take the full lane parts instead,
+  which was not run.
 * The options were compared on one run per seed, and a change of the
   arithmetic moves a seed's result by several fs. Only large differences
   between forms are resolved.

@@ -711,7 +711,7 @@ options the model computes exactly the reference sums.
   --digit-leakage 0``, with the generator run again without arguments
   afterwards) the rounding reaches 372 digits at -56.2 dB, but the leakage
   rises from -81.8 to -63.2 dB, and the leaked signal in u is then about
-  three times the converter noise there. The budget of -55 dB alone is
+  four times the converter noise there. The budget of -55 dB alone is
   therefore not enough for the solver. Naive rounding of every tap to 2, 3
   or 4 digits gives 374, 509 and 592 digits at -32.2, -44.4 and -58.5 dB,
   with leakages of -38.0, -50.8 and -66.8 dB
@@ -739,11 +739,11 @@ the taps come in mirrored pairs, so the two samples of a pair can be added
 before the tap. That saves 12 of the 193 taps, or 38 of the 630 digits, for
 12 pre-adders, so about 4 % of the adders. The adjoint form takes B_k as the
 sum of y r over lane k's samples, with r = G applied back to u at the
-instants, so one r serves B and C. At two instants a beat it needs 386 terms for u, 386 for r and 32
-products, against 772 terms and 64 products, and the moments still need the
-lane parts. No structure shares terms between instants, because each pair of
-a sample and a tap belongs to one instant only, and a decimated stage is
-ruled out by its aliasing.
+instants, so one r serves B and C. At two instants a beat it needs 386
+terms for u, 386 for r and 32 products, against 772 terms and 64 products,
+and the moments still need the lane parts. No structure shares terms
+between instants, because each pair of a sample and a tap belongs to one
+instant only, and a decimated stage is ruled out by its aliasing.
 
 Counts and cells
 ~~~~~~~~~~~~~~~~
@@ -964,8 +964,8 @@ the loops' path. Figures are fs rms over the lanes.
 
 The stopband-only rounding nearly doubles the scatter of every pattern,
 which is its leakage. Rounded terms need 4 guard bits to leave the scatter
-where it was. Halving the instants raises it by 20 to 60 %, a little less
-with two instants on every second beat than with one a beat.
+where it was. Halving the instants raises it by 35 to 64 % with one instant
+a beat and by 21 to 33 % with two instants on every second beat.
 
 Two effects hide in this test. With no offset or gain correction y is a
 multiple of 16, so rounding y by up to 4 bits changes nothing here, and only
@@ -1071,11 +1071,11 @@ within 2^21 cycles and 15 fs under drift.
 The stopband-only rounding stalls pattern 1 along its valley on seed 2 (4863
 ppm of gain error), as the leakage suggests. The rounded taps with their
 leakage target meet both targets on their own, seed 3 by 0.05 fs, but not
-together with the narrower operands (15.24 fs under drift on seed 1). Rounding y by 4 bits
-costs the acquisition target on seed 1. One instant a beat misses in every
-tuning that we tried, and two instants on every second beat meet the targets
-with the reference arithmetic by 0.5 to 0.8 fs only and miss them with the
-narrower operands.
+together with the narrower operands (15.24 fs under drift on seed 1).
+Rounding y by 4 bits costs the acquisition target on seed 1. One instant a
+beat misses in every tuning that we tried, and two instants on every second
+beat meet the targets with the reference arithmetic by 0.5 to 0.8 fs only
+and miss them with the narrower operands.
 
 Any change to the arithmetic changes the loops' path, so one run per seed
 resolves only large differences. On seed 2 with operands 2 bits and lane
@@ -1083,10 +1083,10 @@ parts 8 bits, terms with 2, 3 and 4 guard bits ended at 16.66, 6.66 and
 5.30 fs (``--operand-drop=2 --lane-drop=8 --term-guard=N``), and 2 guard
 bits with full operands ended at 7.76 fs (``--term-guard=2``). One instant
 a beat on seed 3 ended at 15.51 fs with the reference arithmetic and at 9.14
-fs with operands 2 bits, lane parts 8 bits and 2 guard bits
-(``--per-beat=1 --operand-drop=2 --lane-drop=8 --term-guard=2``). We therefore
-count a miss on any seed as a miss of the form, and a pass by less than
-about 1 fs as marginal.
+fs with operands 2 bits, lane parts 8 bits and 2 guard bits (``--per-beat=1
+--operand-drop=2 --lane-drop=8 --term-guard=2``). We therefore count a miss
+on any seed as a miss of the form, and a pass by less than about 1 fs as
+marginal.
 
 Recommended form
 ~~~~~~~~~~~~~~~~

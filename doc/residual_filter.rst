@@ -1137,6 +1137,29 @@ and not to the arithmetic. The same form without rounded terms
 8.56 and 6.90 fs on seeds 5 and 6. Trim-only misses both targets, as with
 the reference arithmetic.
 
+Seeds 7 to 9 were run last as a further check, with the reference
+arithmetic as well (no arguments):
+
+.. list-table:: Seeds 7 to 9
+   :header-rows: 1
+
+   * - form
+     - residual at 2^21 (fs rms)
+     - worst under drift (fs rms)
+   * - reference
+     - 6.07, 1412.85, 8.25
+     - 10.33, 1412.60, 11.24
+   * - recommended
+     - 6.11, 312.29, 10.01
+     - 13.56, 311.71, 10.65
+
+Both fail on seed 8, where pattern 1 never comes down (1408 fs at window
+416 in the reference, with 1.7 % of gain error). In the reference run a lane
+was held for most of the run and the power-spread rule froze gain and skew
+on 198 windows, so this is a failure of the loop on that draw and not of the
+arithmetic. We have not looked into it further. The recommended form misses
+seed 9 by 0.01 fs, where the reference passes at 8.25 fs.
+
 Weak points
 -----------
 
@@ -1158,6 +1181,10 @@ Weak points
 * The residual-skew target is missed on one seed in six (12.99 fs on seed
   4), and the margin on the others is 0.8 to 4.7 fs. Pattern 1 sets both,
   through its valley and its noise.
+* Seed 8, run only as a late check, fails with the reference arithmetic at
+  1412.85 fs and with the recommended form at 312.29 fs, pattern 1 stalled
+  with 0.6 to 1.7 % of gain error. The reference run held a lane and froze
+  on the power-spread rule for 198 windows. The cause is not known.
 * The drift margin rests on the final skew exponent of 15, and the
   acquisition margin on the same exponent not being larger.
 * The window gap is kept on an estimate of the loop's work, not a count.

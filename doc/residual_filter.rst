@@ -1096,7 +1096,9 @@ the reference taps in signed digits, y and d rounded by 2 bits, the lane
 parts rounded by 8 bits before the products and the terms rounded to 4 guard
 bits. It needs about 2456 adders of 22 and 24 bits and 80 multiplies a
 beat, about 177,000 cells by the estimate above against 541,000 for the
-reference. The filter and its budget figure are the reference's.
+reference. The filter and its budget figure are the reference's. On seeds
+1 to 3 it ended at 7.96, 5.30 and 6.65 fs and stayed under 11.42 fs under
+drift.
 
 .. list-table:: Recommended form, further runs
    :header-rows: 1
@@ -1158,7 +1160,9 @@ Both fail on seed 8, where pattern 1 never comes down (1408 fs at window
 was held for most of the run and the power-spread rule froze gain and skew
 on 198 windows, so this is a failure of the loop on that draw and not of the
 arithmetic. We have not looked into it further. The recommended form misses
-seed 9 by 0.01 fs, where the reference passes at 8.25 fs.
+seed 9 by 0.01 fs, where the reference passes at 8.25 fs. Over the nine
+seeds each form misses the residual-skew target on two and the drift target
+on one.
 
 Weak points
 -----------

@@ -20,6 +20,14 @@ constexpr int kSkewFineWidth = 28;
 constexpr double kPi = 3.14159265358979323846;
 constexpr double kSamplePeriodFs = 1e15 / 7.2e9;
 
+using TapTable = std::array<int64_t, 2 * kSolverHalf + 1>;
+
+SolverArithmetic arithmetic;
+
+const TapTable& solver_taps() {
+  return arithmetic.signed_digit_taps ? kSolverTapSignedDigit : kSolverTap;
+}
+
 int64_t saturate(int64_t value, int width, bool* clamped) {
   const int64_t high = (int64_t{1} << (width - 1)) - 1;
   const int64_t low = -high - 1;
@@ -37,6 +45,34 @@ int64_t saturate(int64_t value, int width, bool* clamped) {
 int64_t round_shift(int64_t value, int shift) {
   if (shift <= 0) return value;
   return (value + (int64_t{1} << (shift - 1))) >> shift;
+}
+
+// Canonic signed digits of a tap, as +-(1 + position) from the lowest
+struct TapDigits {
+  std::array<int8_t, 8> digit{};
+  int count = 0;
+};
+
+std::array<TapDigits, 2 * kSolverHalf + 1> signed_digits(const TapTable& taps) {
+  std::array<TapDigits, 2 * kSolverHalf + 1> result{};
+  for (size_t t = 0; t < taps.size(); ++t) {
+    int64_t value = taps[t];
+    for (int position = 0; value != 0; ++position, value >>= 1) {
+      if ((value & 1) == 0) continue;
+      const int sign = (value & 2) ? -1 : 1;
+      value -= sign;
+      result[t].digit[static_cast<size_t>(result[t].count++)] = static_cast<int8_t>(sign * (position + 1));
+    }
+  }
+  return result;
+}
+
+// Signed-digit term rounded to guard bits below the lane part, so the
+// adders need not carry the bits below them
+int64_t rounded_term(int64_t operand, int digit, int shift, int guard) {
+  const int position = std::abs(digit) - 1;
+  const int64_t term = (digit > 0 ? operand : -operand) * (int64_t{1} << position);
+  return round_shift(term, shift - guard);
 }
 
 void add_saturating(int64_t& acc, int64_t value, bool& sat) {
@@ -122,6 +158,10 @@ int instant_phase(int i, int per_beat) {
 }  // namespace
 
 // SETTINGS
+
+void set_solver_arithmetic(const SolverArithmetic& value) { arithmetic = value; }
+
+const SolverArithmetic& solver_arithmetic() { return arithmetic; }
 
 void ModelState::set_solver(const SolverSettings& settings) {
   solver_.settings = settings;
@@ -248,20 +288,46 @@ void ModelState::solver_instant(uint64_t beat, int phase, bool moment) {
   const int64_t j = static_cast<int64_t>(beat) * kLanes + phase;
 
   // Lane parts of u = G * y and v = G * d at sample j
+  const TapTable& taps = solver_taps();
+  const int drop = arithmetic.operand_drop;
+  const int guard = arithmetic.term_guard;
+  static const std::array<TapDigits, 2 * kSolverHalf + 1> reference_digits = signed_digits(kSolverTap);
+  static const std::array<TapDigits, 2 * kSolverHalf + 1> rounded_digits = signed_digits(kSolverTapSignedDigit);
+  const auto& tap_digits = arithmetic.signed_digit_taps ? rounded_digits : reference_digits;
   std::array<int64_t, kLanes> u{}, v{};
   for (int t = -kSolverHalf; t <= kSolverHalf; ++t) {
     const int64_t n = j + t;
     if (n < 0) continue;
     const SolverBeat& source = stats.ring[(n / kLanes) % kSolverRing];
     const int lane = static_cast<int>(n % kLanes);
-    u[lane] += kSolverTap[t + kSolverHalf] * source.y[lane];
-    v[lane] += kSolverTap[t + kSolverHalf] * source.d[lane];
+    const int64_t y = round_shift(source.y[lane], drop);
+    const int64_t d = round_shift(source.d[lane], drop);
+    if (guard < 0) {
+      u[lane] += taps[t + kSolverHalf] * y;
+      v[lane] += taps[t + kSolverHalf] * d;
+      continue;
+    }
+    const TapDigits& digits = tap_digits[t + kSolverHalf];
+    for (int i = 0; i < digits.count; ++i) {
+      u[lane] += rounded_term(y, digits.digit[i], kSolverUShift - drop, guard);
+      v[lane] += rounded_term(d, digits.digit[i], kSolverUShift - drop, guard);
+    }
   }
+  const int shift = guard < 0 ? kSolverUShift - drop : guard;
   int64_t total = 0;
   for (int k = 0; k < kLanes; ++k) {
-    u[k] = round_shift(u[k], kSolverUShift);
-    v[k] = round_shift(v[k], kSolverUShift);
+    u[k] = round_shift(u[k], shift);
+    v[k] = round_shift(v[k], shift);
     total += u[k];
+  }
+
+  // The total keeps the full lane parts, so their rounding below is not
+  // correlated with u and adds no bias to B and C
+  if (arithmetic.lane_drop > 0) {
+    for (int k = 0; k < kLanes; ++k) {
+      u[k] = round_shift(u[k], arithmetic.lane_drop) * (int64_t{1} << arithmetic.lane_drop);
+      v[k] = round_shift(v[k], arithmetic.lane_drop) * (int64_t{1} << arithmetic.lane_drop);
+    }
   }
 
   stats.energy += total * total;
@@ -635,7 +701,7 @@ void ModelState::check_gradient() {
       if (n < 0 || n / kLanes >= count) continue;
       const SolverBeat& source = beats[static_cast<size_t>(n / kLanes)];
       const int lane = static_cast<int>(n % kLanes);
-      const double tap = static_cast<double>(kSolverTap[s + kSolverHalf]) / (1 << kSolverUShift);
+      const double tap = static_cast<double>(solver_taps()[s + kSolverHalf]) / (1 << kSolverUShift);
       u[lane] += tap * source.y[lane];
       v[lane] += tap * source.d[lane];
     }

@@ -62,11 +62,14 @@ coefficient changes land on exact sample indices. Registers sit on APB4.
   APB with two wait states. It sits in a single-port RAM wrapper that maps to
   four `fakeram7_256x256` macros on ASAP7.
 - APB4 register file with sticky status, interrupt, counters and read-back,
-  and a C header in `sw/bdl_regs.h`.
+  and a C header in `sw/bdl_regs.h`. PRDATA, PREADY, PSLVERR and irq are
+  driven straight from flops, and a read returns the values held two cycles
+  before it completes.
 
 The specification of the ports and registers is `doc/interface.rst`, the
 design review is `doc/design_review.rst`, the test plan is
-`doc/test_plan.rst` and the residual filter study is
+`doc/test_plan.rst` and the residual filter note, with the model study of
+the out-of-band solver and the information bound, is
 `doc/residual_filter.rst`.
 
 ## Running
@@ -85,7 +88,7 @@ NumPy.
 | target | what it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on both variants |
-| `make elab` | Yosys elaboration of both variants, failing on any latch, logic loop, undriven or multiply driven net, and on any cell other than a flop driving the DTC port |
+| `make elab` | Yosys elaboration of both variants, failing on any latch, logic loop, undriven or multiply driven net, and on any cell other than a flop driving the DTC port, the APB response or irq |
 | `make test` | builds both testbenches with coverage and runs the CI suite against the C++ model |
 | `make coverage` | line, branch and cover-point report over the data of the last `make test` |
 | `make unit` | the unit testbenches (`unit-stats`, `unit-loop`, `unit-timebase`, `unit-skewfir`) |
@@ -109,6 +112,7 @@ is given in parentheses.
 | figure | measured | target | make target |
 | --- | --- | --- | --- |
 | latency, after every reset and SYSREF realignment (`passthrough`) | 16 cycles corrector, 6 cycles trim-only | exactly 16 and 6 | `make test` |
+| APB responses and irq from flops, with reads in and just after a realignment, commits armed one to three cycles after one, and the first access after reset (`apb_realign_reads`, `apb_commit_after_realign`, `apb_first_access`, `apb_irq`, `apb_back_to_back`, `apb_window_end`) | equal to the model on every edge, both variants | as specified | `make test` |
 | zero coefficients (`passthrough`) | output equals code x 16 on every beat | exact passthrough | `make test` |
 | worst interleaving spur, offset and gain mismatch, 8 tones at -1 dBFS from 100 MHz to 3.2 GHz, acquisition gears programmed (`spur_sweep`) | -100.2 dBFS corrector, -94.4 dBFS trim-only | -78 dBFS | `make test` |
 | worst spur with offsets, gains and skews (+-2 ps) at their limits, statistics mode (`spur_sweep_skew`) | -98.8 dBFS corrector, -81.2 dBFS trim-only, every spur within its analytic bound | -78 dBFS | `make test` |
@@ -232,27 +236,26 @@ violation and no negative setup or hold slack at either corner at 450 MHz.
 
 | unit | cells after synthesis | setup WC | hold WC | setup BC | hold BC | result |
 | --- | --- | --- | --- | --- | --- | --- |
-| bdl_stats_lane | 7,766 | 356.9 ps | 105.5 ps | 999.0 ps | 46.9 ps | routed, no DRC violation, met |
-| bdl_timebase | 4,696 | 83.7 ps | 13.2 ps | 522.7 ps | 38.3 ps | routed, no DRC violation, met (earlier SDC) |
-| bdl_reset_sync | 5 | 1372.8 ps | 51.7 ps | 1470.5 ps | 34.0 ps | routed, no DRC violation, met (earlier SDC) |
-| bdl_front_lane | | 303 ps | 13 ps | | | routed, no DRC violation (earlier SDC, BC not recorded) |
-| bdl_skewfir_lane | | 697 ps | 18 ps | | | routed, no DRC violation (earlier SDC, BC not recorded) |
+| bdl_snap | 5,646 (four of them RAM macros) | 363.5 ps | 84.1 ps | 652.3 ps | 3.0 ps | routed, no DRC violation, met |
+| bdl_timebase | 4,696 | 79.2 ps | 85.0 ps | 521.5 ps | 38.5 ps | routed, no DRC violation, met |
+| bdl_front_lane | 2,741 | 302.9 ps | 60.6 ps | 981.7 ps | 28.3 ps | routed, no DRC violation, met |
+| bdl_skewfir_lane | 5,629 | 696.6 ps | 60.8 ps | 1176.5 ps | 29.7 ps | routed, no DRC violation, met |
 | bdl_egress | 2,218 | 786.6 ps | 102.6 ps | 1206.4 ps | 50.7 ps | routed, no DRC violation, met |
-| bdl_snap | 5,646 and four RAM macros | 362.7 ps | 50.5 ps | 651.9 ps | -10.8 ps | routed, no DRC violation, fails hold at BC (second attempt) |
-| bdl_trim | 41,057 | 305 ps after global routing | | | | placed and globally routed, detailed routing not finished |
-| bdl_regs | 15,501 | | | | | detailed routing not finished |
+| bdl_reset_sync | 5 | 1372.8 ps | 73.7 ps | 1470.5 ps | 34.0 ps | routed, no DRC violation, met |
+| bdl_regs | | | | | | BDL_REGS_ROW |
+| bdl_stats_lane | 7,766 | 356.9 ps | 105.5 ps | 999.0 ps | 46.9 ps | routed, no DRC violation, met (earlier run) |
+| bdl_trim | 41,057 | 305 ps after global routing | | | | placed and globally routed, detailed routing not finished (earlier run) |
 | bdl_stats_oob_slice, bdl_loop | | | | | | not run |
 
-The SDC and config changed during these runs. A first bdl_snap layout
-stopped in clock-tree repair, because the hold of its inputs against the
-inserted clock tree needed more buffers than the flow allows, so the minimum
-input delay now includes 10 % of the period for the clock tree of the
-launching unit. A second one ended 10.8 ps short of hold at BC on the write
-data into the RAM macro, so hold is now repaired with 20 ps to spare. Rows
-marked "earlier SDC" were routed with a minimum input delay of 5 % of the
-period and no hold margin. The change raises the minimum arrival of every
-input path and leaves the maximum delays alone, so it cannot lower any slack
-of those layouts.
+Every row but the last three was routed under the present config and SDC
+(`make pnr SYN_PNR_UNITS=<unit> SYN_CORES=2`, two units side by side), each on
+its first attempt. The minimum input delay includes 10 % of the period for the
+clock tree of the launching unit, and hold is repaired with 20 ps to spare.
+bdl_snap keeps only 3.0 ps of hold at BC on the write data into its RAM
+macros, because detailed routing took back about 17 ps of the margin that
+hold repair left after global routing. The bdl_stats units, bdl_loop and
+bdl_trim change with the out-of-band solver, so their layouts wait for it, and
+the bdl_stats_lane and bdl_trim rows are from the earlier SDC and config.
 
 ### Gate level
 
@@ -287,8 +290,17 @@ netlist has not been simulated at gate level.
   reset gears) reads as false skew. In out-of-band mode the band above
   3.2 GHz hardly sees the lane patterns m = 7 and 8, and sees only one
   combination of gain and skew for the others, so the gain loop follows the
-  skew error. The study is in `doc/residual_filter.rst`. Statistics mode
-  stays the reset default of both variants.
+  skew error. Statistics mode stays the reset default of both variants.
+  The per-pattern out-of-band solver that is to replace the lane-wise
+  out-of-band mode is built in the transaction model only, and reached only
+  from its study driver (`make model-study`). There the corrector ends at
+  5.35 to 9.19 fs rms after 2^21 cycles on five of seeds 1 to 6, with 9.90
+  to 13.25 fs worst under drift, but misses on seed 4 (12.99 fs) and fails
+  on seed 8 (1412.85 fs), and a skew spread of 8 ps is not acquired with or
+  without a held lane (254 to 1025 fs). Its statistics cost about 850
+  multiplies a beat, or about 177,000 cells by estimate in a signed-digit
+  form. The guard band bounds any estimator at 2.5 fs rms per lane. The
+  figures and their commands are in `doc/residual_filter.rst`.
 - Trim-only misses the 10 fs target on a tone (`skew_converge` trim_only,
   15.1 fs rms on seed 1 and 12.3 fs on seed 3), because one DTC step of
   50 fs leaves 14.4 fs rms at best.
@@ -300,6 +312,13 @@ netlist has not been simulated at gate level.
   only after about 96 windows.
 - When the skew step exceeds 2 TRIM_WIN - Q, lanes near the window hand over
   back and forth on most updates (3180 handovers in `handover_limits`).
+  Bounding every lane's change of T per update to 2 TRIM_WIN - Q was tried
+  and not taken. At the reset TRIM_WIN and Q it allows about 16 fs an
+  update, which left `skew_converge` at 712 fs rms after 240 windows, and
+  with re-centering moving every lane by up to the same bound, lanes near a
+  threshold still handed over 167 times after settling in a directed test.
+  A bound of about half the gap between the thresholds, applied only after
+  acquisition, is the next candidate.
 - Statistics-mode gain calibration is biased by tones whose lane alias is
   slow compared with the window. Close to a multiple of fs/16 the mean-spread
   rule freezes the gain loop (`gap_dither_slow_alias`). The probes at 10 and
@@ -340,10 +359,14 @@ netlist has not been simulated at gate level.
 - The out-of-band statistics cost about 90,000 cells in the corrector for a
   mode that misses its target and is not the default.
 - Gate-level runs cover the trim-only netlist only.
-- The SDC gives a two-cycle path from the APB request signals (not PENABLE)
-  to PRDATA, PREADY and PSLVERR, and adds 10 % of the period to the minimum
-  input delay for the clock tree of the launching unit, with their reasons in
-  the file.
+- The SDC adds 10 % of the period to the minimum input delay for the clock
+  tree of the launching unit, with its reason in the file.
+- The commit lead F - now is formed twice, in bdl_timebase for the arming
+  and in bdl_regs for the refusal, because PSLVERR is registered one edge
+  before the arming cycle on which the timebase decides. The timebase's own
+  refusal output is read only by the checkers and its unit tests, and about
+  60 flops and a 60-bit subtractor in bdl_regs duplicate it. The cleaner
+  form moves the timebase's decision one cycle earlier.
 - `make test-long` holds the runs over a minute or two (2^21-cycle noise
   runs and soaks, extra seeds) and is not part of CI. The handover cover task
   of the formal proofs is not part of `make formal`.

@@ -12,6 +12,19 @@ namespace {
 
 // Statistics-path differentiator of trim-only, the taps of the skew filter
 constexpr std::array<int64_t, 8> kDiffTap = {0, 32210, -15289, 9333, -6174, 4228, -3383, 1648};
+// Differentiators of the statistics, least squares on the relative error to
+// 3.25 GHz, taps 1 to L over 2^15
+constexpr std::array<int64_t, 12> kStatDiffTap12 = {32384, -15626, 9810, -6753, 4825, -3483,
+                                                    2500,  -1760,  1197, -770,  446,  -153};
+constexpr std::array<int64_t, 16> kStatDiffTap16 = {32473, -15801, 10064, -7076, 5203, -3903, 2946, -2215,
+                                                    1648,  -1204,  859,   -591,  389,  -239,  130,  -42};
+constexpr std::array<int64_t, 20> kStatDiffTap20 = {32529, -15911, 10224, -7281, 5445, -4175, 3238,
+                                                    -2519, 1954,   -1504, 1145,  -857, 629,   -451,
+                                                    313,   -208,   131,   -77,   39,   -12};
+constexpr std::array<int64_t, 24> kStatDiffTap24 = {32568, -15986, 10334, -7422, 5613, -4365, 3445, -2737,
+                                                    2177,  -1727,  1362,  -1065, 823,  -627,  470,  -345,
+                                                    247,   -172,   116,   -75,   45,   -25,   12,   -4};
+
 constexpr int64_t kAccMax = (int64_t{1} << 55) - 1;
 constexpr int64_t kAccMin = -(int64_t{1} << 55);
 constexpr int kGainIntegratorWidth = 28;
@@ -23,6 +36,7 @@ constexpr double kSamplePeriodFs = 1e15 / 7.2e9;
 using TapTable = std::array<int64_t, 2 * kSolverHalf + 1>;
 
 SolverArithmetic arithmetic;
+SolverTrace trace;
 
 const TapTable& solver_taps() {
   return arithmetic.signed_digit_taps ? kSolverTapSignedDigit : kSolverTap;
@@ -159,9 +173,29 @@ int instant_phase(int i, int per_beat) {
 
 // SETTINGS
 
+const int64_t* statistics_derivative_taps(int* half) {
+  switch (*half) {
+    case 12:
+      return kStatDiffTap12.data();
+    case 16:
+      return kStatDiffTap16.data();
+    case 20:
+      return kStatDiffTap20.data();
+    case 24:
+      return kStatDiffTap24.data();
+    default:
+      *half = 7;
+      return kDiffTap.data() + 1;
+  }
+}
+
+int statistics_derivative_lag() { return arithmetic.derivative_half > kLanes ? 1 : 0; }
+
 void set_solver_arithmetic(const SolverArithmetic& value) { arithmetic = value; }
 
 const SolverArithmetic& solver_arithmetic() { return arithmetic; }
+
+const SolverTrace& solver_trace() { return trace; }
 
 void ModelState::set_solver(const SolverSettings& settings) {
   solver_.settings = settings;
@@ -204,10 +238,12 @@ void ModelState::solver_feed(uint64_t index) {
         y[kLanes + k] = middle.raw[k];
         y[2 * kLanes + k] = slot.raw[k];
       }
+      int half = arithmetic.derivative_half;
+      const int64_t* taps = statistics_derivative_taps(&half);
       for (int k = 0; k < kLanes; ++k) {
         const int n = kLanes + k;
         int64_t a = 0;
-        for (int i = 1; i <= 7; ++i) a += kDiffTap[i] * (y[n + i] - y[n - i]);
+        for (int i = 1; i <= half; ++i) a += taps[i - 1] * (y[n + i] - y[n - i]);
         bool clamped = false;
         const int64_t d = saturate((a + (int64_t{1} << 14)) >> 15, 18, &clamped);
         const int64_t c = middle.skew[k];
@@ -238,6 +274,28 @@ void ModelState::solver_feed(uint64_t index) {
     }
   }
 
+  // Own differentiator of the statistics, one or two beats behind the output
+  const int lag = statistics_derivative_lag();
+  if (arithmetic.derivative_half > 0 && !trim_only && index >= static_cast<uint64_t>(2 + 2 * lag)) {
+    int half = arithmetic.derivative_half;
+    const int64_t* taps = statistics_derivative_taps(&half);
+    const int span = 1 + lag;
+    const uint64_t centre = index - span;
+    std::array<int64_t, 5 * kLanes> y{};
+    for (int b = -span; b <= span; ++b) {
+      const SolverBeat& source = solver_stats_.ring[(centre + b) % kSolverRing];
+      for (int k = 0; k < kLanes; ++k) y[static_cast<size_t>((b + span) * kLanes + k)] = source.y[k];
+    }
+    SolverBeat& target = solver_stats_.ring[centre % kSolverRing];
+    for (int k = 0; k < kLanes; ++k) {
+      const int n = span * kLanes + k;
+      int64_t a = 0;
+      for (int i = 1; i <= half; ++i) a += taps[i - 1] * (y[n + i] - y[n - i]);
+      bool clamped = false;
+      target.d[k] = static_cast<int32_t>(saturate((a + (int64_t{1} << 14)) >> 15, 18, &clamped));
+    }
+  }
+
   SolverStats& stats = solver_stats_;
   if (beat.window_first) {
     stats.window = beat.window;
@@ -256,15 +314,18 @@ void ModelState::solver_feed(uint64_t index) {
     stats.moment_count = 0;
     stats.filling.clear();
   }
-  // Trim-only beats are complete one beat later
-  const uint64_t ready = trim_only ? index - 1 : index;
+  // Trim-only beats are complete one beat later, and beats whose d the
+  // statistics form themselves one or two beats later
+  const uint64_t late = trim_only ? 1 : (arithmetic.derivative_half > 0 ? static_cast<uint64_t>(1 + lag) : 0);
+  const uint64_t ready = index - std::min<uint64_t>(index, late);
   if (solver_.settings.keep_window && stats.window != 0 && index >= 1 && ready >= stats.first &&
       ready < stats.first + (uint64_t{1} << stats.log2) + kSolverReach) {
     stats.filling.push_back(stats.ring[ready % kSolverRing]);
   }
 
-  if (index < static_cast<uint64_t>(kSolverReach)) return;
-  const uint64_t at = index - kSolverReach;
+  const uint64_t reach = static_cast<uint64_t>(kSolverReach + lag);
+  if (index < reach) return;
+  const uint64_t at = index - reach;
   const SolverBeat& target = stats.ring[at % kSolverRing];
   if (target.window == 0 || target.window != stats.window) return;
   if (at < stats.first + kSolverMargin) return;
@@ -473,6 +534,30 @@ bool ModelState::run_solver(const std::array<int64_t, kLanes>& power, bool gain_
   }
   report.held = held;
 
+  // Full Newton estimates for the study's trace
+  for (int m = 1; m <= kPatterns; ++m) {
+    const std::complex<double> b = dft_double(b_double, m);
+    const std::complex<double> c = dft_double(c_double, m);
+    auto solve = [&](const Moments& sums, int count, std::complex<double>* gain, std::complex<double>* skew,
+                     double* ratio) {
+      *gain = 0.0;
+      *skew = 0.0;
+      if (count <= 0 || stats.instants <= 0) return;
+      const double p0 = static_cast<double>(sums.p0[m]) / count;
+      const double p2 = static_cast<double>(sums.p2[m]) / count;
+      const std::complex<double> p1(static_cast<double>(sums.p1_re[m]) / count,
+                                    static_cast<double>(sums.p1_im[m]) / count);
+      const double det = p0 * p2 - std::norm(p1);
+      if (ratio != nullptr) *ratio = p0 * p2 > 0.0 ? det / (p0 * p2) : 0.0;
+      if (det <= 0.0) return;
+      const double factor = stats.instants / 16.0;
+      *gain = (p2 * b - p1 * c) / (det * factor * 16.0);
+      *skew = (p0 * c - std::conj(p1) * b) / (det * factor * 16.0);
+    };
+    solve(loop.average, stats.moment_count, &trace.gain[m], &trace.skew[m], nullptr);
+    solve(stats.moments, stats.moment_count, &trace.window_gain[m], &trace.window_skew[m], &trace.window_det[m]);
+  }
+
   // In-band errors for the patterns that fall back
   std::array<int64_t, kLanes> variance{};
   for (int k = 0; k < kLanes; ++k) variance[k] = power[k] - power[0];
@@ -603,6 +688,9 @@ bool ModelState::run_solver(const std::array<int64_t, kLanes>& power, bool gain_
     report.skew_sign[m][0] = static_cast<int8_t>(skew_re[m]);
     report.skew_sign[m][1] = static_cast<int8_t>(skew_im[m]);
   }
+
+  trace.gain_frozen = gain_frozen;
+  trace.skew_frozen = skew_frozen;
 
   bool limit = false;
   const uint32_t cal_ctrl = config_[kCalCtrl];

@@ -1,6 +1,7 @@
 #pragma once
 
 #include <array>
+#include <complex>
 #include <cstdint>
 #include <vector>
 
@@ -31,10 +32,34 @@ struct SolverArithmetic {
   int operand_drop = 0;  // low bits of y and d rounded off before G
   int lane_drop = 0;     // low bits of u_k and v_k rounded off before the products and moments
   int term_guard = -1;   // bits kept below u_k in each signed-digit term of G, -1 keeps all
+  int derivative_half = 0;  // half length of the statistics' own differentiator, 0 takes the skew filter's d
 };
 
 void set_solver_arithmetic(const SolverArithmetic& arithmetic);
 const SolverArithmetic& solver_arithmetic();
+
+// Taps a_1 to a_L of the statistics' differentiator over 2^15, with L set to
+// the half length used
+const int64_t* statistics_derivative_taps(int* half);
+
+// Beats by which the statistics' own derivative delays the instants
+int statistics_derivative_lag();
+
+// Last window's full Newton estimate of every pattern in double precision,
+// for the study's trace. Gain in relative units and skew in sample periods,
+// both as pattern coefficients (sum over lanes of x_k exp(-2 pi i m k / 16)
+// divided by 16), from the averaged moments and from the window's own.
+struct SolverTrace {
+  std::array<std::complex<double>, kPatterns + 1> gain{};
+  std::array<std::complex<double>, kPatterns + 1> skew{};
+  std::array<std::complex<double>, kPatterns + 1> window_gain{};
+  std::array<std::complex<double>, kPatterns + 1> window_skew{};
+  std::array<double, kPatterns + 1> window_det{};  // det(M) / (P0 P2) of the window's moments
+  bool gain_frozen = false;
+  bool skew_frozen = false;
+};
+
+const SolverTrace& solver_trace();
 
 struct SolverBeat {
   std::array<int32_t, kLanes> raw{};  // trim-only front output

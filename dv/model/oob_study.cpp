@@ -50,6 +50,9 @@ struct Options {
   bdl::SolverMode switch_mode = bdl::SolverMode::kHybrid;
   std::vector<std::pair<int, double>> set_skew;  // lane and skew in fs after the draw
   int exclude = -1;  // lane left out of the residual
+  std::pair<int, double> set_pattern{0, 0.0};  // every lane's skew a cosine of this pattern, amplitude in fs
+  int keep_pattern = 0;  // keep only this pattern of the injected gains and skews
+  int drop_pattern = 0;  // remove this pattern from them
 };
 
 bdl::SolverMode solver_mode(const char* name) {
@@ -207,6 +210,29 @@ void inject(Run& run, tb::Random& random, const Options& options) {
   run.adc.lane[6].gain = -options.gain;
   run.adc.lane[6].skew_fs = -options.skew;
   for (const auto& [lane, skew] : options.set_skew) run.adc.lane[lane].skew_fs = skew;
+
+  if (options.set_pattern.first > 0) {
+    for (int k = 0; k < tb::kLanes; ++k) {
+      run.adc.lane[k].skew_fs =
+          options.set_pattern.second * std::cos(2.0 * M_PI * options.set_pattern.first * k / tb::kLanes);
+    }
+  }
+
+  // Pattern projections of the draw, for tracing one pattern alone
+  const int m = options.keep_pattern > 0 ? options.keep_pattern : options.drop_pattern;
+  if (m > 0) {
+    auto project = [&](auto field) {
+      std::complex<double> sum = 0.0;
+      for (int k = 0; k < tb::kLanes; ++k) sum += field(k) * std::polar(1.0, -2.0 * M_PI * m * k / tb::kLanes);
+      const double weight = m == 8 ? 1.0 : 2.0;
+      for (int k = 0; k < tb::kLanes; ++k) {
+        const double part = weight * (sum * std::polar(1.0, 2.0 * M_PI * m * k / tb::kLanes)).real() / tb::kLanes;
+        field(k) = options.keep_pattern > 0 ? part : field(k) - part;
+      }
+    };
+    project([&](int k) -> double& { return run.adc.lane[k].gain; });
+    project([&](int k) -> double& { return run.adc.lane[k].skew_fs; });
+  }
 }
 
 // Power gain of G, which is the response of H = G * G, from the model's own
@@ -238,6 +264,27 @@ int filter_report() {
   std::printf("worst H below 3.2 GHz %.1f dB, budget %.0f dB: %s\n", worst_db, kBudgetDb,
               worst_db <= kBudgetDb ? "met" : "MISSED");
   std::printf("aliasing none, every output of G is a full-rate convolution at its instant\n");
+
+  // Skew regressor against j w, which is what a delay puts into the data
+  int half = bdl::solver_arithmetic().derivative_half;
+  const int64_t* taps = bdl::statistics_derivative_taps(&half);
+  double band_low = 1.0, band_high = 1.0, all_low = 1.0, all_high = 1.0;
+  for (int i = 1; i <= 640; ++i) {
+    const double freq = 3.2e9 * i / 640;
+    const double w = 2.0 * M_PI * freq / tb::kSampleRate;
+    double response = 0.0;
+    for (int t = 1; t <= half; ++t) response += 2.0 * static_cast<double>(taps[t - 1]) * std::sin(t * w);
+    const double ratio = response / 32768.0 / w;
+    all_low = std::min(all_low, ratio);
+    all_high = std::max(all_high, ratio);
+    if (freq >= 2.8e9) {
+      band_low = std::min(band_low, ratio);
+      band_high = std::max(band_high, ratio);
+    }
+  }
+  std::printf("d of the statistics: %d taps%s, D / j w %.4f to %.4f to 3.2 GHz, %.4f to %.4f from 2.8 GHz\n",
+              2 * half + 1, bdl::solver_arithmetic().derivative_half > 0 ? "" : " of the skew filter", all_low,
+              all_high, band_low, band_high);
   return worst_db <= kBudgetDb ? 0 : 1;
 }
 
@@ -279,6 +326,11 @@ Options parse(int argc, char** argv) {
       options.set_skew.emplace_back(std::atoi(v), std::atof(std::strchr(v, ':') + 1));
     }
     if (const char* v = value("--exclude=")) options.exclude = std::atoi(v);
+    if (const char* v = value("--keep-pattern=")) options.keep_pattern = std::atoi(v);
+    if (const char* v = value("--set-pattern=")) {
+      options.set_pattern = {std::atoi(v), std::atof(std::strchr(v, ':') + 1)};
+    }
+    if (const char* v = value("--drop-pattern=")) options.drop_pattern = std::atoi(v);
     if (const char* v = value("--det-shift=")) options.solver.det_shift = std::atoi(v);
     if (const char* v = value("--p2-shift=")) options.solver.p2_shift = std::atoi(v);
     if (const char* v = value("--check=")) options.check_window = std::atoi(v);
@@ -308,6 +360,16 @@ int main(int argc, char** argv) {
     if (std::strncmp(argv[i], "--operand-drop=", 15) == 0) arithmetic.operand_drop = std::atoi(argv[i] + 15);
     if (std::strncmp(argv[i], "--lane-drop=", 12) == 0) arithmetic.lane_drop = std::atoi(argv[i] + 12);
     if (std::strncmp(argv[i], "--term-guard=", 13) == 0) arithmetic.term_guard = std::atoi(argv[i] + 13);
+    if (std::strncmp(argv[i], "--derivative=", 13) == 0) arithmetic.derivative_half = std::atoi(argv[i] + 13);
+  }
+  if (arithmetic.derivative_half != 0 && arithmetic.derivative_half != 12 && arithmetic.derivative_half != 16 &&
+      arithmetic.derivative_half != 20 && arithmetic.derivative_half != 24) {
+    std::fprintf(stderr, "--derivative takes 12, 16, 20 or 24\n");
+    return 2;
+  }
+  if (arithmetic.derivative_half > tb::kLanes && std::find(argv + 1, argv + argc, std::string("--trim-only")) != argv + argc) {
+    std::fprintf(stderr, "--derivative above 16 is not modelled in trim-only\n");
+    return 2;
   }
   bdl::set_solver_arithmetic(arithmetic);
   for (int i = 1; i < argc; ++i) {
@@ -359,6 +421,8 @@ int main(int argc, char** argv) {
   uint64_t reached_cycle = 0;
   const int settled_window = static_cast<int>(options.cycles / 2 / 4864);
   uint64_t settled_strobes = 0;
+  std::complex<double> traced_skew = 0.0, traced_gain = 0.0, traced_window_skew = 0.0, traced_window_gain = 0.0;
+  int traced = 0;
   while (run.cycle < options.cycles) {
     run.step();
     if (run.windows == last_window) continue;
@@ -371,6 +435,15 @@ int main(int argc, char** argv) {
     if (options.check_window > 0 && run.windows == options.check_window + 1) run.model.check_gradient();
     if (run.windows == settled_window) settled_strobes = run.dtc.strobes();
     const double rms = run.residual_rms(&peak);
+    if (options.trace_pattern > 0 && run.windows > solver.noise_from) {
+      const bdl::SolverTrace& trace = bdl::solver_trace();
+      const int m = options.trace_pattern;
+      traced_skew += trace.skew[m];
+      traced_gain += trace.gain[m];
+      traced_window_skew += trace.window_skew[m];
+      traced_window_gain += trace.window_gain[m];
+      ++traced;
+    }
     if (options.trace_pattern > 0) {
       const int m = options.trace_pattern;
       const bdl::SolverReport report = run.model.solver_report();
@@ -379,6 +452,15 @@ int main(int argc, char** argv) {
                   run.windows, run.skew_pattern[m].real(), run.skew_pattern[m].imag(), gain.real(), gain.imag(),
                   report.gain_sign[m][0], report.gain_sign[m][1], report.skew_sign[m][0],
                   report.skew_sign[m][1], report.fell_back);
+      const bdl::SolverTrace& trace = bdl::solver_trace();
+      const double period_fs = tb::kSamplePeriod * 1e15;
+      std::printf("      newton skew %8.1f%+8.1fi fs gain %8.1f%+8.1fi ppm  window skew %8.1f%+8.1fi fs gain "
+                  "%8.1f%+8.1fi ppm det %.2e%s%s%s\n",
+                  trace.skew[m].real() * period_fs, trace.skew[m].imag() * period_fs, trace.gain[m].real() * 1e6,
+                  trace.gain[m].imag() * 1e6, trace.window_skew[m].real() * period_fs,
+                  trace.window_skew[m].imag() * period_fs, trace.window_gain[m].real() * 1e6,
+                  trace.window_gain[m].imag() * 1e6, trace.window_det[m], trace.gain_frozen ? " gain-frozen" : "",
+                  trace.skew_frozen ? " skew-frozen" : "", report.held ? " held" : "");
     }
     if (rms < 10.0 && reached_window < 0) {
       reached_window = run.windows;
@@ -423,6 +505,17 @@ int main(int argc, char** argv) {
     std::printf("pattern det/(P0 P2) and P2 share:");
     for (int m = 1; m <= 8; ++m) std::printf(" %d:%.2e/%.2e", m, report.det_ratio[m], report.p2_share[m]);
     std::printf("\n");
+  }
+  if (traced > 0) {
+    const double period_fs = tb::kSamplePeriod * 1e15;
+    const double n = traced;
+    const int m = options.trace_pattern;
+    std::printf("pattern %d Newton estimate, mean of windows %d to %d: skew %.1f%+.1fi fs gain %.1f%+.1fi ppm, "
+                "from the window's moments skew %.1f%+.1fi fs gain %.1f%+.1fi ppm\n",
+                m, solver.noise_from + 1, run.windows, traced_skew.real() / n * period_fs,
+                traced_skew.imag() / n * period_fs, traced_gain.real() / n * 1e6, traced_gain.imag() / n * 1e6,
+                traced_window_skew.real() / n * period_fs, traced_window_skew.imag() / n * period_fs,
+                traced_window_gain.real() / n * 1e6, traced_window_gain.imag() / n * 1e6);
   }
   std::printf("residual_rms_fs %.2f\nresidual_peak_fs %.2f\ngain_rms_ppm %.1f\nwindows %d\n", rms, peak,
               run.gain_rms() * 1e6, run.windows);

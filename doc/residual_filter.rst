@@ -109,6 +109,12 @@ In trim-only the statistics path forms d from the front output with the
 skew filter's differentiator and applies c_k = T_k - q_k Q to it off the
 output path, so it sees exactly what the corrector's statistics see.
 
+The reference statistics take d from the skew filter. The study can give
+them a differentiator of their own instead (``--derivative=L``, 2L + 1
+taps), which the corrector's statistics apply to the corrected output and
+trim-only's to the front output. We recommend the 33-tap one, for the
+reason given under "The skew regressor" below.
+
 .. list-table::
    :header-rows: 1
 
@@ -255,6 +261,9 @@ compares:
 * one full Newton step from the window's own b, c and moments, which leaves
   5.9 % of the gradient.
 
+With the statistics' own differentiator (``--derivative=16`` added) the
+three figures are 2.4e-4, 3.8 % and 3.1 %.
+
 Results
 -------
 
@@ -315,7 +324,8 @@ to 3, the ones the design was tuned on, meet both with the solver gears.
 Seeds 4 to 6 were run afterwards as a check, and seed 4 misses the
 residual-skew target at 12.99 fs, almost all of it pattern 1 (12.4 fs at
 window 384) with a gain error near 1000 ppm, while every seed meets the
-drift target. No pattern fell back on noise,
+drift target. The cause is the skew regressor, and with the statistics'
+own differentiator seed 4 ends at 7.77 fs (see "The skew regressor"). No pattern fell back on noise,
 and the gain and skew loops were frozen on 3 to 5 windows, by an overrange
 (2 windows on seed 1) or by the power spread.
 
@@ -392,16 +402,464 @@ Held lanes
 ~~~~~~~~~~
 
 Lane 5 at +5.2 ps and lane 6 at -4 ps (``--set-skew=5:5200 --set-skew=6:-4000
---exclude=5``) put lane 5 past the code range after re-centering. The other
-lanes ended at 399 fs rms on seed 1 and 1025 fs on seed 2, with the gain
-error above 0.8 %, so the held-lane handling is not shown to work. Removing
-the held part through the moments instead (``--held-through-moments``) ended
-at 717 fs on seed 1. The same
-spread with lane 5 at +4 ps, which holds nothing, also ended at 254 fs on
-seed 1 (``--set-skew=5:4000 --set-skew=6:-4000``). In all three runs most of
-the residual is pattern 1, far along its valley, with a gain error of 0.5 to
-1.2 %. The solver gears were chosen for skews up to 2 ps, and the failures
-stand until large spreads are acquired.
+--exclude=5``) put lane 5 past the code range after re-centering. Spreads of
++-3 to +-4 ps on lanes 5 and 6 (``--set-skew=5:S --set-skew=6:-S``) hold
+nothing. The runs below are on seed 1 unless stated, with ``--solver=hybrid
+--solver-gears`` and no drift, and the held run's residual leaves out lane 5.
+
+.. list-table:: Large skew spreads
+   :header-rows: 1
+
+   * - run
+     - arguments
+     - reference (fs rms)
+     - with ``--derivative=16`` (fs rms)
+   * - lane 5 held
+     - ``--set-skew=5:5200 --set-skew=6:-4000 --exclude=5``
+     - 399.46
+     - 166.13
+   * - same, seed 2
+     - ``--seed=2`` and the same
+     - 1024.93
+     - 167.99
+   * - same, held part removed through the moments
+     - ``--held-through-moments`` and the same
+     - 716.82
+     - 141.23
+   * - +-4 ps
+     - ``--set-skew=5:4000 --set-skew=6:-4000``
+     - 254.07
+     - 77.89
+   * - +-3.5 ps
+     - ``--set-skew=5:3500 --set-skew=6:-3500``
+     - 39.87
+     - 36.83
+   * - +-3 ps
+     - ``--set-skew=5:3000 --set-skew=6:-3000``
+     - 7.35
+     - 6.77
+
+With the reference statistics most of the residual is pattern 1, far along
+its valley, with a gain error of 0.5 to 1.2 %. That is the failure of seeds
+4 and 8 described under "The skew regressor". With the statistics' own
+differentiator pattern 1 is acquired (12 fs of the 77.89 fs at +-4 ps), and
+the rest is spread over patterns 2 to 6. Spreads up to +-3 ps are acquired
+in both forms, and the residual then grows with the part of the lanes'
+skew that the DTC cannot take. The DTC covers +-3.2 ps after re-centering,
+so at +-4 ps the digital coefficient carries about 0.8 ps on lanes 5 and 6.
+That correction passes through the skew filter's differentiator, which is
+within 6 % of a delay only, and we think its shape error (up to about 50 fs
+at 0.8 ps) is what the loop cannot remove, since the residual counts c as a
+delay. We have not tested this with a longer skew filter in the corrector,
+because the model's output path must stay as the RTL has it. Large spreads
+and the held-lane handling therefore remain unproven.
+
+The skew regressor
+------------------
+
+A delay puts j w X(f) into the data, while the reference statistics build
+the skew regressor v_k from the skew filter's d, whose response D follows j w
+only to within 6 %. Between 2.8 and 3.2 GHz, which is the input band that
+pattern 1 maps into the guard band, D / j w rises from 1.00 to 1.057 at
+3.0 GHz and falls to 0.943 at 3.2 GHz, so D grows about twice as fast as w
+where the input is strong. Pattern 1 tells gain from skew only by the spread
+of w over that band, so this shape error moves its Newton estimate far along
+the valley. For a large pattern-1 skew the estimate then points the wrong
+way, and the sign loops walk out along the valley instead of in. This is
+the cause of the failures on seeds 4 and 8.
+
+Open-loop estimate
+~~~~~~~~~~~~~~~~~~
+
+A pure pattern-1 skew (amplitude A on lane k times cos(2 pi k / 16), so a
+real coefficient of A/2) was injected with the loops off, and the mean
+Newton estimate of pattern 1 over windows 21 to 123 was read from the
+trace (``--ctrl=0x0C00 --skew=0 --gain=0 --offset=0 --noise-from=20
+--cycles=600000 --solver=hybrid --trace=1 --set-pattern=1:A``, with
+``--derivative=16`` for the second form). The estimates below are the real
+parts of the skew coefficient and the imaginary parts of the gain
+coefficient, from the averaged moments.
+
+.. list-table::
+   :header-rows: 1
+
+   * - A (fs)
+     - coefficient (fs)
+     - skew filter's d, skew (fs)
+     - gain (ppm)
+     - 33-tap d, skew (fs)
+     - gain (ppm)
+   * - 40
+     - 20
+     - 12.8
+     - +126
+     - 22.1
+     - -37
+   * - 200
+     - 100
+     - 45.3
+     - +989
+     - 96.1
+     - +83
+   * - 1000
+     - 500
+     - -295.4
+     - +15158
+     - 114.2
+     - +7299
+
+With the skew filter's d the estimate is about half the error at 20 to 100
+fs, and at 500 fs it has the wrong sign, with 1.5 % of gain along the
+valley. With the 33-tap d it is close to the error up to 100 fs. At 500 fs
+it is still only 0.23 of the error, which we have not explained, but it
+keeps its sign, so the loop closes.
+
+Seed 8
+~~~~~~
+
+Seed 8 draws a large pattern 1 (a coefficient of 543 fs, 770 fs rms of the
+starting residual). With the reference statistics (``--seed=8
+--solver=hybrid --solver-gears --trace=1``) pattern 1 took its skew step
+with the wrong sign on every window from 8 to 33. Its skew coefficient grew
+to 984 fs and its gain coefficient ran to -5800i ppm, along the valley. The
+gain error of about 1 % rms then spread the lane powers past the power-spread
+bound (PWR_SPREAD_SHIFT of 3, 12.5 %), which froze gain and skew on 198
+windows from window 38 on. The wanted skews passed the trim's range, and a
+lane was held on 374 windows from window 56 on. By the time the estimate
+turned the gears were fine, and the run ended at 1412.85 fs with 1.7 % of
+gain error. The freezes and the held lane follow from the walk along the
+valley and do not cause it. The runs below, each adding its arguments to
+``--seed=8 --solver=hybrid --solver-gears`` without drift, isolate the
+cause. The study's ``--keep-pattern=m`` and ``--drop-pattern=m`` keep or
+remove pattern m of the drawn gains and skews.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - arguments
+     - residual at 2^21 (fs rms)
+     - gain error (ppm rms)
+     - power-spread freezes
+   * - reference
+     - (none)
+     - 1412.85
+     - 17111
+     - 198
+   * - no gain mismatch
+     - ``--gain=0``
+     - 618.23
+     - 9313
+     - 40
+   * - pattern 1 alone
+     - ``--keep-pattern=1``
+     - 1549.28
+     - 19066
+     - 242
+   * - pattern 1 alone, no gain mismatch
+     - ``--keep-pattern=1 --gain=0``
+     - 534.02
+     - 8348
+     - 35
+   * - pattern 1 removed
+     - ``--drop-pattern=1``
+     - 5.99
+     - 78
+     - 2
+   * - 32 windows of warm-up
+     - ``--warm-up=32``
+     - 2013.12
+     - 12585
+     - 57
+   * - 64 windows of warm-up
+     - ``--warm-up=64``
+     - 1375.28
+     - 6020
+     - 5
+   * - moments on every fourth instant
+     - ``--moment-every=4``
+     - 692.21
+     - 10301
+     - 48
+   * - out-of-band only
+     - ``--solver=oob``
+     - 385.35
+     - 5860
+     - 14
+   * - 33-tap d
+     - ``--derivative=16``
+     - 7.16
+     - 80
+     - 3
+   * - pattern 1 alone, 33-tap d
+     - ``--keep-pattern=1 --derivative=16``
+     - 7.01
+     - 97
+     - 1
+
+Pattern 1 alone fails and everything but pattern 1 passes, so the other
+patterns, the gain mismatch and the held lanes are not needed for the
+failure. With no gain mismatch at all the loop still drives 0.9 % of gain
+into the lanes, so the power-spread rule is not its cause either. A longer
+warm-up or denser moments do not help, because the moments are not the
+problem. The 33-tap d alone removes the failure.
+
+Rule
+~~~~
+
+We propose that the specification carry the following rule. The
+statistics form their own derivative d_s = (sum over i = 1 to 16 of a_i (y[n+i] - y[n-i]))
+>> 15 of the output they measure, with the taps below, and v_k is G applied
+to lane k's d_s. The output path keeps the skew filter's d. The taps are a
+least-squares fit of j w on the relative error up to 3.25 GHz, rounded to
+2^-15, and they follow j w within 0.5 % up to 3.2 GHz (``make model-study
+MODEL_STUDY_ARGS="--filter --derivative=16"`` prints 0.9971 to 1.0045,
+against 0.9433 to 1.0567 for the skew filter's taps).
+
+.. list-table::
+   :header-rows: 1
+
+   * - i
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+     - 8
+   * - a_i
+     - 32473
+     - -15801
+     - 10064
+     - -7076
+     - 5203
+     - -3903
+     - 2946
+     - -2215
+   * - i
+     - 9
+     - 10
+     - 11
+     - 12
+     - 13
+     - 14
+     - 15
+     - 16
+   * - a_i
+     - 1648
+     - -1204
+     - 859
+     - -591
+     - 389
+     - -239
+     - 130
+     - -42
+
+d_s needs the 16 samples after its own, one beat, and the statistics
+already wait one beat beyond G's reach, so the instants and the window
+timing do not change. In the model the held corrections are applied to y
+with the skew filter's d before d_s is formed from it. The taps have 69
+signed digits, so d_s costs 16 pre-adders and 68 adders a sample, about
+1,350 adders a beat of about 20 bits, or 256 multiplies a beat with
+multipliers. By the cell estimate under "Cost of the statistics" that is
+about 68,000 cells, on top of the 177,000 of the recommended statistics.
+Giving the skew filter itself these taps would serve both paths with one
+differentiator, but it changes the corrector and was not modelled.
+
+With 25 taps (``--derivative=12``, within 1.5 %) seed 8 still ended at
+29.55 fs, and 41 taps (``--derivative=20``, within 0.15 %) did no better
+than 33 over the nine seeds. The 33-tap d_s also shows pattern 1's true
+conditioning. det(M_1) falls from 0.0013 to 0.0006 of P0 P2 (last report
+line of the scatter run below), which lies between the guard-band bound's
+values from 3.2 and 3.3 GHz (0.0011 and 0.00055), so the skew filter's
+shape had made pattern 1 look better separated than the data allow.
+
+.. list-table:: Per-window scatter with the loops off, fs rms over the lanes
+   :header-rows: 1
+
+   * - d
+     - m = 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+     - 8
+   * - skew filter's
+     - 44.0
+     - 10.8
+     - 30.6
+     - 12.5
+     - 24.5
+     - 15.5
+     - 19.6
+     - 13.8
+   * - 33 taps
+     - 68.8
+     - 16.3
+     - 18.5
+     - 17.5
+     - 17.5
+     - 18.0
+     - 18.5
+     - 13.8
+
+The scatter runs are those of "Per-window scatter" below, with
+``--derivative=16`` for the second row. Pattern 1 scatters more, in line
+with its conditioning, and patterns 3 and 5 less.
+
+Figures with the 33-tap d
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every run adds the arguments below to ``--seed=N --solver=hybrid
+--solver-gears --drift=1 --drift-cycles=2097152``, for N = 1 to 9. The
+recommended arithmetic is ``--operand-drop=2 --lane-drop=8 --term-guard=4``
+(see "Recommended form").
+
+.. list-table:: Residual at 2^21 cycles, seeds 1 to 9 (fs rms)
+   :header-rows: 1
+
+   * - form
+     - arguments
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+     - 8
+     - 9
+   * - reference
+     - (none)
+     - 5.35
+     - 8.89
+     - 7.04
+     - 12.99
+     - 7.49
+     - 9.19
+     - 6.07
+     - 1412.85
+     - 8.25
+   * - 33-tap d
+     - ``--derivative=16``
+     - 5.87
+     - 7.56
+     - 7.86
+     - 7.77
+     - 7.77
+     - 8.23
+     - 8.23
+     - 7.16
+     - 9.76
+   * - 41-tap d
+     - ``--derivative=20``
+     - 6.97
+     - 6.95
+     - 6.81
+     - 7.10
+     - 7.53
+     - 7.51
+     - 5.65
+     - 7.80
+     - 6.47
+   * - recommended arithmetic, 33-tap d
+     - ``--derivative=16`` and the arithmetic
+     - 8.82
+     - 5.29
+     - 5.98
+     - 5.57
+     - 8.02
+     - 7.35
+     - 7.89
+     - 6.87
+     - 6.38
+   * - recommended arithmetic, 41-tap d
+     - ``--derivative=20`` and the arithmetic
+     - 6.95
+     - 7.71
+     - 6.45
+     - 6.11
+     - 7.84
+     - 5.25
+     - 6.29
+     - 8.21
+     - 7.94
+
+.. list-table:: Worst under drift, seeds 1 to 9 (fs rms)
+   :header-rows: 1
+
+   * - form
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+     - 8
+     - 9
+   * - reference
+     - 13.25
+     - 11.36
+     - 11.85
+     - 13.08
+     - 9.90
+     - 10.61
+     - 10.33
+     - 1412.60
+     - 11.24
+   * - 33-tap d
+     - 9.49
+     - 11.14
+     - 12.51
+     - 11.80
+     - 10.29
+     - 9.81
+     - 10.99
+     - 9.74
+     - 13.21
+   * - 41-tap d
+     - 10.19
+     - 11.14
+     - 11.24
+     - 12.90
+     - 10.00
+     - 10.04
+     - 11.56
+     - 10.05
+     - 12.47
+   * - recommended arithmetic, 33-tap d
+     - 9.42
+     - 11.83
+     - 8.80
+     - 11.28
+     - 9.81
+     - 10.46
+     - 11.26
+     - 9.96
+     - 9.87
+   * - recommended arithmetic, 41-tap d
+     - 9.26
+     - 11.92
+     - 9.36
+     - 11.40
+     - 13.91
+     - 9.52
+     - 10.74
+     - 11.71
+     - 10.32
+
+Every seed meets both targets in the four forms with the statistics' own
+differentiator. The 33-tap d with the reference arithmetic passes seed 9 by
+0.24 fs only, which we count as marginal, and with the recommended
+arithmetic its smallest margin is 1.18 fs. The reference misses seed 4
+(12.99 fs) and seed 8. Trim-only with the 33-tap d (``--trim-only
+--derivative=16``) ended at 13.56, 14.83 and 14.11 fs on seeds 1 to 3, and
+18.65 to 20.16 fs under drift, so it still misses both targets, as its DTC
+quantization predicts.
 
 Design history
 --------------
@@ -1098,7 +1556,10 @@ bits. It needs about 2456 adders of 22 and 24 bits and 80 multiplies a
 beat, about 177,000 cells by the estimate above against 541,000 for the
 reference. The filter and its budget figure are the reference's. On seeds
 1 to 3 it ended at 7.96, 5.30 and 6.65 fs and stayed under 11.42 fs under
-drift.
+drift. It should be built with the statistics' own 33-tap differentiator
+of "The skew regressor", which adds about 1,350 adders a beat. With it
+seeds 1 to 9 ended at 5.29 to 8.82 fs and stayed under 11.83 fs under
+drift. The figures below are without it.
 
 .. list-table:: Recommended form, further runs
    :header-rows: 1
@@ -1159,7 +1620,8 @@ Both fail on seed 8, where pattern 1 never comes down (1408 fs at window
 416 in the reference, with 1.7 % of gain error). In the reference run a lane
 was held for most of the run and the power-spread rule froze gain and skew
 on 198 windows, so this is a failure of the loop on that draw and not of the
-arithmetic. We have not looked into it further. The recommended form misses
+arithmetic. Its cause is the skew regressor, and with the statistics' own
+differentiator both forms pass seed 8 (see "The skew regressor"). The recommended form misses
 seed 9 by 0.01 fs, where the reference passes at 8.25 fs. Over the nine
 seeds each form misses the residual-skew target on two and the drift target
 on one.
@@ -1169,9 +1631,10 @@ Weak points
 
 * The statistics cost about 850 multiplies a beat in the reference form.
   The recommended signed-digit form needs no multiplies in the lane parts
-  and comes to about 177,000 cells, still nearly twice today's bdl_stats.
-  The only forms that halve it, with fewer instants, did not hold the
-  targets. The cell figures are estimates from counts, not synthesis.
+  and comes to about 177,000 cells, still nearly twice today's bdl_stats,
+  and the statistics' own differentiator adds about 68,000. The only forms
+  that halve the statistics, with fewer instants, did not hold the targets.
+  The cell figures are estimates from counts, not synthesis.
 * The width of u in the products (16 bits in the estimate) is assumed, and
   the model does not limit it.
 * The rounded lane parts also feed the moments and raise det(M_1) by about
@@ -1180,15 +1643,27 @@ Weak points
 * The options were compared on one run per seed, and a change of the
   arithmetic moves a seed's result by several fs. Only large differences
   between forms are resolved.
-* Large skew spreads (8 ps) are not acquired, and the held-lane handling is
+* Seeds 4 and 8 failed with the reference statistics because the skew
+  filter's d, used as the skew regressor, is not a delay over pattern 1's
+  band. The fix is a rule on the statistics and rests on nine seeds and the
+  open-loop test. With it the estimate of a 500 fs pattern-1 error is still
+  only 0.23 of the error, which we have not explained, so a draw with a
+  still larger pattern 1 may walk along the valley again.
+* With the 33-tap d every seed of nine meets both targets, but seed 9 only
+  by 0.24 fs with the reference arithmetic. Pattern 1 still sets the
+  margins, through its valley and its noise, and its conditioning with the
+  33-tap d is about half what the reference showed.
+* Spreads of +-3 ps are acquired, but +-3.5 and +-4 ps end at 36.83 and
+  77.89 fs and the held-lane runs at 141 to 168 fs, even with the 33-tap d.
+  We think the skew filter's shape in the part of the correction beyond the
+  DTC's range sets this, which was not tested. The held-lane handling is
   unproven as a result.
-* The residual-skew target is missed on one seed in six (12.99 fs on seed
-  4), and the margin on the others is 0.8 to 4.7 fs. Pattern 1 sets both,
-  through its valley and its noise.
-* Seed 8, run only as a late check, fails with the reference arithmetic at
-  1412.85 fs and with the recommended form at 312.29 fs, pattern 1 stalled
-  with 0.6 to 1.7 % of gain error. The reference run held a lane and froze
-  on the power-spread rule for 198 windows. The cause is not known.
+* The power-spread rule (12.5 %) freezes gain and skew once a loop has
+  walked to about 1 % of gain error on broadband input, and then keeps it
+  from walking back. It caused none of the failures here, but it holds one
+  in place.
+* The model applies the held corrections to y with the skew filter's d, and
+  forms the statistics' own d afterwards.
 * The drift margin rests on the final skew exponent of 15, and the
   acquisition margin on the same exponent not being larger.
 * The window gap is kept on an estimate of the loop's work, not a count.

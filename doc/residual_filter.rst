@@ -710,6 +710,32 @@ The scatter runs are those of "Per-window scatter" below, with
 ``--derivative=16`` for the second row. Pattern 1 scatters more, in line
 with its conditioning, and patterns 3 and 5 less.
 
+The 33-tap d raises the pattern-1 error that is acquired, but it does not
+remove the limit, in line with the open-loop estimate at 500 fs. With every
+lane's skew replaced by a pure pattern 1 of amplitude A on seed 8's gains
+and DTC errors (``--seed=8 --solver=hybrid --solver-gears
+--set-pattern=1:A``, no drift) the runs ended as below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - A (fs)
+     - starting residual (fs rms)
+     - reference (fs rms)
+     - ``--derivative=16`` (fs rms)
+   * - 1000
+     - 707
+     - 567.75
+     - 7.85
+   * - 1500
+     - 1061
+     - 2692.96
+     - 522.80
+   * - 2000
+     - 1414
+     - 3044.32
+     - 2117.22
+
 Figures with the 33-tap d
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1647,8 +1673,10 @@ Weak points
   filter's d, used as the skew regressor, is not a delay over pattern 1's
   band. The fix is a rule on the statistics and rests on nine seeds and the
   open-loop test. With it the estimate of a 500 fs pattern-1 error is still
-  only 0.23 of the error, which we have not explained, so a draw with a
-  still larger pattern 1 may walk along the valley again.
+  only 0.23 of the error, which we have not explained, and a pure pattern 1
+  of 1061 fs rms is not acquired (522.80 fs), against 707 fs rms acquired.
+  Seed 8 starts at 770 fs rms of pattern 1, so a draw with a somewhat larger
+  pattern 1 can still fail.
 * With the 33-tap d every seed of nine meets both targets, but seed 9 only
   by 0.24 fs with the reference arithmetic. Pattern 1 still sets the
   margins, through its valley and its noise, and its conditioning with the

@@ -338,7 +338,13 @@ void ModelState::solver_feed(uint64_t index) {
     const int i = static_cast<int>(offset / decimation) * per_beat + part;
     if (i >= stats.instants) return;
     const int phase = instant_phase(i, per_beat);
-    const bool moment = ((i >> 4) % every) == (i % every);
+
+    // With two instants a beat the reference choice samples phases 0 to 7
+    // only, so the moments keep terms of the images at odd multiples of
+    // fs / 16. The other choice takes the phases that match the group of 16
+    // instants, which turns through all sixteen.
+    const bool moment = arithmetic.moment_phases ? ((phase - (i >> 4)) & (every - 1)) == 0
+                                                 : ((i >> 4) % every) == (i % every);
     solver_instant(at, phase, moment);
     ++stats.counted;
   }

@@ -33,6 +33,7 @@ struct SolverArithmetic {
   int lane_drop = 0;     // low bits of u_k and v_k rounded off before the products and moments
   int term_guard = -1;   // bits kept below u_k in each signed-digit term of G, -1 keeps all
   int derivative_half = 0;  // half length of the statistics' own differentiator, 0 takes the skew filter's d
+  bool moment_phases = false;  // moment instants turn through all sixteen phases
 };
 
 void set_solver_arithmetic(const SolverArithmetic& arithmetic);

@@ -361,6 +361,7 @@ int main(int argc, char** argv) {
     if (std::strncmp(argv[i], "--lane-drop=", 12) == 0) arithmetic.lane_drop = std::atoi(argv[i] + 12);
     if (std::strncmp(argv[i], "--term-guard=", 13) == 0) arithmetic.term_guard = std::atoi(argv[i] + 13);
     if (std::strncmp(argv[i], "--derivative=", 13) == 0) arithmetic.derivative_half = std::atoi(argv[i] + 13);
+    if (std::strcmp(argv[i], "--moment-phases") == 0) arithmetic.moment_phases = true;
   }
   if (arithmetic.derivative_half != 0 && arithmetic.derivative_half != 12 && arithmetic.derivative_half != 16 &&
       arithmetic.derivative_half != 20 && arithmetic.derivative_half != 24) {

@@ -99,8 +99,7 @@ this form:
   into the guard band. Without this term the tone biases the gain of
   pattern 8 through the lane means in u_k and adds to the noise of every
   sum.
-* Every sixteenth instant (with its phase turning so that all sixteen
-  phases are sampled) the moments are taken: Z_m and W_m are the 16-point
+* Every sixteenth instant the moments are taken: Z_m and W_m are the 16-point
   transforms of the u_k and v_k across lanes, and the window sums
   ``P0 = sum |Z_m|^2``, ``P1 = sum Z_m conj(W_m)`` and ``P2 = sum |W_m|^2``
   are kept per pattern.
@@ -113,7 +112,11 @@ The reference statistics take d from the skew filter. The study can give
 them a differentiator of their own instead (``--derivative=L``, 2L + 1
 taps), which the corrector's statistics apply to the corrected output and
 trim-only's to the front output. We recommend the 33-tap one, for the
-reason given under "The skew regressor" below.
+reason given under "The skew regressor and the moment phases" below.
+The reference takes the moments on instant i when (i >> 4) mod 16 equals
+i mod 16, which with two instants a beat samples phases 0 to 7 only. The
+study can take instead the instant of each group of 16 whose phase equals
+the group's index mod 16 (``--moment-phases``), and we recommend that too.
 
 .. list-table::
    :header-rows: 1
@@ -325,7 +328,7 @@ Seeds 4 to 6 were run afterwards as a check, and seed 4 misses the
 residual-skew target at 12.99 fs, almost all of it pattern 1 (12.4 fs at
 window 384) with a gain error near 1000 ppm, while every seed meets the
 drift target. The cause is the skew regressor, and with the statistics'
-own differentiator seed 4 ends at 7.77 fs (see "The skew regressor"). No pattern fell back on noise,
+own differentiator seed 4 ends at 7.77 fs (see "The skew regressor and the moment phases"). No pattern fell back on noise,
 and the gain and skew loops were frozen on 3 to 5 windows, by an overrange
 (2 windows on seed 1) or by the power spread.
 
@@ -407,43 +410,59 @@ Lane 5 at +5.2 ps and lane 6 at -4 ps (``--set-skew=5:5200 --set-skew=6:-4000
 nothing. The runs below are on seed 1 unless stated, with ``--solver=hybrid
 --solver-gears`` and no drift, and the held run's residual leaves out lane 5.
 
-.. list-table:: Large skew spreads
+.. list-table:: Large skew spreads (fs rms)
    :header-rows: 1
 
    * - run
      - arguments
-     - reference (fs rms)
-     - with ``--derivative=16`` (fs rms)
+     - reference
+     - ``--derivative=16``
+     - ``--moment-phases``
+     - both
    * - lane 5 held
      - ``--set-skew=5:5200 --set-skew=6:-4000 --exclude=5``
      - 399.46
      - 166.13
+     - 430.18
+     - 165.54
    * - same, seed 2
      - ``--seed=2`` and the same
      - 1024.93
      - 167.99
+     - 570.34
+     - 170.19
    * - same, held part removed through the moments
      - ``--held-through-moments`` and the same
      - 716.82
      - 141.23
+     - 626.72
+     - 139.71
    * - +-4 ps
      - ``--set-skew=5:4000 --set-skew=6:-4000``
      - 254.07
      - 77.89
+     - 114.12
+     - 79.23
    * - +-3.5 ps
      - ``--set-skew=5:3500 --set-skew=6:-3500``
      - 39.87
      - 36.83
+     - 34.43
+     - 35.00
    * - +-3 ps
      - ``--set-skew=5:3000 --set-skew=6:-3000``
      - 7.35
      - 6.77
+     - 8.76
+     - 7.71
 
 With the reference statistics most of the residual is pattern 1, far along
 its valley, with a gain error of 0.5 to 1.2 %. That is the failure of seeds
-4 and 8 described under "The skew regressor". With the statistics' own
+4 and 8 described under "The skew regressor and the moment phases". With the statistics' own
 differentiator pattern 1 is acquired (12 fs of the 77.89 fs at +-4 ps), and
-the rest is spread over patterns 2 to 6. Spreads up to +-3 ps are acquired
+the rest is spread over patterns 2 to 6. All moment phases alone leave the
+held-lane runs at 430.18 and 570.34 fs, and together with the 33-tap d they
+give the 33-tap d's figures. Spreads up to +-3 ps are acquired
 in both forms, and the residual then grows with the part of the lanes'
 skew that the DTC cannot take. The DTC covers +-3.2 ps after re-centering,
 so at +-4 ps the digital coefficient carries about 0.8 ps on lanes 5 and 6.
@@ -454,8 +473,13 @@ delay. We have not tested this with a longer skew filter in the corrector,
 because the model's output path must stay as the RTL has it. Large spreads
 and the held-lane handling therefore remain unproven.
 
-The skew regressor
-------------------
+The skew regressor and the moment phases
+----------------------------------------
+
+Two faults of the reference statistics bend pattern 1's Newton estimate
+along its valley when its error is large, and together they cause the
+failures of seeds 4 and 8. They are described one after the other below,
+with the seed-8 trace that found them.
 
 A delay puts j w X(f) into the data, while the reference statistics build
 the skew regressor v_k from the skew filter's d, whose response D follows j w
@@ -465,8 +489,16 @@ pattern 1 maps into the guard band, D / j w rises from 1.00 to 1.057 at
 where the input is strong. Pattern 1 tells gain from skew only by the spread
 of w over that band, so this shape error moves its Newton estimate far along
 the valley. For a large pattern-1 skew the estimate then points the wrong
-way, and the sign loops walk out along the valley instead of in. This is
-the cause of the failures on seeds 4 and 8.
+way, and the sign loops walk out along the valley instead of in.
+
+The second fault is in the choice of the moment instants. With two instants
+a beat the reference choice samples phases 0 to 7 only, although the
+moments of a pattern are averages over the sixteen phases. We think that
+with half the phases the products of the regressors with a pattern's own
+images at odd multiples of fs / 16 no longer cancel, so the moments carry a
+term in proportion to the error. Taking the moment instant whose phase
+equals the index of its group of 16 (mod 16) turns the phase through all
+sixteen, keeps the count and costs nothing but the selection.
 
 Open-loop estimate
 ~~~~~~~~~~~~~~~~~~
@@ -510,9 +542,42 @@ coefficient, from the averaged moments.
 
 With the skew filter's d the estimate is about half the error at 20 to 100
 fs, and at 500 fs it has the wrong sign, with 1.5 % of gain along the
-valley. With the 33-tap d it is close to the error up to 100 fs. At 500 fs
-it is still only 0.23 of the error, which we have not explained, but it
-keeps its sign, so the loop closes.
+valley. With the 33-tap d it is close to the error up to 100 fs, but at 500
+fs it is only 0.23 of the error. The moment phases account for that part.
+At A = 1000 fs (a coefficient of 500 fs) the forms give:
+
+.. list-table::
+   :header-rows: 1
+
+   * - form
+     - arguments added
+     - skew, averaged moments (fs)
+     - skew, window's moments (fs)
+   * - reference
+     - (none)
+     - -295.4
+     - -298.9
+   * - all moment phases
+     - ``--moment-phases``
+     - 289.1
+     - 316.5
+   * - 33-tap d
+     - ``--derivative=16``
+     - 114.2
+     - 118.9
+   * - both
+     - ``--derivative=16 --moment-phases``
+     - 452.6
+     - 513.5
+   * - 33-tap d, moments on every instant
+     - ``--derivative=16 --moment-every=1``
+     - 507.6
+     - 521.7
+
+With both changes, or with moments on every instant, the estimate is within
+a few percent of the error. The averaged moments lag because their average
+starts from the first windows. Both forms at A = 200 fs gave 93.6 and 105.3
+fs against 100 fs.
 
 Seed 8
 ~~~~~~
@@ -596,21 +661,32 @@ remove pattern m of the drawn gains and skews.
      - 7.01
      - 97
      - 1
+   * - all moment phases
+     - ``--moment-phases``
+     - 7.84
+     - 178
+     - 2
 
 Pattern 1 alone fails and everything but pattern 1 passes, so the other
 patterns, the gain mismatch and the held lanes are not needed for the
 failure. With no gain mismatch at all the loop still drives 0.9 % of gain
 into the lanes, so the power-spread rule is not its cause either. A longer
-warm-up or denser moments do not help, because the moments are not the
-problem. The 33-tap d alone removes the failure.
+warm-up does not help, and moments on every fourth instant do not either,
+because with two instants a beat they still fall on phases 0 to 7 only.
+Either the 33-tap d or all moment phases removes the failure on its own.
 
 Rule
 ~~~~
 
-We propose that the specification carry the following rule. The
-statistics form their own derivative d_s = (sum over i = 1 to 16 of a_i (y[n+i] - y[n-i]))
->> 15 of the output they measure, with the taps below, and v_k is G applied
-to lane k's d_s. The output path keeps the skew filter's d. The taps are a
+We propose two rules for the specification. The second is the one the
+figures support with both arithmetic forms, and the first costs nothing but
+is shown only alone or with the reference arithmetic (see "Figures with the
+changes"). Within every group of 16 instants (i >> 4 = g) the moments are
+taken on the instant whose phase equals g mod 16, and with moments on every
+e-th instant on those whose phase is congruent to g mod e. The second is
+that the statistics form their own derivative of the output they measure,
+d_s = (sum over i = 1 to 16 of a_i (y[n+i] - y[n-i])) >> 15, with the taps
+below, and v_k is G applied to lane k's d_s. The output path keeps the skew filter's d. The taps are a
 least-squares fit of j w on the relative error up to 3.25 GHz, rounded to
 2^-15, and they follow j w within 0.5 % up to 3.2 GHz (``make model-study
 MODEL_STUDY_ARGS="--filter --derivative=16"`` prints 0.9971 to 1.0045,
@@ -710,11 +786,10 @@ The scatter runs are those of "Per-window scatter" below, with
 ``--derivative=16`` for the second row. Pattern 1 scatters more, in line
 with its conditioning, and patterns 3 and 5 less.
 
-The 33-tap d raises the pattern-1 error that is acquired, but it does not
-remove the limit, in line with the open-loop estimate at 500 fs. With every
-lane's skew replaced by a pure pattern 1 of amplitude A on seed 8's gains
-and DTC errors (``--seed=8 --solver=hybrid --solver-gears
---set-pattern=1:A``, no drift) the runs ended as below.
+Both changes raise the pattern-1 error that is acquired, but they do not
+remove the limit. With every lane's skew replaced by a pure pattern 1 of
+amplitude A on seed 8's gains and DTC errors (``--seed=8 --solver=hybrid
+--solver-gears --set-pattern=1:A``, no drift) the runs ended as below.
 
 .. list-table::
    :header-rows: 1
@@ -723,21 +798,29 @@ and DTC errors (``--seed=8 --solver=hybrid --solver-gears
      - starting residual (fs rms)
      - reference (fs rms)
      - ``--derivative=16`` (fs rms)
+     - ``--moment-phases`` (fs rms)
+     - both (fs rms)
    * - 1000
      - 707
      - 567.75
      - 7.85
+     - 6.92
+     - 7.62
    * - 1500
      - 1061
      - 2692.96
      - 522.80
+     - 8.40
+     - 8.25
    * - 2000
      - 1414
      - 3044.32
      - 2117.22
+     - 36.09
+     - 17.04
 
-Figures with the 33-tap d
-~~~~~~~~~~~~~~~~~~~~~~~~~
+Figures with the changes
+~~~~~~~~~~~~~~~~~~~~~~~~
 
 Every run adds the arguments below to ``--seed=N --solver=hybrid
 --solver-gears --drift=1 --drift-cycles=2097152``, for N = 1 to 9. The
@@ -791,6 +874,28 @@ recommended arithmetic is ``--operand-drop=2 --lane-drop=8 --term-guard=4``
      - 5.65
      - 7.80
      - 6.47
+   * - all moment phases
+     - ``--moment-phases``
+     - 8.14
+     - 8.24
+     - 6.67
+     - 6.96
+     - 7.63
+     - 9.37
+     - 6.80
+     - 7.84
+     - 6.31
+   * - both
+     - ``--derivative=16 --moment-phases``
+     - 7.57
+     - 7.54
+     - 7.49
+     - 8.69
+     - 7.12
+     - 7.88
+     - 6.54
+     - 8.23
+     - 8.96
    * - recommended arithmetic, 33-tap d
      - ``--derivative=16`` and the arithmetic
      - 8.82
@@ -813,6 +918,28 @@ recommended arithmetic is ``--operand-drop=2 --lane-drop=8 --term-guard=4``
      - 6.29
      - 8.21
      - 7.94
+   * - recommended arithmetic, all moment phases
+     - ``--moment-phases`` and the arithmetic
+     - 8.75
+     - 7.67
+     - 6.99
+     - 6.24
+     - 9.16
+     - 9.83
+     - 6.54
+     - 5.92
+     - 9.04
+   * - recommended arithmetic, both
+     - ``--derivative=16 --moment-phases`` and the arithmetic
+     - 6.75
+     - 4.98
+     - 6.08
+     - 6.46
+     - 8.53
+     - 7.96
+     - 5.26
+     - 11.19
+     - 5.64
 
 .. list-table:: Worst under drift, seeds 1 to 9 (fs rms)
    :header-rows: 1
@@ -857,6 +984,26 @@ recommended arithmetic is ``--operand-drop=2 --lane-drop=8 --term-guard=4``
      - 11.56
      - 10.05
      - 12.47
+   * - all moment phases
+     - 11.08
+     - 11.69
+     - 11.40
+     - 10.77
+     - 9.94
+     - 10.36
+     - 10.63
+     - 11.70
+     - 10.68
+   * - both
+     - 10.12
+     - 11.50
+     - 11.44
+     - 12.30
+     - 11.42
+     - 10.81
+     - 10.69
+     - 10.99
+     - 10.83
    * - recommended arithmetic, 33-tap d
      - 9.42
      - 11.83
@@ -877,12 +1024,35 @@ recommended arithmetic is ``--operand-drop=2 --lane-drop=8 --term-guard=4``
      - 10.74
      - 11.71
      - 10.32
+   * - recommended arithmetic, all moment phases
+     - 11.31
+     - 11.83
+     - 13.33
+     - 11.81
+     - 12.52
+     - 10.03
+     - 11.85
+     - 10.70
+     - 12.87
+   * - recommended arithmetic, both
+     - 8.78
+     - 10.50
+     - 10.69
+     - 11.25
+     - 12.10
+     - 10.75
+     - 11.31
+     - 13.85
+     - 10.19
 
-Every seed meets both targets in the four forms with the statistics' own
-differentiator. The 33-tap d with the reference arithmetic passes seed 9 by
-0.24 fs only, which we count as marginal, and with the recommended
-arithmetic its smallest margin is 1.18 fs. The reference misses seed 4
-(12.99 fs) and seed 8. Trim-only with the 33-tap d (``--trim-only
+With the reference arithmetic every seed meets both targets in all four
+forms with a change. The 33-tap d passes seed 9 by 0.24 fs only, which we
+count as marginal, and the other three keep at least 0.6 fs. With the
+recommended arithmetic the 33-tap d and the 41-tap d pass every seed, by
+1.18 and 1.79 fs at least, all moment phases pass seed 6 by 0.17 fs only,
+and both together miss seed 8 at 11.19 fs. By the rule under "Figures" the
+last form misses, although each of its changes passes alone, and we have
+not found why. Trim-only with the 33-tap d (``--trim-only
 --derivative=16``) ended at 13.56, 14.83 and 14.11 fs on seeds 1 to 3, and
 18.65 to 20.16 fs under drift, so it still misses both targets, as its DTC
 quantization predicts.
@@ -1583,9 +1753,11 @@ beat, about 177,000 cells by the estimate above against 541,000 for the
 reference. The filter and its budget figure are the reference's. On seeds
 1 to 3 it ended at 7.96, 5.30 and 6.65 fs and stayed under 11.42 fs under
 drift. It should be built with the statistics' own 33-tap differentiator
-of "The skew regressor", which adds about 1,350 adders a beat. With it
-seeds 1 to 9 ended at 5.29 to 8.82 fs and stayed under 11.83 fs under
-drift. The figures below are without it.
+of "The skew regressor and the moment phases", which adds about 1,350
+adders a beat. With it seeds 1 to 9 ended at 5.29 to 8.82 fs and stayed
+under 11.83 fs under drift. The same arithmetic with all moment phases as
+well missed seed 8 at 11.19 fs, so we do not recommend that combination
+yet. The figures below are without either change.
 
 .. list-table:: Recommended form, further runs
    :header-rows: 1
@@ -1647,7 +1819,7 @@ Both fail on seed 8, where pattern 1 never comes down (1408 fs at window
 was held for most of the run and the power-spread rule froze gain and skew
 on 198 windows, so this is a failure of the loop on that draw and not of the
 arithmetic. Its cause is the skew regressor, and with the statistics' own
-differentiator both forms pass seed 8 (see "The skew regressor"). The recommended form misses
+differentiator both forms pass seed 8 (see "The skew regressor and the moment phases"). The recommended form misses
 seed 9 by 0.01 fs, where the reference passes at 8.25 fs. Over the nine
 seeds each form misses the residual-skew target on two and the drift target
 on one.
@@ -1671,18 +1843,22 @@ Weak points
   between forms are resolved.
 * Seeds 4 and 8 failed with the reference statistics because the skew
   filter's d, used as the skew regressor, is not a delay over pattern 1's
-  band. The fix is a rule on the statistics and rests on nine seeds and the
-  open-loop test. With it the estimate of a 500 fs pattern-1 error is still
-  only 0.23 of the error, which we have not explained, and a pure pattern 1
-  of 1061 fs rms is not acquired (522.80 fs), against 707 fs rms acquired.
-  Seed 8 starts at 770 fs rms of pattern 1, so a draw with a somewhat larger
-  pattern 1 can still fail.
-* With the 33-tap d every seed of nine meets both targets, but seed 9 only
-  by 0.24 fs with the reference arithmetic. Pattern 1 still sets the
+  band, and because the moment instants sample half the phases. The fixes
+  are rules on the statistics and rest on nine seeds and the open-loop
+  test. The account of the moment phases is our reading of the figures and
+  was not derived. With the 33-tap d alone a pure pattern 1 of 707 fs rms
+  is acquired but one of 1061 fs rms ends at 522.80 fs. With both rules
+  1061 fs rms is acquired and 1414 fs rms ends at 17.04 fs. Seed 8 starts
+  at 770 fs rms of pattern 1, so a draw with a somewhat larger pattern 1
+  can still fail.
+* With the 33-tap d every seed of nine meets both targets in both
+  arithmetic forms, but seed 9 only by 0.24 fs with the reference
+  arithmetic. With the recommended arithmetic and all moment phases as well
+  seed 8 missed at 11.19 fs, and we have not found why. Pattern 1 still sets the
   margins, through its valley and its noise, and its conditioning with the
   33-tap d is about half what the reference showed.
 * Spreads of +-3 ps are acquired, but +-3.5 and +-4 ps end at 36.83 and
-  77.89 fs and the held-lane runs at 141 to 168 fs, even with the 33-tap d.
+  77.89 fs and the held-lane runs at 140 to 170 fs, even with both rules.
   We think the skew filter's shape in the part of the correction beyond the
   DTC's range sets this, which was not tested. The held-lane handling is
   unproven as a result.

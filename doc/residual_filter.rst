@@ -678,16 +678,20 @@ Either the 33-tap d or all moment phases removes the failure on its own.
 Rule
 ~~~~
 
-We propose two rules for the specification. The second is the one the
-figures support with both arithmetic forms, and the first costs nothing but
+We propose two rules for the specification. The second is the one that
+the figures support with both arithmetic forms. The first costs nothing but
 is shown only alone or with the reference arithmetic (see "Figures with the
-changes"). Within every group of 16 instants (i >> 4 = g) the moments are
-taken on the instant whose phase equals g mod 16, and with moments on every
-e-th instant on those whose phase is congruent to g mod e. The second is
-that the statistics form their own derivative of the output they measure,
-d_s = (sum over i = 1 to 16 of a_i (y[n+i] - y[n-i])) >> 15, with the taps
-below, and v_k is G applied to lane k's d_s. The output path keeps the skew filter's d. The taps are a
-least-squares fit of j w on the relative error up to 3.25 GHz, rounded to
+changes").
+
+* The moments are taken, within every group of 16 instants (i >> 4 = g),
+  on the instant whose phase equals g mod 16, and with moments on every
+  e-th instant on those whose phase is congruent to g mod e.
+* The statistics form their own derivative of the output they measure,
+  d_s = (sum over i = 1 to 16 of a_i (y[n+i] - y[n-i])) >> 15, with the
+  taps below, and v_k is G applied to lane k's d_s. The output path keeps
+  the skew filter's d.
+
+The taps are a least-squares fit of j w on the relative error up to 3.25 GHz, rounded to
 2^-15, and they follow j w within 0.5 % up to 3.2 GHz (``make model-study
 MODEL_STUDY_ARGS="--filter --derivative=16"`` prints 0.9971 to 1.0045,
 against 0.9433 to 1.0567 for the skew filter's taps).

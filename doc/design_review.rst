@@ -343,8 +343,9 @@ rows yet, and the open ones are in the README known issues.
      - the loop keeps the correction it wants beyond a clamp and applies the
        held part in the statistics path, or removes it through the moments.
        An overrange in any lane freezes gain and skew of every lane. Neither
-       form passes the held-lane run (399 and 1025 fs, 717 fs through the
-       moments), and an 8 ps spread is not acquired even with no lane held
+       form passes the held-lane run (140 to 170 fs with the statistics'
+       own differentiator), and a spread of +-4 ps ends at 77.89 fs even with
+       no lane held
      - open, listed in the known issues (model held-lane runs)
    * - In trim-only the DTC residual reached the solver with no noise, so the
        signs never reversed and the codes changed 127 to 155 times in 1,000
@@ -361,8 +362,9 @@ rows yet, and the open ones are in the README known issues.
      - a leaky average of the moments with a time constant of 64 windows,
        cleared by a restart or a mode change, and fallback for the first 8
        windows after a clear
-     - model residual-skew runs on six seeds, windows to 10 fs reported (seed
-       4 misses at 12.99 fs)
+     - model residual-skew runs on nine seeds, windows to 10 fs reported.
+       Seeds 4 and 8 missed until the statistics took a 33-tap
+       differentiator of their own, which the residual filter note explains
    * - The solver's work did not fit a 512-beat gap at L_apply = 127 on one
        multiplier
      - minor

@@ -293,14 +293,17 @@ netlist has not been simulated at gate level.
   skew error. Statistics mode stays the reset default of both variants.
   The per-pattern out-of-band solver that is to replace the lane-wise
   out-of-band mode is built in the transaction model only, and reached only
-  from its study driver (`make model-study`). There the corrector ends at
-  5.35 to 9.19 fs rms after 2^21 cycles on five of seeds 1 to 6, with 9.90
-  to 13.25 fs worst under drift, but misses on seed 4 (12.99 fs) and fails
-  on seed 8 (1412.85 fs), and a skew spread of 8 ps is not acquired with or
-  without a held lane (254 to 1025 fs). Its statistics cost about 850
-  multiplies a beat, or about 177,000 cells by estimate in a signed-digit
-  form. The guard band bounds any estimator at 2.5 fs rms per lane. The
-  figures and their commands are in `doc/residual_filter.rst`.
+  from its study driver (`make model-study`). With the skew filter's d as
+  the skew regressor it missed on seeds 4 (12.99 fs) and 8 (1412.85 fs). With
+  a 33-tap differentiator of its own in the statistics path, every seed of
+  nine ends at 5.87 to 9.76 fs rms after 2^21 cycles and under 13.21 fs
+  under drift, seed 9 by only 0.24 fs. Spreads of +-3.5 ps and more are not
+  acquired (36.83 to 77.89 fs, 140 to 170 fs with a lane held at a code
+  limit), and a pattern-1 error of 1061 fs rms or more can stall. The
+  statistics cost about 850 multiplies a beat, or about 245,000 cells by
+  estimate in a signed-digit form with the extra differentiator. The guard
+  band bounds any estimator at 2.5 fs rms per lane. The figures and their
+  commands are in `doc/residual_filter.rst`.
 - Trim-only misses the 10 fs target on a tone (`skew_converge` trim_only,
   15.1 fs rms on seed 1 and 12.3 fs on seed 3), because one DTC step of
   50 fs leaves 14.4 fs rms at best.

@@ -80,9 +80,9 @@ make ci
 
 runs lint, elaboration, the test suite, the coverage report, the unit
 testbenches, the formal proofs and the mutant table, and is what `.ci/run`
-calls on a clean clone. On 8 cores, with layouts running beside it, `.ci/run`
-took 1749 s against a target of half an hour. The tools are Verilator 5.052, slang, Yosys with
-`read_slang`, SymbiYosys with bitwuzla and yices, eqy, g++ and Python 3 with
+calls on a clean clone. On 8 cores, with a layout and gate-level builds
+running beside it, `.ci/run` took 1428 s against a target of half an hour.
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with bitwuzla and yices, eqy, g++ and Python 3 with
 NumPy.
 
 | target | what it does |
@@ -149,12 +149,12 @@ than its testbench. The report is `build/coverage/report.txt`.
 | bdl_loop | 737 of 737 | 400 of 400 |
 | bdl_skewfir | 95 of 95 | 45 of 45 |
 | bdl_trim | 428 of 428 | 389 of 389 |
-| bdl_timebase | 200 of 200 | 76 of 76 |
-| bdl_regs (with bdl_snap) | 463 of 463 | 404 of 404 |
+| bdl_timebase | 200 of 200 | 75 of 76 |
+| bdl_regs (with bdl_snap) | 488 of 488 | 446 of 446 |
 | bdl_egress | 24 of 24 | 15 of 15 |
 | target | 90 % | 90 % |
 
-Of the 142 cover points, 141 are hit. The miss, accumulator saturation, is
+Of the 150 cover points, 149 are hit. The miss, accumulator saturation, is
 in the known issues.
 
 `dv/coverage/exclusions.txt` leaves out constant functions, which run only
@@ -195,30 +195,32 @@ and m13 are waived with their reasons in the table. `make ci` runs all 30 rows
 ### Synthesis
 
 `make synth` (ASAP7, 2,222 ps, slow corner after synthesis, data pins
-only) gives the following for the shipped RTL. Taking the SYSREF phase and
-the early counter reads into flops moved the path from the realignment to
-PRDATA from -108 ps to +19 ps in the corrector and from -220 ps to +65 ps in
-trim-only.
+only) gives the following for the shipped RTL. With PRDATA, PREADY, PSLVERR
+and irq driven from flops, the path from the realignment to PRDATA (19 ps
+and 65 ps before) is gone, and the worst path of either variant runs from
+the APB address into the loop sequencer.
 
 | unit | corrector cells | corrector slack | trim-only cells | trim-only slack |
 | --- | --- | --- | --- | --- |
-| bdl_stats | 230,283 | 273 ps | 151,167 | 309 ps |
-| bdl_skewfir | 131,442 | 1308 ps | | |
-| bdl_trim | 41,003 | 936 ps | 66,981 | 691 ps |
-| bdl_loop | 44,982 | 469 ps | 44,789 | 316 ps |
+| bdl_stats | 234,243 | 669 ps | 148,991 | 810 ps |
+| bdl_skewfir | 129,266 | 1308 ps | | |
+| bdl_trim | 41,779 | 952 ps | 66,927 | 634 ps |
+| bdl_loop | 45,136 | 417 ps | 45,042 | 465 ps |
 | bdl_front | 40,374 | 829 ps | 40,374 | 829 ps |
-| bdl_regs | 17,409 | 360 ps | 17,536 | 386 ps |
-| bdl_snap | 5,873 | 505 ps | 5,814 | 556 ps |
-| bdl_timebase | 4,696 | 547 ps | 4,696 | 426 ps |
+| bdl_regs | 17,304 | 738 ps | 17,427 | 729 ps |
+| bdl_snap | 5,873 | 1012 ps | 5,814 | 982 ps |
+| bdl_timebase | 4,696 | 511 ps | 4,784 | 543 ps |
 | bdl_egress | 2,218 | 1901 ps | 2,218 | 1901 ps |
-| top level (paths between units and ports) | | 19 ps | | 65 ps |
-| total | 518,285 | 19 ps | 333,581 | 65 ps |
+| top level | | 1306 ps | | 1315 ps |
+| total | 520,894 | 417 ps | 331,583 | 465 ps |
 
-The target is no negative setup slack at the slow corner, and both variants
-meet it. Synthesized alone (`make synth SYN_UNIT=bdl_skewfir`), bdl_skewfir
-takes 87,344 cells. The out-of-band correlations add about 90,000 cells to the
-corrector's bdl_stats, and the trim-only bracket-and-hold adds about 26,000
-to its bdl_trim.
+A unit's slack is that of the paths ending in it, so paths from ports and
+other units are counted in the unit they reach. The target is no negative
+setup slack at the slow corner, and every path of both variants also keeps
+more than 15 % of the period (333 ps). Synthesized alone (`make synth
+SYN_UNIT=bdl_skewfir`), bdl_skewfir takes 87,344 cells. The out-of-band
+correlations add about 90,000 cells to the corrector's bdl_stats, and the
+trim-only bracket-and-hold adds about 26,000 to its bdl_trim.
 
 ### Place and route
 
@@ -242,7 +244,7 @@ violation and no negative setup or hold slack at either corner at 450 MHz.
 | bdl_skewfir_lane | 5,629 | 696.6 ps | 60.8 ps | 1176.5 ps | 29.7 ps | routed, no DRC violation, met |
 | bdl_egress | 2,218 | 786.6 ps | 102.6 ps | 1206.4 ps | 50.7 ps | routed, no DRC violation, met |
 | bdl_reset_sync | 5 | 1372.8 ps | 73.7 ps | 1470.5 ps | 34.0 ps | routed, no DRC violation, met |
-| bdl_regs | | | | | | BDL_REGS_ROW |
+| bdl_regs | | | | | | detailed routing not finished (second attempt, 398 violations left after its first iteration) |
 | bdl_stats_lane | 7,766 | 356.9 ps | 105.5 ps | 999.0 ps | 46.9 ps | routed, no DRC violation, met (earlier run) |
 | bdl_trim | 41,057 | 305 ps after global routing | | | | placed and globally routed, detailed routing not finished (earlier run) |
 | bdl_stats_oob_slice, bdl_loop | | | | | | not run |
@@ -268,16 +270,18 @@ and reports, for every output, the edge from which it stayed known.
 `make gate-test` builds the testbench of `dv/tb` on the netlist, with each
 cell replaced by its Liberty function and without the bound checkers, and runs
 one top-level test (`GATE_TEST`, `passthrough` by default) from random initial
-state against the transaction model. On the trim-only netlist (333,581 cells):
+state against the transaction model.
 
-| run | build | peak memory | run time | result |
-| --- | --- | --- | --- | --- |
-| `make gate-reset` | 68 s | 3.6 GB | 600 s | every control output (TVALID, TUSER, the DTC port, PREADY, PSLVERR, irq) and TDATA known from the assertion of `rst_n`, before the first edge, through 1100 edges after release |
-| `make gate-test` | 29 min (3 jobs) | 4.9 GB | 31 s | `passthrough` passes, 58,184 beats compared with the model |
+| netlist | run | build | peak memory | run time | result |
+| --- | --- | --- | --- | --- | --- |
+| corrector, 520,894 cells | `make gate-reset GATE_VARIANT=corrector` | 101 s | 5.9 GB | 894 s | every control output (TVALID, TUSER, the DTC port, PREADY, PSLVERR, irq) and TDATA known from the assertion of `rst_n`, before the first edge, through 1100 edges after release, and the five accesses as specified |
+| trim-only, 333,581 cells, before the APB responses moved to flops | `make gate-reset` | 68 s | 3.6 GB | 600 s | every control output and TDATA known from the assertion of `rst_n` through 1100 edges after release |
+| trim-only, 333,581 cells, before the APB responses moved to flops | `make gate-test` | 29 min (3 jobs) | 4.9 GB | 31 s | `passthrough` passes, 58,184 beats compared with the model |
 
-The same gate-level binary also passed `reg_reset_values`, `reg_random`,
-`reset_midtraffic`, `snap_immediate` and `trim_events`. The corrector
-netlist has not been simulated at gate level.
+`make gate-test` on the corrector netlist did not finish its C++ build in
+time and has no result. The trim-only binary also passed `reg_reset_values`, `reg_random`,
+`reset_midtraffic`, `snap_immediate` and `trim_events`. The trim-only netlist
+of the present RTL (331,583 cells) has not been simulated at gate level.
 
 ## Known issues
 
@@ -342,28 +346,32 @@ netlist has not been simulated at gate level.
   restart stops the window schedule, and only that rule guards it. The window
   proof likewise assumes that a CANCEL never falls on the stop cycle of a new
   commit, which the timebase rules out.
-- Timing after synthesis leaves less than 15 % of the period (333 ps) on
-  the path from the realignment decision to PRDATA and irq (19 ps in the
-  corrector and 65 ps in trim-only, after two attempts), in bdl_stats
-  (273 ps corrector, 309 ps trim-only) and in trim-only bdl_loop (316 ps).
-  The realignment must reach a read on the next cycle, which keeps that path
-  within one cycle.
-- `make pnr` is not clean for every unit. bdl_stats_lane, bdl_timebase,
-  bdl_reset_sync, bdl_front_lane, bdl_skewfir_lane and bdl_egress are routed
-  with every net routed, no DRC violation and positive slack, four of them
-  under the earlier SDC, and bdl_front_lane and bdl_timebase keep less than
-  15 % of the period (303 ps and 83.7 ps of setup slack at WC, on paths from
-  ports that the SDC budgets at 30 % of the period). bdl_snap misses hold at
-  the fast corner by 10.8 ps on its second attempt. bdl_trim (41,057 cells)
-  reached global routing with 305 ps of setup slack at WC and bdl_regs
-  reached detailed routing, neither finished. bdl_stats_oob_slice and
-  bdl_loop (about 45,000 cells, past 40,000 with no reduced size) have not
-  been laid out.
+- `make pnr` is not complete. bdl_snap, bdl_timebase, bdl_front_lane,
+  bdl_skewfir_lane, bdl_egress and bdl_reset_sync are routed under the
+  present config and SDC with every net routed, no DRC violation and
+  positive slack at both corners. bdl_snap keeps only 3.0 ps of hold at BC,
+  and bdl_front_lane and bdl_timebase keep less than 15 % of the period
+  (302.9 ps and 79.2 ps of setup slack at WC, on paths from ports that the
+  SDC budgets at 30 % of the period, the bdl_timebase one ending in its
+  commit refusal, which the block no longer uses). bdl_regs, laid out after
+  the APB responses moved to flops, did not finish detailed routing on its
+  second attempt.
+  bdl_stats_oob_slice, bdl_loop and bdl_trim wait for the out-of-band
+  solver, and bdl_loop (about 45,000 cells) is past 40,000 with no reduced
+  size.
 - The out-of-band statistics cost about 90,000 cells in the corrector for a
   mode that misses its target and is not the default.
-- Gate-level runs cover the trim-only netlist only.
+- `make gate-test` has not completed on the corrector netlist, and the
+  trim-only netlist of the present RTL has not been simulated at gate
+  level. Its last gate-level runs were on the netlist from before the APB
+  responses moved to flops.
 - The SDC adds 10 % of the period to the minimum input delay for the clock
   tree of the launching unit, with its reason in the file.
+- One branch of bdl_timebase (`bdl_timebase.sv` line 293, a commit check
+  started while no input cycle is valid) is no longer reached by the CI
+  suite now that the first access completes at E_1 at the earliest. Whether
+  it can still be reached has not been decided, and the unit stays at 75 of
+  76 branches.
 - The commit lead F - now is formed twice, in bdl_timebase for the arming
   and in bdl_regs for the refusal, because PSLVERR is registered one edge
   before the arming cycle on which the timebase decides. The timebase's own

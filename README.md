@@ -244,14 +244,15 @@ violation and no negative setup or hold slack at either corner at 450 MHz.
 | bdl_skewfir_lane | 5,629 | 696.6 ps | 60.8 ps | 1176.5 ps | 29.7 ps | routed, no DRC violation, met |
 | bdl_egress | 2,218 | 786.6 ps | 102.6 ps | 1206.4 ps | 50.7 ps | routed, no DRC violation, met |
 | bdl_reset_sync | 5 | 1372.8 ps | 73.7 ps | 1470.5 ps | 34.0 ps | routed, no DRC violation, met |
-| bdl_regs | | | | | | detailed routing not finished (second attempt, 398 violations left after its first iteration) |
+| bdl_regs | 15,871 | 171.8 ps | 72.4 ps | 567.6 ps | 32.2 ps | routed, no DRC violation, met (second attempt, after the APB responses moved to flops) |
 | bdl_stats_lane | 7,766 | 356.9 ps | 105.5 ps | 999.0 ps | 46.9 ps | routed, no DRC violation, met (earlier run) |
 | bdl_trim | 41,057 | 305 ps after global routing | | | | placed and globally routed, detailed routing not finished (earlier run) |
 | bdl_stats_oob_slice, bdl_loop | | | | | | not run |
 
 Every row but the last three was routed under the present config and SDC
-(`make pnr SYN_PNR_UNITS=<unit> SYN_CORES=2`, two units side by side), each on
-its first attempt. The minimum input delay includes 10 % of the period for the
+(`make pnr SYN_PNR_UNITS=<unit> SYN_CORES=2`, two units side by side), each
+on its first attempt, and bdl_regs on its second after an earlier run did not
+finish routing. The minimum input delay includes 10 % of the period for the
 clock tree of the launching unit, and hold is repaired with 20 ps to spare.
 bdl_snap keeps only 3.0 ps of hold at BC on the write data into its RAM
 macros, because detailed routing took back about 17 ps of the margin that
@@ -347,15 +348,13 @@ of the present RTL (331,583 cells) has not been simulated at gate level.
   proof likewise assumes that a CANCEL never falls on the stop cycle of a new
   commit, which the timebase rules out.
 - `make pnr` is not complete. bdl_snap, bdl_timebase, bdl_front_lane,
-  bdl_skewfir_lane, bdl_egress and bdl_reset_sync are routed under the
-  present config and SDC with every net routed, no DRC violation and
-  positive slack at both corners. bdl_snap keeps only 3.0 ps of hold at BC,
-  and bdl_front_lane and bdl_timebase keep less than 15 % of the period
-  (302.9 ps and 79.2 ps of setup slack at WC, on paths from ports that the
-  SDC budgets at 30 % of the period, the bdl_timebase one ending in its
-  commit refusal, which the block no longer uses). bdl_regs, laid out after
-  the APB responses moved to flops, did not finish detailed routing on its
-  second attempt.
+  bdl_skewfir_lane, bdl_egress, bdl_reset_sync and bdl_regs are routed
+  under the present config and SDC with every net routed, no DRC violation
+  and positive slack at both corners. bdl_snap keeps only 3.0 ps of hold at
+  BC, and bdl_front_lane, bdl_regs and bdl_timebase keep less than 15 % of
+  the period (302.9 ps, 171.8 ps and 79.2 ps of setup slack at WC, on paths
+  from ports that the SDC budgets at 30 % of the period, the bdl_timebase
+  one ending in its commit refusal, which the block no longer uses).
   bdl_stats_oob_slice, bdl_loop and bdl_trim wait for the out-of-band
   solver, and bdl_loop (about 45,000 cells) is past 40,000 with no reduced
   size.

@@ -34,7 +34,7 @@ define syn_report
 		-f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 		NUM_CORES=$(SYN_CORES) BDL_UNIT=$(2) BDL_VARIANT=$(3) \
 		BDL_FILELIST=$(call syn_filelist,$(3)) BDL_REPORT=$(4) \
-		BDL_SUMMARY=$(CURDIR)/$(SYN_DIR)/$(1)/summary.txt \
+		BDL_SUMMARY=$(abspath $(SYN_DIR))/$(1)/summary.txt \
 		RUN_SCRIPT=$(CURDIR)/syn/report.tcl RUN_LOG_NAME_STEM=bdl_$(4) run > report.log 2>&1 \
 		|| { tail -n 20 report.log; echo "$(1): $(4) report failed"; false; }
 

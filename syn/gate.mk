@@ -28,11 +28,13 @@ GATE_RESET_VVP := $(GATE_DIR)/reset.vvp
 GATE_FUNCTIONAL := $(GATE_DIR)/netlist_functional.v
 GATE_VERILATOR := $(GATE_DIR)/verilator/Vbdl_top
 
-# The bench flags of dv.mk without checkers. Verilation and the C++ build run
-# one after the other, to keep the peak memory of the two apart, and the
+# The bench flags of dv.mk without checkers and without coverage, whose
+# writer needs the DPI scope of the cover module. Verilation and the C++ build
+# run one after the other, to keep the peak memory of the two apart, and the
 # generated code is grouped into files of about 2 MB.
 GATE_VFLAGS = $(subst -j $(TB_JOBS) --build-jobs $(TB_JOBS),-j $(GATE_JOBS),\
-	$(filter-out --build,$(TB_VFLAGS))) --output-groups $(GATE_GROUPS)
+	$(filter-out --build $(TB_COVERAGE_VFLAGS),$(TB_VFLAGS))) --output-groups $(GATE_GROUPS)
+GATE_TB_SRC = $(filter-out dv/coverage/coverage_write.cpp,$(TB_SRC))
 GATE_GROUPS ?= 100
 GATE_OPT ?= OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O1
 
@@ -66,13 +68,13 @@ $(GATE_FUNCTIONAL): $(GATE_NETLIST) $(GATE_LIBERTY) syn/gate.mk
 		read_verilog $(GATE_NETLIST); hierarchy -check -top bdl_top; flatten; opt_clean -purge; \
 		write_verilog -noattr $@"
 
-$(GATE_VERILATOR): $(GATE_FUNCTIONAL) $(GATE_RAM_MODEL) $(TB_SRC) $(TB_HDR) \
+$(GATE_VERILATOR): $(GATE_FUNCTIONAL) $(GATE_RAM_MODEL) $(GATE_TB_SRC) $(TB_HDR) \
 		$(DV_MODEL_SRC) $(DV_MODEL_HDR) dv/dv.mk syn/gate.mk
 	@mkdir -p $(GATE_DIR)/verilator
 	$(GATE_TIME) $(VERILATOR) $(GATE_VFLAGS) --Mdir $(GATE_DIR)/verilator \
 		-CFLAGS "$(TB_CFLAGS) -DTB_TRIM_ONLY=$(GATE_TRIM_ONLY)" \
 		$(GATE_RAM_MODEL) $(GATE_FUNCTIONAL) \
-		$(abspath $(TB_SRC) $(DV_MODEL_SRC)) > $(GATE_DIR)/verilator.log 2>&1 \
+		$(abspath $(GATE_TB_SRC) $(DV_MODEL_SRC)) > $(GATE_DIR)/verilator.log 2>&1 \
 		|| { tail -n 30 $(GATE_DIR)/verilator.log; false; }
 	@tail -n 1 $(GATE_DIR)/verilator.log
 	$(GATE_TIME) $(MAKE) --no-print-directory -C $(GATE_DIR)/verilator -f Vbdl_top.mk \

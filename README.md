@@ -279,8 +279,11 @@ state against the transaction model.
 | trim-only, 333,581 cells, before the APB responses moved to flops | `make gate-reset` | 68 s | 3.6 GB | 600 s | every control output and TDATA known from the assertion of `rst_n` through 1100 edges after release |
 | trim-only, 333,581 cells, before the APB responses moved to flops | `make gate-test` | 29 min (3 jobs) | 4.9 GB | 31 s | `passthrough` passes, 58,184 beats compared with the model |
 
-`make gate-test` on the corrector netlist did not finish its C++ build in
-time and has no result. The trim-only binary also passed `reg_reset_values`, `reg_random`,
+`make gate-test` on the corrector netlist failed to link after 68 minutes
+of build, because the gate build still carried the coverage flags and the
+coverage writer, which needs the DPI scope of a cover module that the gate
+build does not bind. Both are now left out of it, and the same flags and
+sources link on the RTL top, but the netlist build has not been rerun. The trim-only binary also passed `reg_reset_values`, `reg_random`,
 `reset_midtraffic`, `snap_immediate` and `trim_events`. The trim-only netlist
 of the present RTL (331,583 cells) has not been simulated at gate level.
 
@@ -360,7 +363,8 @@ of the present RTL (331,583 cells) has not been simulated at gate level.
   size.
 - The out-of-band statistics cost about 90,000 cells in the corrector for a
   mode that misses its target and is not the default.
-- `make gate-test` has not completed on the corrector netlist, and the
+- `make gate-test` has not passed on the corrector netlist (its first build
+  failed to link, see Gate level), and the
   trim-only netlist of the present RTL has not been simulated at gate
   level. Its last gate-level runs were on the netlist from before the APB
   responses moved to flops.

@@ -30,6 +30,7 @@ package bdl_pkg;
   localparam int OFS_INT_W = OFS_W + INT_FRAC_W;
   localparam int GAIN_INT_W = GAIN_W + INT_FRAC_W;
   localparam int SKEW_FRAC_W = INT_FRAC_W;
+  localparam int SKEW_INT_W = TOTAL_W + SKEW_FRAC_W;  // total skew T in integrator units
 
   // DIFFERENTIATOR
   // Antisymmetric taps h[1..7] at 2^-15, weighted least-squares fit of a
@@ -130,13 +131,28 @@ package bdl_pkg;
     logic [EXP_W-1:0]  leak_shift;
   } bdl_step_cfg_t;
 
+  typedef enum logic [1:0] {
+    MODE_STATISTICS = 2'd0,
+    MODE_HYBRID     = 2'd1,
+    MODE_OUT_OF_BAND = 2'd2,
+    MODE_RESERVED   = 2'd3  // acts as MODE_HYBRID
+  } bdl_cal_mode_e;
+
+  typedef struct packed {
+    logic [5:0] det_shift;  // det(M) below P0 P2 >> det_shift falls back
+    logic [5:0] p2_shift;  // P2 below the sum over patterns >> p2_shift falls back
+    logic [2:0] moment_leak;  // moment average over 2^moment_leak windows
+    logic [3:0] gear_slack;  // fallback skew waits for the gain gear within this many bits of final
+    logic [7:0] warm_up;  // averaged windows before a pattern is solved
+  } bdl_solver_cfg_t;
+
   typedef struct packed {
     logic ofs_en;
     logic gain_en;
     logic skew_en;
     logic trim_en;
     logic dc_remove;
-    logic oob_mode;
+    bdl_cal_mode_e mode;
     logic [WIN_LOG2_W-1:0] win_log2;
     bdl_step_cfg_t ofs_step;
     bdl_step_cfg_t gain_step;
@@ -149,6 +165,7 @@ package bdl_pkg;
     logic [15:0] trim_win;
     logic [Q_W-1:0] trim_q;
     logic [7:0] trim_hold;
+    bdl_solver_cfg_t solver;
   } bdl_cal_cfg_t;
 
   // Skew command from the loop to the trim, one lane per command
@@ -156,6 +173,7 @@ package bdl_pkg;
   localparam int SKEW_DELTA_W = TOTAL_W + SKEW_FRAC_W + 1;  // step up to +2^31
 
   typedef struct packed {
+    logic load;  // delta holds the new total T of the lane, with no re-centering after it
     logic recentre;  // after the lane commands of a window that advanced
     logic [LANE_W-1:0] lane;
     logic signed [SKEW_DELTA_W-1:0] delta;
@@ -234,7 +252,11 @@ package bdl_pkg;
   localparam logic [15:0] REG_TRIM_WIN = 16'h00AC;
   localparam logic [15:0] REG_TRIM_Q = 16'h00B0;
   localparam logic [15:0] REG_TRIM_HOLD = 16'h00B4;
-  localparam int CFG_REGS = 14;
+  localparam logic [15:0] REG_SOLVER_CFG = 16'h00B8;
+  localparam int CFG_REGS = 15;
+
+  // Out-of-band solver status, read-only
+  localparam logic [15:0] REG_SOLVER_STATUS = 16'h0078;
 
   // Freeze and event counters, 16-bit saturating, read-only
   localparam logic [15:0] REG_CNT_BASE = 16'h00C0;

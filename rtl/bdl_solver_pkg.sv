@@ -1,0 +1,83 @@
+// Formats and readout map of the out-of-band solver statistics.
+package bdl_solver_pkg;
+  import bdl_pkg::*;
+
+  // RESIDUAL FILTER
+  localparam int SOL_HALF = 96;  // G spans samples j - 96 to j + 96
+  localparam int SOL_TAPS = 2 * SOL_HALF + 1;
+  localparam int SOL_INSTANTS_PER_BEAT = 2;  // lanes p and p + 8
+  localparam int SOL_MARGIN = 9;  // beats left out at each end of a window
+  localparam int SOL_MOMENT_EVERY = 16;  // instants per moment instant
+
+  // ARITHMETIC
+  localparam int SOL_OPERAND_DROP = 2;  // y and d rounded by 2 bits before G
+  localparam int SOL_TERM_SHIFT = 6;  // each signed-digit term rounded to 4 guard bits
+  localparam int SOL_GUARD = 4;  // lane sums rounded by 4 bits
+  localparam int SOL_LANE_DROP = 8;  // lane parts rounded by 8 more bits before products
+  localparam int SOL_U_W = 21;  // u, the sum of the lane parts
+  localparam int SOL_UK_W = 10;  // u_k after the lane drop
+  localparam int SOL_VK_W = 12;  // v_k after the lane drop
+  localparam int SOL_DIFF_HALF = 16;  // statistics' own differentiator, 33 taps (corrector)
+  localparam int SOL_HELD_W = 16;  // held gain and skew applied in the statistics path
+
+  // LOOP ARITHMETIC
+  localparam int SOL_GRADIENT_W = 70;  // N B - (Nyquist sums) before the shift
+  localparam int SOL_STAT_W = 24;  // B and C after the common normalizing shift
+  localparam int SOL_MOMENT_W = 24;  // moments after each pattern's normalizing shift
+  localparam int SOL_DFT_W = 28;  // b_m and c_m
+  localparam int SOL_ERROR_W = 56;  // e_G and e_T
+  localparam int SOL_WANTED_W = 36;  // wanted gain and total skew, beyond the clamps
+  localparam int SOL_PATTERNS = 8;
+  localparam int TWIDDLE_SHIFT = 14;
+
+  // cos and sin of 2 pi k / 16 at 2^14
+  localparam logic signed [15:0] TWIDDLE_COS[16] = '{
+      16'sd16384,
+      16'sd15137,
+      16'sd11585,
+      16'sd6270,
+      16'sd0,
+      -16'sd6270,
+      -16'sd11585,
+      -16'sd15137,
+      -16'sd16384,
+      -16'sd15137,
+      -16'sd11585,
+      -16'sd6270,
+      16'sd0,
+      16'sd6270,
+      16'sd11585,
+      16'sd15137
+  };
+  localparam logic signed [15:0] TWIDDLE_SIN[16] = '{
+      16'sd0,
+      16'sd6270,
+      16'sd11585,
+      16'sd15137,
+      16'sd16384,
+      16'sd15137,
+      16'sd11585,
+      16'sd6270,
+      16'sd0,
+      -16'sd6270,
+      -16'sd11585,
+      -16'sd15137,
+      -16'sd16384,
+      -16'sd15137,
+      -16'sd11585,
+      -16'sd6270
+  };
+
+  // READOUT BANK
+  // One 56-bit word per address, read by the loop through its own port.
+  localparam int SOL_ADDR_W = 7;
+  localparam int SOL_ADDR_B = 0;  // B_k at 0 + k
+  localparam int SOL_ADDR_C = 16;  // C_k at 16 + k
+  localparam int SOL_ADDR_ALT_B = 32;  // sum of (-1)^j u_k at 32 + k
+  localparam int SOL_ADDR_ALT_C = 48;  // sum of (-1)^j v_k at 48 + k
+  localparam int SOL_ADDR_ALT_U = 64;  // sum of (-1)^j u
+  localparam int SOL_ADDR_COUNT = 65;  // instants N of the window
+  localparam int SOL_ADDR_MOMENT = 72;  // 72 + 4 (m - 1) + {P0, P1 re, P1 im, P2}
+  localparam int SOL_ADDRS = SOL_ADDR_MOMENT + 4 * SOL_PATTERNS;
+
+endpackage

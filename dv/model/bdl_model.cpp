@@ -7,7 +7,7 @@ namespace bdl {
 namespace {
 
 constexpr std::array<uint32_t, kConfigRegs> kConfigReset = {
-    0x0C0F, 0x0812, 8, 0x0C18, 8, 0x0C18, 16, 65536, 0x0306, 1024, 3, 1000, 1510, 4};
+    0x0C2F, 0x0812, 8, 0x0C15, 32, 0x0F16, 32, 65536, 0x0306, 1024, 3, 1000, 1510, 4, 0x08660C0E};
 
 }  // namespace
 
@@ -118,13 +118,12 @@ OutBeat ModelState::step(const InBeat& in, DtcDrive* dtc) {
   if (trim_only) {
     correct_beat(c, &out);
     snapshot_output(c, out);
-    if (solver_active()) solver_feed(c);
+    solver_feed(c);
     if (c >= 1) accumulate(c - 1);
   } else if (c >= 1) {
     correct_beat(c - 1, &out);
     snapshot_output(c - 1, out);
-    if (solver_active()) solver_feed(c - 1);
-    if (c >= 3) accumulate_out_of_band(c - 3);
+    solver_feed(c - 1);
     if (c >= 2) accumulate(c - 2);
   }
 

@@ -42,50 +42,23 @@ struct ApbResult {
   int wait_states = 0;
 };
 
-// OUT-OF-BAND SOLVER
-// Selected only by the study driver. With kOff the model is the one the RTL
-// implements.
-enum class SolverMode { kOff, kHybrid, kStatistics, kOutOfBand };
-
-struct SolverSettings {
-  SolverMode mode = SolverMode::kOff;
-  int decimation = 1;   // beats between evaluated instants
-  int per_beat = 2;     // instants in an evaluated beat, 1, 2 or 4, spread over its lanes
-  int moment_leak = 6;  // leaky average over 2^moment_leak windows
-  int moment_every = 16;  // instants per moment sample, a power of two up to 16
-  int det_shift = 14;   // det(M) below P0 P2 >> det_shift falls back
-  int p2_shift = 12;    // P2 below the sum over patterns >> p2_shift falls back
-  bool keep_window = false;  // keep one window of y and d for the gradient check
-  int noise_from = 200;      // first window of the Newton-estimate statistics
-  int moment_restart = 0;    // clear the moment average once on this window, 0 never
-  int warm_up = 8;           // windows in the moment average before a pattern is solved
-  int fallback_gear_slack = 6;  // gain gear bits above final at which fallback skew starts
-  bool held_in_statistics = true;  // apply held corrections in the statistics path, else remove through M
-};
-
+// SOLVER REPORT
+// Figures of the out-of-band solver for the study driver, never reached
+// through the registers
 struct SolverReport {
-  uint16_t fell_back = 0;      // patterns 1 to 8 in bits 1 to 8, last window
-  bool held = false;           // a lane held a correction in the last window
-  uint64_t windows = 0;        // windows solved
-  uint64_t sign_checks = 0;    // fixed-point signs compared with double precision
-  uint64_t sign_mismatches = 0;
-  uint64_t frozen = 0;         // windows with gain and skew frozen
-  uint64_t saturated = 0;      // windows with a saturated solver accumulator
-  double det_ratio[9] = {};    // det(M) / (P0 P2) of the averaged moments
+  uint64_t windows = 0;    // windows solved
+  uint64_t frozen = 0;     // windows with gain and skew frozen
+  uint64_t saturated = 0;  // windows with a saturated solver sum
+  uint16_t fell_back = 0;  // patterns 1 to 8 in bits 1 to 8, last window
+  uint16_t held = 0;       // lanes holding a correction after the last window
+  double energy = 0.0;     // mean u^2 of the last window in LSB^2
+  double det_ratio[9] = {};  // det(M) / (P0 P2) of the averaged moments
   double p2_share[9] = {};
+  int8_t gain_sign[9][2] = {};  // signs of the last window, Re and Im
+  int8_t skew_sign[9][2] = {};
   double gradient_error = -1.0;  // worst relative error of the gradient check
   double hessian_error = -1.0;   // worst relative error of M times a pattern step
   double newton_residual = -1.0; // gradient left after a full Newton step, relative
-  double energy = 0.0;  // mean u^2 of the last window in LSB^2
-  int8_t gain_sign[9][2] = {};  // signs of the last window, Re and Im
-  int8_t skew_sign[9][2] = {};
-
-  // Skew part of the per-window Newton estimate, rms over lanes in fs, as
-  // mean and rms over the windows from noise_from on
-  uint64_t noise_windows = 0;
-  double newton_mean_re[9] = {};
-  double newton_mean_im[9] = {};
-  double newton_square[9] = {};
 };
 
 class ModelState;
@@ -116,9 +89,9 @@ class Model {
   uint64_t cycle_count() const;  // input cycles since reset
 
   // Study hooks, never reached through the registers
-  void set_solver(const SolverSettings& settings);
   SolverReport solver_report() const;
-  void check_gradient();  // on the kept window, see keep_window
+  void keep_solver_window(bool keep);  // keep y and d of each window for check_gradient()
+  void check_gradient();
 
  private:
   std::unique_ptr<ModelState> state_;

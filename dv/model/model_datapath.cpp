@@ -14,16 +14,6 @@ constexpr int64_t kDerivMin = -131072;
 constexpr int64_t kAccMax = (int64_t{1} << 55) - 1;
 constexpr int64_t kAccMin = -(int64_t{1} << 55);
 
-// Residual filter, as in rtl/bdl_oob_taps_pkg.sv
-constexpr int kOobHalf = 20;
-constexpr std::array<int64_t, kOobHalf + 1> kOobTap = {
-    891, -880, 850, -804, 745, -676, 600, -520, 439, -360, 286,
-    -220, 165, -120, 84, -56, 35, -20, 10, -4, 1};
-constexpr int kOobShift = 14;
-constexpr uint64_t kOobDecimation = 4;
-constexpr uint64_t kOobPhase = 2;
-constexpr int kOobReach = 2;  // beats either side that r reaches
-
 int64_t clamp(int64_t value, int64_t low, int64_t high, bool* clamped) {
   if (value > high) {
     *clamped = true;
@@ -34,17 +24,6 @@ int64_t clamp(int64_t value, int64_t low, int64_t high, bool* clamped) {
     return low;
   }
   return value;
-}
-
-void add_signed(int64_t& acc, int64_t value, uint8_t flag, uint8_t& sat) {
-  acc += value;
-  if (acc > kAccMax) {
-    acc = kAccMax;
-    sat |= flag;
-  } else if (acc < kAccMin) {
-    acc = kAccMin;
-    sat |= flag;
-  }
 }
 
 void add_unsigned(int64_t& acc, int64_t value, uint8_t flag, uint8_t& sat) {
@@ -177,35 +156,9 @@ void ModelState::accumulate(uint64_t index) {
     lane.ovr += (beat.own >> k) & 1u;
   }
 
-  // The last counted out-of-band beat is two beats before the window's end,
-  // so B and C are complete here
+  // The last instant of the solver statistics is complete well before the
+  // window's end
   if (beat.window_last && completing_.valid && completing_.seq == beat.window) post_window();
-}
-
-// Out-of-band correlations of one beat, once the beats that r reaches exist
-void ModelState::accumulate_out_of_band(uint64_t index) {
-  const CorrectedBeat& beat = corrected_[index & 7];
-  if (trim_only || beat.window == 0 || beat.window != accumulator_window_) return;
-  if ((index - accumulator_first_) % kOobDecimation != kOobPhase) return;
-
-  std::array<int64_t, (2 * kOobReach + 1) * kLanes> y{};
-  for (int b = -kOobReach; b <= kOobReach; ++b) {
-    if (static_cast<int64_t>(index) + b < 0) continue;
-    const CorrectedBeat& other = corrected_[(index + b) & 7];
-    for (int k = 0; k < kLanes; ++k) y[(b + kOobReach) * kLanes + k] = other.out[k];
-  }
-
-  for (int k = 0; k < kLanes; ++k) {
-    const int n = kOobReach * kLanes + k;
-    int64_t sum = kOobTap[0] * y[n];
-    for (int j = 1; j <= kOobHalf; ++j) sum += kOobTap[j] * (y[n - j] + y[n + j]);
-    bool clamped = false;
-    const int64_t r =
-        clamp((sum + (int64_t{1} << (kOobShift - 1))) >> kOobShift, kSampleMin, kSampleMax, &clamped);
-    LaneStats& lane = accumulator_[k];
-    add_signed(lane.oob_b, r * beat.out[k], kSatOobB, lane.sat);
-    add_signed(lane.oob_c, r * beat.deriv[k], kSatOobC, lane.sat);
-  }
 }
 
 }  // namespace bdl

@@ -8,8 +8,8 @@ namespace {
 
 constexpr uint32_t kId = 0x42444C01;
 constexpr std::array<uint32_t, kConfigRegs> kConfigFields = {
-    0x1F3F, 0x1F1F1F, 0xFFFF, 0x1F1F1F, 0xFFFF, 0x1F1F1F, 0xFFFF,
-    0xFFFFFFFF, 0x3F3F, 0xFFFF, 0xFFFF, 0xFFFF, 0xFFF, 0xFF};
+    0x1F7F, 0x1F1F1F, 0xFFFF, 0x1F1F1F, 0xFFFF, 0x1F1F1F, 0xFFFF,
+    0xFFFFFFFF, 0x3F3F, 0xFFFF, 0xFFFF, 0xFFFF, 0xFFF, 0xFF, 0xFFF73F3F};
 constexpr std::array<int, 4> kLaneShadowWidth = {12, 16, 20, 7};
 constexpr int kWinLog2Min = 12;
 constexpr int kWinLog2Max = 24;
@@ -242,6 +242,9 @@ void ModelState::record_view() {
   seen.snap_first = snapshot_.first;
   seen.high_latch = high_latch_;
   seen.high_latch_fixed = high_latch_mask_;
+  seen.solver_status = solver_status_;
+  seen.solver_status_fixed = solver_status_ambiguity_.mask(t);
+  if (seen.unposted && solver_active()) seen.solver_status_fixed = 0;
 }
 
 // Level at the edge of input cycle t, from the state after t - 2
@@ -390,6 +393,10 @@ bool ModelState::read_register(uint16_t addr, uint32_t* data, uint32_t* mask, in
       return true;
     case 0x070:
       *data = seen.dirty_cfg;
+      return true;
+    case 0x078:
+      *data = seen.solver_status;
+      *mask = seen.solver_status_fixed;
       return true;
     case 0x0E8:
       *data = seen.snap_control;
@@ -693,6 +700,7 @@ bool ModelState::land_commit(uint32_t* side) {
   if (cfg & ((1u << kOfsStep) | (1u << kOfsGear))) restart_gear(ofs_gear_, kOfsStep);
   if (cfg & ((1u << kGainStep) | (1u << kGainGear))) restart_gear(gain_gear_, kGainStep);
   if (cfg & ((1u << kSkewStep) | (1u << kSkewGear))) restart_gear(skew_gear_, kSkewStep);
+  if (cfg & (1u << kCalCtrl)) solver_clear();
   previous_dm_held_ = false;
 
   status_.set(kStCommitLanded);

@@ -14,10 +14,6 @@ constexpr int kSkewFineWidth = 28;        // c with its fraction
 constexpr int kIntegratorFraction = 12;
 constexpr int kGapBase = 512;
 
-// The trim cannot move before the window's statistics exist, which is never
-// before the second cycle after its last beat
-constexpr uint64_t kTrimSettle = 2;
-
 int64_t saturate(int64_t value, int width, bool* clamped) {
   const int64_t high = (int64_t{1} << (width - 1)) - 1;
   const int64_t low = -high - 1;
@@ -166,8 +162,7 @@ void ModelState::calibration_restart() {
   restart_gear(skew_gear_, kSkewStep);
   previous_dm_held_ = false;
   seek_.fill(SeekLane{});
-  solver_.loaded = false;
-  solver_.averaged = 0;
+  solver_clear();
 
   bool clamped = false;
   for (int k = 0; k < kLanes; ++k) {
@@ -199,6 +194,7 @@ void ModelState::post_window() {
 
   old_bank_ = bank_;
   bank_ = accumulator_;
+  post_solver_stats(window.seq);
   bank_first_ = first;
   bank_last_ = last;
   window_count_ambiguity_.note(window_count_, window_count_ + 1, first, last);
@@ -325,30 +321,27 @@ void ModelState::run_loops(const CompletingWindow& window, uint64_t first, uint6
     // Out-of-band solver. Any overrange freezes gain and skew of every lane.
     // Fallback skew steps start a few gain gears before final, because the
     // solver's gain gear runs for far longer than the statistics mode's.
+    const int gear_slack = static_cast<int>(config_field(kSolverCfg, 20, 4));
     const bool gain_final =
-        (cal_ctrl & 2u) == 0 || gain_gear_.exp <= static_cast<int>(config_field(kGainStep, 8, 5)) +
-                                                      solver_.settings.fallback_gear_slack;
+        (cal_ctrl & 2u) == 0 || gain_gear_.exp <= static_cast<int>(config_field(kGainStep, 8, 5)) + gear_slack;
     const bool common = frz_ovr || frz_sat || frz_power || frz_pwr_spread || frz_mean_spread;
     const bool gain_frozen = (cal_ctrl & 2u) == 0 || common;
     const bool skew_frozen = common || frz_sens;
-    limit |= run_solver(power, gain_frozen, skew_frozen, gain_final,
-                        window.last_beat + kTrimSettle, window.next_start);
+    limit |= run_solver(window, power, gain_frozen, skew_frozen, gain_final, overrange, first, deadline);
   } else {
-    // Gain loop. In statistics mode the skew loop waits until the gain gear is
-    // final, as it stood before this window's gain update.
-    const bool oob = out_of_band();
+    // Gain loop. The skew loop waits until the gain gear is final, as it
+    // stood before this window's gain update.
     const bool gain_enable = (cal_ctrl & 2u) != 0;
     const bool skew_after_gain =
-        oob || !gain_enable || gain_gear_.exp <= static_cast<int>(config_field(kGainStep, 8, 5));
+        !gain_enable || gain_gear_.exp <= static_cast<int>(config_field(kGainStep, 8, 5));
     const int gain_leak = static_cast<int>(config_field(kGainStep, 16, 5));
-    const uint8_t gain_sat = kSatSum | kSatPower | (oob ? kSatOobB : 0);
+    const uint8_t gain_sat = kSatSum | kSatPower;
     bool gain_advanced = false;
     if (gain_enable && !frz_power && !frz_pwr_spread && !frz_mean_spread && lane0_clean &&
         (bank_[0].sat & gain_sat) == 0) {
       for (int k = 1; k < kLanes; ++k) {
         if (bank_[k].ovr != 0 || (bank_[k].sat & gain_sat) != 0) continue;
-        const int sign = oob ? -sign_of(bank_[k].oob_b - bank_[0].oob_b)
-                             : -sign_of(power[k] - power[0]);
+        const int sign = -sign_of(power[k] - power[0]);
         int64_t& integrator = gain_integrator_[k];
         const int64_t leak = gain_leak == 0 ? 0 : integrator >> gain_leak;
         integrator = saturate(integrator - leak + sign * (int64_t{1} << gain_gear_.exp),
@@ -394,8 +387,6 @@ void ModelState::run_loops(const CompletingWindow& window, uint64_t first, uint6
   if (limit) status_.set_within(kStIntLimit, first, deadline, true, true);
 }
 
-bool ModelState::out_of_band() const { return !trim_only && (config_[kCalCtrl] & 0x20u) != 0; }
-
 bool ModelState::run_skew_loop(bool frozen, uint64_t first, uint64_t land) {
   if (trim_only || (config_[kCalCtrl] & 4u) == 0 || frozen) return false;
 
@@ -403,13 +394,12 @@ bool ModelState::run_skew_loop(bool frozen, uint64_t first, uint64_t land) {
   std::array<int64_t, kLanes> total{};
   for (int k = 0; k < kLanes; ++k) total[k] = trim_total(k);
 
-  // Lane steps on the running-sum error, or on C in out-of-band mode
+  // Lane steps on the running-sum error
   const std::array<int64_t, kLanes> error = skew_errors();
   const int leak_shift = static_cast<int>(config_field(kSkewStep, 16, 5));
   for (int k = 1; k < kLanes; ++k) {
     const int64_t leak = leak_shift == 0 ? 0 : total[k] >> leak_shift;
-    const int sign = out_of_band() ? sign_of(bank_[k].oob_c) : sign_of(error[k]);
-    total[k] = saturate(total[k] - leak + sign * (int64_t{1} << skew_gear_.exp),
+    total[k] = saturate(total[k] - leak + sign_of(error[k]) * (int64_t{1} << skew_gear_.exp),
                         kSkewIntegratorWidth, &limit);
   }
 

@@ -2,6 +2,7 @@
 #include <cmath>
 #include <complex>
 #include <cstdio>
+#include <cstdlib>
 
 #include "model_solver_taps.h"
 #include "model_state.h"
@@ -10,20 +11,12 @@ namespace bdl {
 
 namespace {
 
-// Statistics-path differentiator of trim-only, the taps of the skew filter
-constexpr std::array<int64_t, 8> kDiffTap = {0, 32210, -15289, 9333, -6174, 4228, -3383, 1648};
-// Differentiators of the statistics, least squares on the relative error to
-// 3.25 GHz, taps 1 to L over 2^15
-constexpr std::array<int64_t, 12> kStatDiffTap12 = {32384, -15626, 9810, -6753, 4825, -3483,
-                                                    2500,  -1760,  1197, -770,  446,  -153};
-constexpr std::array<int64_t, 16> kStatDiffTap16 = {32473, -15801, 10064, -7076, 5203, -3903, 2946, -2215,
-                                                    1648,  -1204,  859,   -591,  389,  -239,  130,  -42};
-constexpr std::array<int64_t, 20> kStatDiffTap20 = {32529, -15911, 10224, -7281, 5445, -4175, 3238,
-                                                    -2519, 1954,   -1504, 1145,  -857, 629,   -451,
-                                                    313,   -208,   131,   -77,   39,   -12};
-constexpr std::array<int64_t, 24> kStatDiffTap24 = {32568, -15986, 10334, -7422, 5613, -4365, 3445, -2737,
-                                                    2177,  -1727,  1362,  -1065, 823,  -627,  470,  -345,
-                                                    247,   -172,   116,   -75,   45,   -25,   12,   -4};
+// Skew filter taps a_1 to a_7 over 2^15, trim-only's statistics path
+constexpr std::array<int64_t, 7> kDiffTap = {32210, -15289, 9333, -6174, 4228, -3383, 1648};
+// Corrector statistics' own differentiator, taps a_1 to a_16 over 2^15,
+// least squares on the relative error to 3.25 GHz
+constexpr std::array<int64_t, 16> kStatDiffTap = {32473, -15801, 10064, -7076, 5203, -3903, 2946, -2215,
+                                                  1648,  -1204,  859,   -591,  389,  -239,  130,  -42};
 
 constexpr int64_t kAccMax = (int64_t{1} << 55) - 1;
 constexpr int64_t kAccMin = -(int64_t{1} << 55);
@@ -31,16 +24,6 @@ constexpr int kGainIntegratorWidth = 28;
 constexpr int kSkewIntegratorWidth = 32;
 constexpr int kSkewFineWidth = 28;
 constexpr double kPi = 3.14159265358979323846;
-constexpr double kSamplePeriodFs = 1e15 / 7.2e9;
-
-using TapTable = std::array<int64_t, 2 * kSolverHalf + 1>;
-
-SolverArithmetic arithmetic;
-SolverTrace trace;
-
-const TapTable& solver_taps() {
-  return arithmetic.signed_digit_taps ? kSolverTapSignedDigit : kSolverTap;
-}
 
 int64_t saturate(int64_t value, int width, bool* clamped) {
   const int64_t high = (int64_t{1} << (width - 1)) - 1;
@@ -56,9 +39,22 @@ int64_t saturate(int64_t value, int width, bool* clamped) {
   return value;
 }
 
+int64_t saturate(int64_t value, int width) {
+  bool clamped = false;
+  return saturate(value, width, &clamped);
+}
+
 int64_t round_shift(int64_t value, int shift) {
-  if (shift <= 0) return value;
   return (value + (int64_t{1} << (shift - 1))) >> shift;
+}
+
+// The widths of u and the lane parts hold for any input, by the sum of the
+// magnitudes of the taps, so a value outside them is a model fault
+void check_width(int64_t value, int width, const char* what) {
+  if (value >= (int64_t{1} << (width - 1)) || value < -(int64_t{1} << (width - 1))) {
+    std::fprintf(stderr, "model fault: %s = %lld outside %d bits\n", what, static_cast<long long>(value), width);
+    std::abort();
+  }
 }
 
 // Canonic signed digits of a tap, as +-(1 + position) from the lowest
@@ -67,10 +63,12 @@ struct TapDigits {
   int count = 0;
 };
 
-std::array<TapDigits, 2 * kSolverHalf + 1> signed_digits(const TapTable& taps) {
-  std::array<TapDigits, 2 * kSolverHalf + 1> result{};
-  for (size_t t = 0; t < taps.size(); ++t) {
-    int64_t value = taps[t];
+using DigitTable = std::array<TapDigits, 2 * kSolverHalf + 1>;
+
+DigitTable signed_digits() {
+  DigitTable result{};
+  for (size_t t = 0; t < kSolverTap.size(); ++t) {
+    int64_t value = kSolverTap[t];
     for (int position = 0; value != 0; ++position, value >>= 1) {
       if ((value & 1) == 0) continue;
       const int sign = (value & 2) ? -1 : 1;
@@ -81,12 +79,14 @@ std::array<TapDigits, 2 * kSolverHalf + 1> signed_digits(const TapTable& taps) {
   return result;
 }
 
-// Signed-digit term rounded to guard bits below the lane part, so the
-// adders need not carry the bits below them
-int64_t rounded_term(int64_t operand, int digit, int shift, int guard) {
+const DigitTable kTapDigits = signed_digits();
+
+// Term y' 2^position of one signed digit, rounded to the guard bits below
+// the lane part
+int64_t rounded_term(int64_t operand, int digit) {
   const int position = std::abs(digit) - 1;
   const int64_t term = (digit > 0 ? operand : -operand) * (int64_t{1} << position);
-  return round_shift(term, shift - guard);
+  return round_shift(term, kSolverUShift - kSolverOperandDrop - kSolverGuard);
 }
 
 void add_saturating(int64_t& acc, int64_t value, bool& sat) {
@@ -156,72 +156,63 @@ std::array<int64_t, kLanes> inverse_steps(const std::array<int, kPatterns + 1>& 
   return step;
 }
 
-int instant_count(int log2, int decimation, int per_beat) {
-  const int usable = ((1 << log2) - 2 * kSolverMargin) / decimation * per_beat;
+int instant_count(int log2) {
+  const int usable = ((1 << log2) - 2 * kSolverMargin) * kSolverPerBeat;
   return usable / 256 * 256;
 }
 
-// Instant i sits on beat margin + (i / per_beat) decimation of the window,
-// and the instants of one beat are spread evenly over its lanes. The phase
-// turns by one lane every beat, so all sixteen phases are weighted equally.
-int instant_phase(int i, int per_beat) {
-  const int turn = (i / per_beat) & 15;
-  return (turn + kLanes / per_beat * (i % per_beat)) & 15;
+// Instant i sits on beat margin + i / 2 of the window, on lane p and then on
+// lane p + 8, and p turns by one lane every beat
+int instant_phase(int i) {
+  const int turn = (i / kSolverPerBeat) & 15;
+  return (turn + kLanes / kSolverPerBeat * (i % kSolverPerBeat)) & 15;
+}
+
+// Differentiator output of lane k of the middle beat of y, three beats
+int64_t derivative(const std::array<int64_t, 3 * kLanes>& y, int k, const int64_t* taps, int half) {
+  const int n = kLanes + k;
+  int64_t a = 0;
+  for (int i = 1; i <= half; ++i) a += taps[i - 1] * (y[n + i] - y[n - i]);
+  return saturate((a + (int64_t{1} << 14)) >> 15, 18);
 }
 
 }  // namespace
 
-// SETTINGS
+// STUDY HOOKS
 
-const int64_t* statistics_derivative_taps(int* half) {
-  switch (*half) {
-    case 12:
-      return kStatDiffTap12.data();
-    case 16:
-      return kStatDiffTap16.data();
-    case 20:
-      return kStatDiffTap20.data();
-    case 24:
-      return kStatDiffTap24.data();
-    default:
-      *half = 7;
-      return kDiffTap.data() + 1;
-  }
+const int64_t* statistics_derivative_taps(bool trim_only_variant, int* half) {
+  *half = static_cast<int>(trim_only_variant ? kDiffTap.size() : kStatDiffTap.size());
+  return trim_only_variant ? kDiffTap.data() : kStatDiffTap.data();
 }
-
-int statistics_derivative_lag() { return arithmetic.derivative_half > kLanes ? 1 : 0; }
-
-void set_solver_arithmetic(const SolverArithmetic& value) { arithmetic = value; }
-
-const SolverArithmetic& solver_arithmetic() { return arithmetic; }
-
-const SolverTrace& solver_trace() { return trace; }
-
-void ModelState::set_solver(const SolverSettings& settings) {
-  solver_.settings = settings;
-  solver_.loaded = false;
-  solver_.averaged = 0;
-  solver_.average = Moments{};
-}
-
-void Model::set_solver(const SolverSettings& settings) { state_->set_solver(settings); }
 
 SolverReport Model::solver_report() const { return state_->solver_report(); }
 
+void Model::keep_solver_window(bool keep) { state_->keep_solver_window(keep); }
+
 void Model::check_gradient() { state_->check_gradient(); }
 
-bool ModelState::solver_active() const {
-  return solver_.settings.mode == SolverMode::kHybrid ||
-         solver_.settings.mode == SolverMode::kOutOfBand;
+int ModelState::calibration_mode() const { return static_cast<int>(config_field(kCalCtrl, 5, 2)); }
+
+bool ModelState::solver_active() const { return calibration_mode() != kModeStatistics; }
+
+// Restart, or a commit that lands CAL_CTRL. The wanted values are reloaded
+// from the applied ones on the next solve, so nothing is held until then.
+void ModelState::solver_clear() {
+  solver_.loaded = false;
+  solver_.averaged = 0;
+  solver_.wanted_valid = false;
+  solver_.held_gain.fill(0);
+  solver_.held_skew.fill(0);
 }
 
 // STATISTICS
 
 // Takes one corrected beat into the statistics ring and evaluates the
-// instant whose filter span it completes
+// instants whose filter span it completes
 void ModelState::solver_feed(uint64_t index) {
+  SolverStats& stats = solver_stats_;
   const CorrectedBeat& beat = corrected_[index & 7];
-  SolverBeat& slot = solver_stats_.ring[index % kSolverRing];
+  SolverBeat& slot = stats.ring[index % kSolverRing];
   slot.window = beat.window;
   slot.first = beat.window_first;
   if (trim_only) {
@@ -230,26 +221,19 @@ void ModelState::solver_feed(uint64_t index) {
     slot.raw = beat.out;
     slot.skew = front_[index & 3].skew;
     if (index >= 1) {
-      const SolverBeat& before = solver_stats_.ring[(index - 2) % kSolverRing];
-      SolverBeat& middle = solver_stats_.ring[(index - 1) % kSolverRing];
+      const SolverBeat& before = stats.ring[(index - 2) % kSolverRing];
+      SolverBeat& middle = stats.ring[(index - 1) % kSolverRing];
       std::array<int64_t, 3 * kLanes> y{};
       for (int k = 0; k < kLanes; ++k) {
         y[k] = index >= 2 ? before.raw[k] : 0;
         y[kLanes + k] = middle.raw[k];
         y[2 * kLanes + k] = slot.raw[k];
       }
-      int half = arithmetic.derivative_half;
-      const int64_t* taps = statistics_derivative_taps(&half);
       for (int k = 0; k < kLanes; ++k) {
-        const int n = kLanes + k;
-        int64_t a = 0;
-        for (int i = 1; i <= half; ++i) a += taps[i - 1] * (y[n + i] - y[n - i]);
-        bool clamped = false;
-        const int64_t d = saturate((a + (int64_t{1} << 14)) >> 15, 18, &clamped);
+        const int64_t d = derivative(y, k, kDiffTap.data(), static_cast<int>(kDiffTap.size()));
         const int64_t c = middle.skew[k];
-        const int64_t value = saturate(y[n] - ((c * d + (int64_t{1} << 21)) >> 22), 16, &clamped);
         middle.d[k] = static_cast<int32_t>(d);
-        middle.y[k] = static_cast<int32_t>(value);
+        middle.y[k] = static_cast<int32_t>(saturate(y[kLanes + k] - ((c * d + (int64_t{1} << 21)) >> 22), 16));
       }
     }
   } else {
@@ -257,51 +241,39 @@ void ModelState::solver_feed(uint64_t index) {
     slot.d = beat.deriv;
   }
 
-  // Held corrections, applied off the output path so that the statistics
-  // see the corrections the loop wants
-  if (solver_.settings.held_in_statistics) {
-    const uint64_t ready = trim_only ? index - 1 : index;
-    SolverBeat& target = solver_stats_.ring[ready % kSolverRing];
-    for (int k = 0; k < kLanes && index >= 1; ++k) {
-      const int64_t gain = solver_.statistics_gain[k];
-      const int64_t skew = solver_.statistics_skew[k];
-      if (gain == 0 && skew == 0) continue;
-      const int64_t y = target.y[k];
-      const int64_t value = y + ((y * gain + (int64_t{1} << 19)) >> 20) -
-                            ((skew * target.d[k] + (int64_t{1} << 21)) >> 22);
-      bool clamped = false;
-      target.y[k] = static_cast<int32_t>(saturate(value, 16, &clamped));
+  // Held corrections, off the output path, with the values of the last solve
+  // taken on the window's first beat
+  if (index >= 1) {
+    SolverBeat& target = stats.ring[(trim_only ? index - 1 : index) % kSolverRing];
+    if (target.first) {
+      stats.held_gain = solver_.held_gain;
+      stats.held_skew = solver_.held_skew;
     }
-  }
-
-  // Own differentiator of the statistics, one or two beats behind the output
-  const int lag = statistics_derivative_lag();
-  if (arithmetic.derivative_half > 0 && !trim_only && index >= static_cast<uint64_t>(2 + 2 * lag)) {
-    int half = arithmetic.derivative_half;
-    const int64_t* taps = statistics_derivative_taps(&half);
-    const int span = 1 + lag;
-    const uint64_t centre = index - span;
-    std::array<int64_t, 5 * kLanes> y{};
-    for (int b = -span; b <= span; ++b) {
-      const SolverBeat& source = solver_stats_.ring[(centre + b) % kSolverRing];
-      for (int k = 0; k < kLanes; ++k) y[static_cast<size_t>((b + span) * kLanes + k)] = source.y[k];
-    }
-    SolverBeat& target = solver_stats_.ring[centre % kSolverRing];
     for (int k = 0; k < kLanes; ++k) {
-      const int n = span * kLanes + k;
-      int64_t a = 0;
-      for (int i = 1; i <= half; ++i) a += taps[i - 1] * (y[n + i] - y[n - i]);
-      bool clamped = false;
-      target.d[k] = static_cast<int32_t>(saturate((a + (int64_t{1} << 14)) >> 15, 18, &clamped));
+      const int64_t y = target.y[k];
+      const int64_t value = y + ((y * stats.held_gain[k] + (int64_t{1} << 19)) >> 20) -
+                            ((stats.held_skew[k] * target.d[k] + (int64_t{1} << 21)) >> 22);
+      target.y[k] = static_cast<int32_t>(saturate(value, 16));
     }
   }
 
-  SolverStats& stats = solver_stats_;
+  // Corrector statistics' own differentiator, one beat behind
+  if (!trim_only && index >= 2) {
+    std::array<int64_t, 3 * kLanes> y{};
+    for (int b = 0; b < 3; ++b) {
+      const SolverBeat& source = stats.ring[(index - 2 + b) % kSolverRing];
+      for (int k = 0; k < kLanes; ++k) y[static_cast<size_t>(b * kLanes + k)] = source.y[k];
+    }
+    SolverBeat& target = stats.ring[(index - 1) % kSolverRing];
+    for (int k = 0; k < kLanes; ++k) {
+      target.d[k] = static_cast<int32_t>(derivative(y, k, kStatDiffTap.data(), static_cast<int>(kStatDiffTap.size())));
+    }
+  }
+
   if (beat.window_first) {
     stats.window = beat.window;
     stats.first = index;
-    stats.log2 = window_log2_;
-    stats.instants = instant_count(window_log2_, solver_.settings.decimation, solver_.settings.per_beat);
+    stats.instants = instant_count(window_log2_);
     stats.counted = 0;
     stats.b.fill(0);
     stats.c.fill(0);
@@ -310,42 +282,29 @@ void ModelState::solver_feed(uint64_t index) {
     stats.alternating_b.fill(0);
     stats.alternating_c.fill(0);
     stats.saturated = false;
+    stats.moment_saturated = false;
     stats.moments = Moments{};
     stats.moment_count = 0;
     stats.filling.clear();
   }
-  // Trim-only beats are complete one beat later, and beats whose d the
-  // statistics form themselves one or two beats later
-  const uint64_t late = trim_only ? 1 : (arithmetic.derivative_half > 0 ? static_cast<uint64_t>(1 + lag) : 0);
-  const uint64_t ready = index - std::min<uint64_t>(index, late);
-  if (solver_.settings.keep_window && stats.window != 0 && index >= 1 && ready >= stats.first &&
-      ready < stats.first + (uint64_t{1} << stats.log2) + kSolverReach) {
-    stats.filling.push_back(stats.ring[ready % kSolverRing]);
+
+  // Both variants complete a beat's y and d one beat late
+  if (stats.keep && stats.window != 0 && index >= 1 && index - 1 >= stats.first &&
+      index - 1 < stats.first + (uint64_t{1} << window_log2_) + kSolverReach) {
+    stats.filling.push_back(stats.ring[(index - 1) % kSolverRing]);
   }
 
-  const uint64_t reach = static_cast<uint64_t>(kSolverReach + lag);
-  if (index < reach) return;
-  const uint64_t at = index - reach;
+  if (index < kSolverReach) return;
+  const uint64_t at = index - kSolverReach;
   const SolverBeat& target = stats.ring[at % kSolverRing];
   if (target.window == 0 || target.window != stats.window) return;
   if (at < stats.first + kSolverMargin) return;
   const uint64_t offset = at - stats.first - kSolverMargin;
-  const uint64_t decimation = static_cast<uint64_t>(solver_.settings.decimation);
-  if (offset % decimation != 0) return;
-  const int per_beat = solver_.settings.per_beat;
-  const int every = solver_.settings.moment_every;
-  for (int part = 0; part < per_beat; ++part) {
-    const int i = static_cast<int>(offset / decimation) * per_beat + part;
+  for (int part = 0; part < kSolverPerBeat; ++part) {
+    const int i = static_cast<int>(offset) * kSolverPerBeat + part;
     if (i >= stats.instants) return;
-    const int phase = instant_phase(i, per_beat);
-
-    // With two instants a beat the reference choice samples phases 0 to 7
-    // only, so the moments keep terms of the images at odd multiples of
-    // fs / 16. The other choice takes the phases that match the group of 16
-    // instants, which turns through all sixteen.
-    const bool moment = arithmetic.moment_phases ? ((phase - (i >> 4)) & (every - 1)) == 0
-                                                 : ((i >> 4) % every) == (i % every);
-    solver_instant(at, phase, moment);
+    const bool moment = ((i >> 4) % kSolverMomentEvery) == (i % kSolverMomentEvery);
+    solver_instant(at, instant_phase(i), moment);
     ++stats.counted;
   }
 }
@@ -355,46 +314,37 @@ void ModelState::solver_instant(uint64_t beat, int phase, bool moment) {
   const int64_t j = static_cast<int64_t>(beat) * kLanes + phase;
 
   // Lane parts of u = G * y and v = G * d at sample j
-  const TapTable& taps = solver_taps();
-  const int drop = arithmetic.operand_drop;
-  const int guard = arithmetic.term_guard;
-  static const std::array<TapDigits, 2 * kSolverHalf + 1> reference_digits = signed_digits(kSolverTap);
-  static const std::array<TapDigits, 2 * kSolverHalf + 1> rounded_digits = signed_digits(kSolverTapSignedDigit);
-  const auto& tap_digits = arithmetic.signed_digit_taps ? rounded_digits : reference_digits;
   std::array<int64_t, kLanes> u{}, v{};
   for (int t = -kSolverHalf; t <= kSolverHalf; ++t) {
     const int64_t n = j + t;
     if (n < 0) continue;
     const SolverBeat& source = stats.ring[(n / kLanes) % kSolverRing];
     const int lane = static_cast<int>(n % kLanes);
-    const int64_t y = round_shift(source.y[lane], drop);
-    const int64_t d = round_shift(source.d[lane], drop);
-    if (guard < 0) {
-      u[lane] += taps[t + kSolverHalf] * y;
-      v[lane] += taps[t + kSolverHalf] * d;
-      continue;
-    }
-    const TapDigits& digits = tap_digits[t + kSolverHalf];
+    const int64_t y = round_shift(source.y[lane], kSolverOperandDrop);
+    const int64_t d = round_shift(source.d[lane], kSolverOperandDrop);
+    const TapDigits& digits = kTapDigits[static_cast<size_t>(t + kSolverHalf)];
     for (int i = 0; i < digits.count; ++i) {
-      u[lane] += rounded_term(y, digits.digit[i], kSolverUShift - drop, guard);
-      v[lane] += rounded_term(d, digits.digit[i], kSolverUShift - drop, guard);
+      u[lane] += rounded_term(y, digits.digit[i]);
+      v[lane] += rounded_term(d, digits.digit[i]);
     }
   }
-  const int shift = guard < 0 ? kSolverUShift - drop : guard;
   int64_t total = 0;
   for (int k = 0; k < kLanes; ++k) {
-    u[k] = round_shift(u[k], shift);
-    v[k] = round_shift(v[k], shift);
+    u[k] = round_shift(u[k], kSolverGuard);
+    v[k] = round_shift(v[k], kSolverGuard);
     total += u[k];
   }
+  check_width(total, kSolverSumWidth, "u");
 
-  // The total keeps the full lane parts, so their rounding below is not
+  // The total keeps the full lane parts, so the rounding of the parts is not
   // correlated with u and adds no bias to B and C
-  if (arithmetic.lane_drop > 0) {
-    for (int k = 0; k < kLanes; ++k) {
-      u[k] = round_shift(u[k], arithmetic.lane_drop) * (int64_t{1} << arithmetic.lane_drop);
-      v[k] = round_shift(v[k], arithmetic.lane_drop) * (int64_t{1} << arithmetic.lane_drop);
-    }
+  for (int k = 0; k < kLanes; ++k) {
+    const int64_t lane_u = round_shift(u[k], kSolverLaneDrop);
+    const int64_t lane_v = round_shift(v[k], kSolverLaneDrop);
+    check_width(lane_u, kSolverLaneUWidth, "u_k");
+    check_width(lane_v, kSolverLaneVWidth, "v_k");
+    u[k] = lane_u * (int64_t{1} << kSolverLaneDrop);
+    v[k] = lane_v * (int64_t{1} << kSolverLaneDrop);
   }
 
   stats.energy += total * total;
@@ -413,32 +363,46 @@ void ModelState::solver_instant(uint64_t beat, int phase, bool moment) {
     int64_t z_re, z_im, w_re, w_im;
     dft(u, m, &z_re, &z_im);
     dft(v, m, &w_re, &w_im);
-    add_saturating(sums.p0[m], z_re * z_re + z_im * z_im, stats.saturated);
-    add_saturating(sums.p1_re[m], z_re * w_re + z_im * w_im, stats.saturated);
-    add_saturating(sums.p1_im[m], z_im * w_re - z_re * w_im, stats.saturated);
-    add_saturating(sums.p2[m], w_re * w_re + w_im * w_im, stats.saturated);
+    add_saturating(sums.p0[m], z_re * z_re + z_im * z_im, stats.moment_saturated);
+    add_saturating(sums.p1_re[m], z_re * w_re + z_im * w_im, stats.moment_saturated);
+    add_saturating(sums.p1_im[m], z_im * w_re - z_re * w_im, stats.moment_saturated);
+    add_saturating(sums.p2[m], w_re * w_re + w_im * w_im, stats.moment_saturated);
   }
   ++stats.moment_count;
 }
 
+// Solver sums of the completed window into the readout bank
+void ModelState::post_solver_stats(uint32_t seq) {
+  const SolverStats& stats = solver_stats_;
+  const bool own = stats.window == seq;
+  uint8_t flags = 0;
+  if (own && stats.saturated) flags |= kSatSolver;
+  if (own && stats.moment_saturated) flags |= kSatMoment;
+  for (int k = 0; k < kLanes; ++k) {
+    bank_[k].oob_b = own ? stats.b[k] : 0;
+    bank_[k].oob_c = own ? stats.c[k] : 0;
+    bank_[k].sat |= flags;
+  }
+}
+
 // SOLVER
 
-bool ModelState::run_solver(const std::array<int64_t, kLanes>& power, bool gain_frozen,
-                            bool skew_frozen, bool gain_final, uint64_t first, uint64_t land) {
+bool ModelState::run_solver(const CompletingWindow& window, const std::array<int64_t, kLanes>& power,
+                            bool gain_frozen, bool skew_frozen, bool gain_final, bool overrange,
+                            uint64_t first, uint64_t deadline) {
   SolverStats& stats = solver_stats_;
   SolverLoop& loop = solver_;
   SolverReport& report = loop.report;
-  const SolverSettings& settings = loop.settings;
-  const bool valid = stats.window == completing_.seq && stats.counted == stats.instants &&
-                     stats.instants > 0;
+  const bool valid = stats.window == window.seq && stats.counted == stats.instants && stats.instants > 0;
+  const bool saturated = stats.saturated || stats.moment_saturated;
   ++report.windows;
   if (stats.instants > 0) report.energy = static_cast<double>(stats.energy) / stats.instants / 65536.0;
-  if (stats.saturated) ++report.saturated;
-  if (!valid || stats.saturated) {
+  if (saturated) ++report.saturated;
+  if (!valid || saturated) {
     gain_frozen = true;
     skew_frozen = true;
   }
-  if (settings.keep_window && valid) {
+  if (stats.keep && valid) {
     loop.checked = stats.filling;
     loop.checked_instants = stats.instants;
     loop.checked_b = stats.b;
@@ -446,17 +410,12 @@ bool ModelState::run_solver(const std::array<int64_t, kLanes>& power, bool gain_
   }
 
   // Average of the moments. The shift grows with the windows since a clear
-  // up to moment_leak, so the first windows are averaged about evenly.
-  // Clipped windows are left out.
-  if (settings.moment_restart > 0 && static_cast<int64_t>(report.windows) == settings.moment_restart) {
-    loop.loaded = false;
-    loop.averaged = 0;
-  }
-  bool overrange = false;
-  for (const LaneStats& lane : bank_) overrange |= lane.ovr != 0;
-  if (valid && !stats.saturated && !overrange) {
+  // up to MOMENT_LEAK, so the first windows are averaged about evenly.
+  // Windows with an overrange or a saturated sum are left out.
+  const int moment_leak = static_cast<int>(config_field(kSolverCfg, 16, 3));
+  if (valid && !saturated && !overrange) {
     for (int m = 1; m <= kPatterns; ++m) {
-      const int shift = std::min(settings.moment_leak, bit_length(loop.averaged));
+      const int shift = std::min(moment_leak, bit_length(loop.averaged));
       auto blend = [&](int64_t& average, int64_t value) {
         average = loop.loaded ? average + ((value - average) >> shift) : value;
       };
@@ -466,10 +425,13 @@ bool ModelState::run_solver(const std::array<int64_t, kLanes>& power, bool gain_
       blend(loop.average.p2[m], stats.moments.p2[m]);
     }
     loop.loaded = true;
-    ++loop.averaged;
+    if (loop.averaged < 255) ++loop.averaged;
   }
 
   // Pattern tests on the averaged moments
+  const int det_shift = static_cast<int>(config_field(kSolverCfg, 0, 6));
+  const int p2_shift = static_cast<int>(config_field(kSolverCfg, 8, 6));
+  const int warm_up = static_cast<int>(config_field(kSolverCfg, 24, 8));
   int64_t p2_total = 0;
   for (int m = 1; m <= kPatterns; ++m) p2_total += loop.average.p2[m];
   std::array<bool, kPatterns + 1> solved{};
@@ -485,9 +447,9 @@ bool ModelState::run_solver(const std::array<int64_t, kLanes>& power, bool gain_
     p2[m] = values[3] >> shift;
     const int64_t product = p0[m] * p2[m];
     const int64_t det = product - p1_re[m] * p1_re[m] - p1_im[m] * p1_im[m];
-    const bool singular = product <= 0 || det < (product >> settings.det_shift);
-    const bool blind = loop.average.p2[m] < (p2_total >> settings.p2_shift);
-    solved[m] = loop.loaded && loop.averaged >= settings.warm_up && !singular && !blind;
+    const bool singular = product <= 0 || det < (product >> det_shift);
+    const bool blind = loop.average.p2[m] < (p2_total >> p2_shift);
+    solved[m] = loop.loaded && loop.averaged >= warm_up && !singular && !blind;
     if (!solved[m]) fell_back |= static_cast<uint16_t>(1u << m);
     report.det_ratio[m] = product > 0 ? static_cast<double>(det) / static_cast<double>(product) : 0.0;
     report.p2_share[m] =
@@ -515,15 +477,12 @@ bool ModelState::run_solver(const std::array<int64_t, kLanes>& power, bool gain_
   }
   const int stat_shift = normalizing_shift(joint.data(), 2 * kLanes, kSolverStatWidth);
   std::array<int64_t, kLanes> b_lanes{}, c_lanes{};
-  std::array<double, kLanes> b_double{}, c_double{};
   for (int k = 0; k < kLanes; ++k) {
     b_lanes[k] = joint[k] >> stat_shift;
     c_lanes[k] = joint[kLanes + k] >> stat_shift;
-    b_double[k] = static_cast<double>(joint[k]) * std::ldexp(1.0, stat_pre) / stats.instants;
-    c_double[k] = static_cast<double>(joint[kLanes + k]) * std::ldexp(1.0, stat_pre) / stats.instants;
   }
 
-  // Held corrections, wanted less applied, in integrator units
+  // Wanted values, reloaded where a commit or restart moved the applied one
   for (int k = 0; k < kLanes; ++k) {
     if (!loop.wanted_valid || loop.written_gain[k] != gain_integrator_[k]) {
       loop.wanted_gain[k] = gain_integrator_[k];
@@ -531,38 +490,6 @@ bool ModelState::run_solver(const std::array<int64_t, kLanes>& power, bool gain_
     if (!loop.wanted_valid || loop.written_skew[k] != trim_total(k)) loop.wanted_skew[k] = trim_total(k);
   }
   loop.wanted_valid = true;
-  std::array<int64_t, kLanes> held_gain{}, held_skew{};
-  bool held = false;
-  for (int k = 0; k < kLanes; ++k) {
-    held_gain[k] = loop.wanted_gain[k] - gain_integrator_[k];
-    held_skew[k] = loop.wanted_skew[k] - trim_total(k);
-    held |= held_gain[k] != 0 || held_skew[k] != 0;
-  }
-  report.held = held;
-
-  // Full Newton estimates for the study's trace
-  for (int m = 1; m <= kPatterns; ++m) {
-    const std::complex<double> b = dft_double(b_double, m);
-    const std::complex<double> c = dft_double(c_double, m);
-    auto solve = [&](const Moments& sums, int count, std::complex<double>* gain, std::complex<double>* skew,
-                     double* ratio) {
-      *gain = 0.0;
-      *skew = 0.0;
-      if (count <= 0 || stats.instants <= 0) return;
-      const double p0 = static_cast<double>(sums.p0[m]) / count;
-      const double p2 = static_cast<double>(sums.p2[m]) / count;
-      const std::complex<double> p1(static_cast<double>(sums.p1_re[m]) / count,
-                                    static_cast<double>(sums.p1_im[m]) / count);
-      const double det = p0 * p2 - std::norm(p1);
-      if (ratio != nullptr) *ratio = p0 * p2 > 0.0 ? det / (p0 * p2) : 0.0;
-      if (det <= 0.0) return;
-      const double factor = stats.instants / 16.0;
-      *gain = (p2 * b - p1 * c) / (det * factor * 16.0);
-      *skew = (p0 * c - std::conj(p1) * b) / (det * factor * 16.0);
-    };
-    solve(loop.average, stats.moment_count, &trace.gain[m], &trace.skew[m], nullptr);
-    solve(stats.moments, stats.moment_count, &trace.window_gain[m], &trace.window_skew[m], &trace.window_det[m]);
-  }
 
   // In-band errors for the patterns that fall back
   std::array<int64_t, kLanes> variance{};
@@ -573,106 +500,29 @@ bool ModelState::run_solver(const std::array<int64_t, kLanes>& power, bool gain_
   const int msd_shift = normalizing_shift(msd.data(), kLanes, kSolverStatWidth);
   for (int64_t& value : msd) value >>= msd_shift;
 
+  // Signs of the Newton step, or of the in-band errors
   std::array<int, kPatterns + 1> gain_re{}, gain_im{}, skew_re{}, skew_im{};
   bool gain_moved = false, skew_moved = false;
-  const bool hybrid = settings.mode == SolverMode::kHybrid;
+  const bool hybrid = calibration_mode() != kModeOutOfBand;
   for (int m = 1; m <= kPatterns; ++m) {
     if (solved[m]) {
       int64_t b_re, b_im, c_re, c_im;
       dft(b_lanes, m, &b_re, &b_im);
       dft(c_lanes, m, &c_re, &c_im);
-      bool clamped = false;
-      b_re = saturate(b_re, kSolverDftWidth, &clamped);
-      b_im = saturate(b_im, kSolverDftWidth, &clamped);
-      c_re = saturate(c_re, kSolverDftWidth, &clamped);
-      c_im = saturate(c_im, kSolverDftWidth, &clamped);
-      std::complex<double> b_held = 0.0, c_held = 0.0;
-      if (held && !settings.held_in_statistics) {
-        // The held lanes' part of b and c is M times their transform. The
-        // data carry a gain short by the held gain and a skew coefficient
-        // short by the held skew, so a = -h 2^-32 and t = +h 2^-34. With the
-        // moment sums over N / 16 instants and B scaled by N, that part is
-        // N (P0 A + P1 T, P1* A + P2 T) in the scale of b_lanes when moments
-        // are taken every 16 instants, and moment_every / 16 times that in
-        // general.
-        int64_t a_re, a_im, t_re, t_im;
-        dft(held_gain, m, &a_re, &a_im);
-        dft(held_skew, m, &t_re, &t_im);
-        using Wide = __int128;
-        const Wide n = Wide{stats.instants} * settings.moment_every;
-        const int shift = 34 + 4 + stat_pre + stat_shift;
-        const Wide ga_re = -Wide{a_re} * 4, ga_im = -Wide{a_im} * 4;  // a in units of 2^-34
-        const Wide q0 = loop.average.p0[m], q2 = loop.average.p2[m];
-        const Wide q1_re = loop.average.p1_re[m], q1_im = loop.average.p1_im[m];
-        const Wide hb_re = n * (q0 * ga_re + q1_re * t_re - q1_im * t_im);
-        const Wide hb_im = n * (q0 * ga_im + q1_re * t_im + q1_im * t_re);
-        const Wide hc_re = n * (q1_re * ga_re + q1_im * ga_im + q2 * t_re);
-        const Wide hc_im = n * (q1_re * ga_im - q1_im * ga_re + q2 * t_im);
-        auto scaled = [shift](Wide value) { return static_cast<int64_t>(value >> shift); };
-        b_re -= scaled(hb_re);
-        b_im -= scaled(hb_im);
-        c_re -= scaled(hc_re);
-        c_im -= scaled(hc_im);
-        b_re = saturate(b_re, kSolverDftWidth, &clamped);
-        b_im = saturate(b_im, kSolverDftWidth, &clamped);
-        c_re = saturate(c_re, kSolverDftWidth, &clamped);
-        c_im = saturate(c_im, kSolverDftWidth, &clamped);
-        const double unit = std::ldexp(1.0, -38) * settings.moment_every;
-        const std::complex<double> a = -4.0 * std::complex<double>(static_cast<double>(a_re), static_cast<double>(a_im));
-        const std::complex<double> t(static_cast<double>(t_re), static_cast<double>(t_im));
-        const std::complex<double> p1(static_cast<double>(q1_re), static_cast<double>(q1_im));
-        b_held = unit * (static_cast<double>(q0) * a + p1 * t);
-        c_held = unit * (std::conj(p1) * a + static_cast<double>(q2) * t);
-      }
-      const int64_t eg_re = saturate(p2[m] * b_re - (p1_re[m] * c_re - p1_im[m] * c_im),
-                                     kSolverErrorWidth, &clamped);
-      const int64_t eg_im = saturate(p2[m] * b_im - (p1_re[m] * c_im + p1_im[m] * c_re),
-                                     kSolverErrorWidth, &clamped);
-      const int64_t et_re = saturate(p0[m] * c_re - (p1_re[m] * b_re + p1_im[m] * b_im),
-                                     kSolverErrorWidth, &clamped);
-      const int64_t et_im = saturate(p0[m] * c_im - (p1_re[m] * b_im - p1_im[m] * b_re),
-                                     kSolverErrorWidth, &clamped);
+      b_re = saturate(b_re, kSolverDftWidth);
+      b_im = saturate(b_im, kSolverDftWidth);
+      c_re = saturate(c_re, kSolverDftWidth);
+      c_im = saturate(c_im, kSolverDftWidth);
+      const int64_t eg_re = saturate(p2[m] * b_re - (p1_re[m] * c_re - p1_im[m] * c_im), kSolverErrorWidth);
+      const int64_t eg_im = saturate(p2[m] * b_im - (p1_re[m] * c_im + p1_im[m] * c_re), kSolverErrorWidth);
+      const int64_t et_re = saturate(p0[m] * c_re - (p1_re[m] * b_re + p1_im[m] * b_im), kSolverErrorWidth);
+      const int64_t et_im = saturate(p0[m] * c_im - (p1_re[m] * b_im - p1_im[m] * b_re), kSolverErrorWidth);
       gain_re[m] = sign_of(eg_re);
       gain_im[m] = m == kPatterns ? 0 : sign_of(eg_im);
       skew_re[m] = sign_of(et_re);
       skew_im[m] = m == kPatterns ? 0 : sign_of(et_im);
-
-      // Double-precision evaluation of the same solve
-      const std::complex<double> b = dft_double(b_double, m) - b_held;
-      const std::complex<double> c = dft_double(c_double, m) - c_held;
-      const double d0 = static_cast<double>(loop.average.p0[m]);
-      const double d2 = static_cast<double>(loop.average.p2[m]);
-      const std::complex<double> d1(static_cast<double>(loop.average.p1_re[m]),
-                                    static_cast<double>(loop.average.p1_im[m]));
-      const std::complex<double> eg = d2 * b - d1 * c;
-      const std::complex<double> et = d0 * c - std::conj(d1) * b;
-      const double eg_scale = std::abs(d2 * b) + std::abs(d1 * c);
-      const double et_scale = std::abs(d0 * c) + std::abs(d1 * b);
-      auto compare = [&](int fixed, double exact, double scale) {
-        if (std::fabs(exact) <= 1e-4 * scale) return;
-        ++report.sign_checks;
-        if (fixed != sign_of(exact)) ++report.sign_mismatches;
-      };
-      compare(gain_re[m], eg.real(), eg_scale);
-      compare(skew_re[m], et.real(), et_scale);
-      if (m != kPatterns) {
-        compare(gain_im[m], eg.imag(), eg_scale);
-        compare(skew_im[m], et.imag(), et_scale);
-      }
       gain_moved = true;
       skew_moved = true;
-
-      // Newton estimate of the skew pattern, fs rms over the lanes
-      if (static_cast<int64_t>(report.windows) > settings.noise_from && stats.moment_count > 0) {
-        const double per_instant = 1.0 / stats.moment_count;
-        const double det = (d0 * d2 - std::norm(d1)) * per_instant * per_instant;
-        const std::complex<double> skew = 16.0 / stats.instants * et * per_instant / det;
-        const double lane_rms = (m == kPatterns ? 1.0 : std::sqrt(2.0)) / kLanes * kSamplePeriodFs;
-        report.newton_mean_re[m] += skew.real() * lane_rms;
-        report.newton_mean_im[m] += skew.imag() * lane_rms;
-        report.newton_square[m] += std::norm(skew) * lane_rms * lane_rms;
-        if (m == kPatterns) ++report.noise_windows;
-      }
     } else if (hybrid) {
       int64_t re, im;
       dft(variance, m, &re, &im);
@@ -687,16 +537,12 @@ bool ModelState::run_solver(const std::array<int64_t, kLanes>& power, bool gain_
       }
     }
   }
-
   for (int m = 1; m <= kPatterns; ++m) {
     report.gain_sign[m][0] = static_cast<int8_t>(gain_re[m]);
     report.gain_sign[m][1] = static_cast<int8_t>(gain_im[m]);
     report.skew_sign[m][0] = static_cast<int8_t>(skew_re[m]);
     report.skew_sign[m][1] = static_cast<int8_t>(skew_im[m]);
   }
-
-  trace.gain_frozen = gain_frozen;
-  trace.skew_frozen = skew_frozen;
 
   bool limit = false;
   const uint32_t cal_ctrl = config_[kCalCtrl];
@@ -742,15 +588,7 @@ bool ModelState::run_solver(const std::array<int64_t, kLanes>& power, bool gain_
       const int64_t total = saturate(wanted[k], kSkewIntegratorWidth, &limit);
       const int64_t code_part = int64_t{trim_q_[k]} * q_step_ * kIntegratorOne;
       const int64_t fine = saturate(total - code_part, kSkewFineWidth, &limit);
-      move_trim(k, trim_q_[k], fine, first, land);
-
-      // When the held part is removed through the moments, only a lane at a
-      // code limit holds its correction, and one still stepping its code
-      // follows the clamp. The moments' error times a large transient hold
-      // misleads the nearly singular patterns.
-      const int64_t excess = wanted[k] - trim_total(k);
-      const bool at_limit = (excess > 0 && trim_q_[k] == kDtcMax) || (excess < 0 && trim_q_[k] == kDtcMin);
-      if (!settings.held_in_statistics && !at_limit) wanted[k] = trim_total(k);
+      move_trim(k, trim_q_[k], fine, window.last_beat + kTrimSettle, window.next_start);
     }
     const uint32_t gear_windows = config_field(kSkewGear, 0, 16);
     const int final_exp = static_cast<int>(config_field(kSkewStep, 8, 5));
@@ -759,13 +597,24 @@ bool ModelState::run_solver(const std::array<int64_t, kLanes>& power, bool gain_
       if (skew_gear_.exp > final_exp) --skew_gear_.exp;
     }
   }
+
+  // Held corrections for the next window's statistics
+  uint16_t held = 0;
   for (int k = 0; k < kLanes; ++k) {
     loop.written_gain[k] = gain_integrator_[k];
     loop.written_skew[k] = trim_total(k);
-    loop.statistics_gain[k] = (loop.wanted_gain[k] - gain_integrator_[k]) >> 12;
-    loop.statistics_skew[k] = (loop.wanted_skew[k] - trim_total(k)) >> 12;
+    const int64_t gain = loop.wanted_gain[k] - gain_integrator_[k];
+    const int64_t skew = loop.wanted_skew[k] - trim_total(k);
+    loop.held_gain[k] = saturate(gain >> 12, kSolverHeldWidth);
+    loop.held_skew[k] = saturate(skew >> 12, kSolverHeldWidth);
+    if (gain != 0 || skew != 0) held |= static_cast<uint16_t>(1u << k);
   }
+  report.held = held;
   if (gain_frozen && skew_frozen) ++report.frozen;
+
+  const uint32_t status = fell_back | (uint32_t{held} << 16);
+  solver_status_ambiguity_.note(solver_status_, status, first, deadline);
+  solver_status_ = status;
   return limit;
 }
 
@@ -778,7 +627,6 @@ void ModelState::check_gradient() {
   const std::vector<SolverBeat>& beats = loop.checked;
   if (beats.empty()) return;
   const int instants = loop.checked_instants;
-  const int decimation = solver_.settings.decimation;
   const int64_t count = static_cast<int64_t>(beats.size());
 
   // Lane parts of u and v at every instant, in double precision from the
@@ -786,16 +634,15 @@ void ModelState::check_gradient() {
   // exactly u + sum of a_k u_k + t_k v_k, so the energy is one quadratic.
   std::vector<std::array<double, kLanes>> lane_u(instants), lane_v(instants);
   for (int i = 0; i < instants; ++i) {
-    const int per_beat = solver_.settings.per_beat;
-    const int64_t beat = kSolverMargin + static_cast<int64_t>(i / per_beat) * decimation;
-    const int64_t j = beat * kLanes + instant_phase(i, per_beat);
+    const int64_t beat = kSolverMargin + static_cast<int64_t>(i / kSolverPerBeat);
+    const int64_t j = beat * kLanes + instant_phase(i);
     std::array<double, kLanes> u{}, v{};
     for (int s = -kSolverHalf; s <= kSolverHalf; ++s) {
       const int64_t n = j + s;
       if (n < 0 || n / kLanes >= count) continue;
       const SolverBeat& source = beats[static_cast<size_t>(n / kLanes)];
       const int lane = static_cast<int>(n % kLanes);
-      const double tap = static_cast<double>(solver_taps()[s + kSolverHalf]) / (1 << kSolverUShift);
+      const double tap = static_cast<double>(kSolverTap[s + kSolverHalf]) / (1 << kSolverUShift);
       u[lane] += tap * source.y[lane];
       v[lane] += tap * source.d[lane];
     }

@@ -1,7 +1,6 @@
 #pragma once
 
 #include <array>
-#include <complex>
 #include <cstdint>
 #include <vector>
 
@@ -10,13 +9,25 @@
 
 namespace bdl {
 
-// Beats from an instant to the last one that its G reaches, one more for the
-// trim-only statistics path, which completes a beat late
+// STATISTICS
+// Beats from an instant to the last beat that its G reaches, one more for
+// the beat of the differentiator beyond it
 constexpr int kSolverReach = (kSolverHalf + 15) / 16 + 1;
 constexpr int kSolverRing = 32;  // beats of y and d held for the filter
 constexpr int kSolverMargin = kSolverReach + 2;  // beats skipped at each end of a window
 static_assert(kSolverRing >= 2 * kSolverReach + 2, "statistics ring too short for G");
-constexpr int kSolverUShift = 12;     // lane parts of u and v keep 4 fraction bits
+constexpr int kSolverUShift = 12;      // G taps over 2^12 give u with 4 fraction bits
+constexpr int kSolverOperandDrop = 2;  // y and d rounded by 2 bits before G
+constexpr int kSolverGuard = 4;        // bits kept below u_k in every signed-digit term
+constexpr int kSolverLaneDrop = 8;     // u_k and v_k rounded by 8 bits before the products
+constexpr int kSolverSumWidth = 21;    // u
+constexpr int kSolverLaneUWidth = 10;  // u_k after the lane drop
+constexpr int kSolverLaneVWidth = 12;  // v_k after the lane drop
+constexpr int kSolverHeldWidth = 16;   // held gain and skew in the statistics path
+constexpr int kSolverPerBeat = 2;      // instants at lanes p and p + 8
+constexpr int kSolverMomentEvery = 16; // instants per moment instant
+
+// LOOP ARITHMETIC
 constexpr int kSolverGradientWidth = 70;  // N B - (Nyquist sums), before the shift by the bit length of N
 constexpr int kSolverStatWidth = 24;  // B and C after the normalizing shift
 constexpr int kSolverMomentWidth = 24;
@@ -25,42 +36,8 @@ constexpr int kSolverErrorWidth = 56; // e_G and e_T
 constexpr int kPatterns = 8;
 constexpr int kWantedWidth = 36;      // wanted gain and total skew, beyond the clamps
 
-// Arithmetic of the statistics, set only by the study driver. The defaults
-// are the design that the residual filter note measured.
-struct SolverArithmetic {
-  bool signed_digit_taps = false;  // G from kSolverTapSignedDigit
-  int operand_drop = 0;  // low bits of y and d rounded off before G
-  int lane_drop = 0;     // low bits of u_k and v_k rounded off before the products and moments
-  int term_guard = -1;   // bits kept below u_k in each signed-digit term of G, -1 keeps all
-  int derivative_half = 0;  // half length of the statistics' own differentiator, 0 takes the skew filter's d
-  bool moment_phases = false;  // moment instants turn through all sixteen phases
-};
-
-void set_solver_arithmetic(const SolverArithmetic& arithmetic);
-const SolverArithmetic& solver_arithmetic();
-
-// Taps a_1 to a_L of the statistics' differentiator over 2^15, with L set to
-// the half length used
-const int64_t* statistics_derivative_taps(int* half);
-
-// Beats by which the statistics' own derivative delays the instants
-int statistics_derivative_lag();
-
-// Last window's full Newton estimate of every pattern in double precision,
-// for the study's trace. Gain in relative units and skew in sample periods,
-// both as pattern coefficients (sum over lanes of x_k exp(-2 pi i m k / 16)
-// divided by 16), from the averaged moments and from the window's own.
-struct SolverTrace {
-  std::array<std::complex<double>, kPatterns + 1> gain{};
-  std::array<std::complex<double>, kPatterns + 1> skew{};
-  std::array<std::complex<double>, kPatterns + 1> window_gain{};
-  std::array<std::complex<double>, kPatterns + 1> window_skew{};
-  std::array<double, kPatterns + 1> window_det{};  // det(M) / (P0 P2) of the window's moments
-  bool gain_frozen = false;
-  bool skew_frozen = false;
-};
-
-const SolverTrace& solver_trace();
+// Taps a_1 to a_L over 2^15 of the differentiator that the statistics use
+const int64_t* statistics_derivative_taps(bool trim_only_variant, int* half);
 
 struct SolverBeat {
   std::array<int32_t, kLanes> raw{};  // trim-only front output
@@ -83,7 +60,6 @@ struct SolverStats {
   std::array<SolverBeat, kSolverRing> ring{};
   uint32_t window = 0;
   uint64_t first = 0;
-  int log2 = 12;
   int instants = 0;
   int counted = 0;
   std::array<int64_t, kLanes> b{};
@@ -94,22 +70,27 @@ struct SolverStats {
   int64_t alternating_u = 0;
   std::array<int64_t, kLanes> alternating_b{};
   std::array<int64_t, kLanes> alternating_c{};
-  bool saturated = false;
+  bool saturated = false;         // B or C
+  bool moment_saturated = false;
   Moments moments{};
   int moment_count = 0;
 
-  // One window of y and d kept for the gradient check, from kSolverReach
-  // beats ahead of its first beat
-  std::vector<SolverBeat> kept;
+  // Held corrections taken on the window's first beat
+  std::array<int64_t, kLanes> held_gain{};
+  std::array<int64_t, kLanes> held_skew{};
+
+  // One window of y and d for the gradient check, from kSolverReach beats
+  // ahead of its first beat
+  bool keep = false;
   std::vector<SolverBeat> filling;
 };
 
 struct SolverLoop {
-  SolverSettings settings;
   Moments average{};
   bool loaded = false;
   int averaged = 0;  // windows in the moment average since a clear
   SolverReport report;
+
   // Corrections the loop wants, and what the data path applied when they were
   // last written. A commit or restart that moves the applied value reloads
   // the wanted one.
@@ -119,10 +100,10 @@ struct SolverLoop {
   std::array<int64_t, kLanes> written_skew{};
   bool wanted_valid = false;
 
-  // Held corrections applied to the statistics of the next window, in gain
-  // and skew coefficient units
-  std::array<int64_t, kLanes> statistics_gain{};
-  std::array<int64_t, kLanes> statistics_skew{};
+  // Held corrections for the statistics of the next window, in gain units of
+  // 2^-20 and skew units of 2^-22 sample period
+  std::array<int64_t, kLanes> held_gain{};
+  std::array<int64_t, kLanes> held_skew{};
 
   std::vector<SolverBeat> checked;  // window of the last solve, for the check
   int checked_instants = 0;

@@ -10,7 +10,7 @@ namespace bdl {
 
 // CONSTANTS
 constexpr uint64_t kNever = ~0ull;
-constexpr int kConfigRegs = 14;
+constexpr int kConfigRegs = 15;
 constexpr int kCounters = 10;
 constexpr int kStatusBits = 21;
 constexpr uint32_t kStatusMask = (1u << kStatusBits) - 1;
@@ -27,6 +27,10 @@ constexpr int64_t kIntegratorOne = 4096;  // 12 fraction bits
 constexpr int kDtcMin = -64;
 constexpr int kDtcMax = 63;
 
+// The trim cannot move before the window's statistics exist, which is never
+// before the second cycle after its last beat
+constexpr uint64_t kTrimSettle = 2;
+
 enum ConfigReg {
   kCalCtrl,
   kOfsStep,
@@ -41,8 +45,11 @@ enum ConfigReg {
   kOfsDelta,
   kTrimWin,
   kTrimQ,
-  kTrimHold
+  kTrimHold,
+  kSolverCfg
 };
+
+enum CalibrationMode { kModeStatistics = 0, kModeHybrid = 1, kModeOutOfBand = 2 };
 
 enum StatusBit : uint32_t {
   kStAccSat = 1u << 0,
@@ -91,8 +98,8 @@ enum SatFlag : uint8_t {
   kSatPower = 2,
   kSatMsd = 4,
   kSatSens = 8,
-  kSatOobB = 16,
-  kSatOobC = 32
+  kSatSolver = 16,  // B or C of the solver statistics, every lane
+  kSatMoment = 32   // a moment sum, every lane
 };
 
 // STATUS
@@ -310,6 +317,8 @@ struct RegisterView {
   uint64_t snap_first = 0;
   uint32_t high_latch = 0;
   uint32_t high_latch_fixed = ~0u;
+  uint32_t solver_status = 0;
+  uint32_t solver_status_fixed = ~0u;
 };
 
 // MODEL STATE
@@ -326,9 +335,9 @@ class ModelState {
   const bool trim_only;
   uint64_t cycle = 0;  // next input cycle
 
-  // OUT-OF-BAND SOLVER
-  void set_solver(const SolverSettings& settings);
+  // SOLVER STUDY HOOKS
   const SolverReport& solver_report() const { return solver_.report; }
+  void keep_solver_window(bool keep) { solver_stats_.keep = keep; }
   void check_gradient();
 
  private:
@@ -345,7 +354,6 @@ class ModelState {
   bool land_updates(bool commit_lands);
   void run_loops(const CompletingWindow& window, uint64_t first, uint64_t deadline);
   bool run_skew_loop(bool frozen, uint64_t first, uint64_t land);
-  bool out_of_band() const;
   std::array<int64_t, kLanes> skew_errors() const;
   void seek_codes(PendingUpdate& update, bool apply);
   void hand_over(PendingUpdate& update, bool apply);
@@ -369,17 +377,20 @@ class ModelState {
   ApbResult read_snapshot_data(uint16_t addr);
 
   // SOLVER
+  int calibration_mode() const;
   bool solver_active() const;
+  void solver_clear();
   void solver_feed(uint64_t index);
   void solver_instant(uint64_t beat, int phase, bool moment);
-  bool run_solver(const std::array<int64_t, kLanes>& power, bool gain_frozen, bool skew_frozen,
-                  bool gain_final, uint64_t first, uint64_t land);
+  void post_solver_stats(uint32_t seq);
+  bool run_solver(const CompletingWindow& window, const std::array<int64_t, kLanes>& power,
+                  bool gain_frozen, bool skew_frozen, bool gain_final, bool overrange, uint64_t first,
+                  uint64_t deadline);
 
   // DATA PATH
   void front_stage(const InBeat& in, FrontBeat& beat) const;
   void correct_beat(uint64_t beat, OutBeat* out);
   void accumulate(uint64_t beat);
-  void accumulate_out_of_band(uint64_t beat);
   void post_window();
   void set_active(int lane, int ofs, int gain, int skew);
 
@@ -490,6 +501,8 @@ class ModelState {
   // Solver
   SolverStats solver_stats_;
   SolverLoop solver_;
+  uint32_t solver_status_ = 0;  // SOLVER_STATUS
+  Ambiguity solver_status_ambiguity_;
 
   // Beat rings
   std::array<FrontBeat, 4> front_{};

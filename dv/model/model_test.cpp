@@ -12,6 +12,7 @@
 
 #include "bdl_model.h"
 #include "bdl_model_lag.h"
+#include "model_solver_taps.h"
 
 namespace {
 
@@ -45,7 +46,12 @@ constexpr uint16_t kMarkerShift = 0x040;
 constexpr uint16_t kCommitNLo = 0x050;
 constexpr uint16_t kCommitCtrl = 0x058;
 constexpr uint16_t kDirtyOfs = 0x060;
+constexpr uint16_t kSolverStatus = 0x078;
 constexpr uint16_t kCalCtrl = 0x080;
+constexpr uint16_t kGainStep = 0x08C;
+constexpr uint16_t kSkewStep = 0x094;
+constexpr uint16_t kSkewGear = 0x098;
+constexpr uint16_t kSolverCfg = 0x0B8;
 constexpr uint16_t kCounter = 0x0C0;
 
 constexpr uint16_t ofs_reg(int lane) { return static_cast<uint16_t>(0x100 + 16 * lane); }
@@ -368,14 +374,14 @@ void test_refusals(bool trim_only) {
   constexpr uint32_t kRefused = 1u << 12;
   constexpr uint32_t kRestartRefused = 1u << 18;
 
-  bdl::ApbResult result = bench.access(false, 0x0B8);
+  bdl::ApbResult result = bench.access(false, 0x0BC);
   expect(result.slverr && result.rdata == 0, name + " unmapped read");
   expect_eq(bench.read(kStatus), kApbErr, name + " APB_ERR");
   bench.write(kStatus, kApbErr);
   expect(!bench.write(0x000, 1), name + " write to ID");
   expect(!bench.write(kCalCtrl, 0x0B03), name + " WIN_LOG2 of 11");
   expect(!bench.write(kMarkerShift, 3), name + " MARKER_SHIFT of 3");
-  expect_eq(bench.read(kCalCtrl), 0x0C0F, name + " CAL_CTRL unchanged");
+  expect_eq(bench.read(kCalCtrl), 0x0C2F, name + " CAL_CTRL unchanged");
   expect_eq(bench.read(0x070), 0, name + " no dirty bit from a refused write");
   expect_eq(bench.read(kStatus), kApbErr, name + " APB_ERR again");
   bench.write(kStatus, ~0u);
@@ -465,45 +471,119 @@ void test_offset_window(bool trim_only) {
 }
 
 // GAIN LOOP ON P_k
-void test_gain_window(bool trim_only) {
-  Bench bench(trim_only);
-  const std::string name = variant(bench) + " gain window";
+// Statistics-only mode with a gain step of 2^24, committed, so every window
+// moves by the returned number of cycles
+uint64_t statistics_mode(Bench& bench) {
+  bench.write(kCalCtrl, 0x0C0F);
+  bench.write(kGainStep, 0x0C18);
+  const uint64_t land = commit_now(bench, 0);
+  return land + 1 - 1024;
+}
+
+void alternating_lane5(Bench& bench) {
   bench.source = [](uint64_t c, bdl::InBeat& in) {
     const int sign = (c % 2 == 0) ? 1 : -1;
     in.code.fill(static_cast<int16_t>(100 * sign));
     in.code[5] = static_cast<int16_t>(104 * sign);
   };
-  bench.run_to(6100);
+}
+
+int front_output(int code, int gain) {
+  const long long s = 16ll * code;
+  return static_cast<int>(s + ((s * gain + (1ll << 19)) >> 20));
+}
+
+void test_gain_window(bool trim_only) {
+  Bench bench(trim_only);
+  const std::string name = variant(bench) + " gain window";
+  alternating_lane5(bench);
+  const uint64_t shift = statistics_mode(bench);
+  bench.run_to(6100 + shift);
 
   // P_k = A_k with zero means, lane 5 has the most power and is turned down
-  expect_eq(bench.read(kStatus), 1u << 14, name + " no freeze reason");
+  expect_eq(bench.read(kStatus), (1u << 14) | (1u << 13), name + " no freeze reason");
   expect_eq(static_cast<long long>(bench.read64(stat_reg(5, 1))), 11341398016, name + " POWER_5");
   expect_eq(static_cast<long long>(bench.read64(stat_reg(0, 0))), 0, name + " SUM_0");
 
   // G_5 = -2^24, then the midrange -2^23 is taken from all sixteen lanes
   expect_eq(bench.read(act_reg(5, 1)), static_cast<uint32_t>(-2048), name + " ACT_GAIN lane 5");
   expect_eq(bench.read(act_reg(0, 1)), 2048, name + " ACT_GAIN lane 0");
-  bench.run_past(6090);
-  const bool even = 6084 % 2 == 0;
-  expect_eq(bench.beat(6084).sample[0], even ? 1603 : -1603, name + " lane 0 output");
-  expect_eq(bench.beat(6084).sample[5], even ? 1661 : -1661, name + " lane 5 output");
-  expect_eq(bench.beat(6085).sample[5], even ? -1661 : 1661, name + " lane 5 next output");
+  const uint64_t land = 6083 + shift;
+  bench.run_past(land + 4);
+  const int sign = (land + 1) % 2 == 0 ? 1 : -1;
+  expect_eq(bench.beat(land + 1).sample[0], sign * 1603, name + " lane 0 output");
+  expect_eq(bench.beat(land + 1).sample[5], sign * 1661, name + " lane 5 output");
+  expect_eq(bench.beat(land + 2).sample[5], -sign * 1661, name + " lane 5 next output");
 }
 
-// OUT-OF-BAND STATISTICS
-// B and C of the first window against a calculation from the output beats,
-// then the first gain update from the signs of B
-constexpr long long kOobTap[21] = {891, -880, 850, -804, 745, -676, 600, -520, 439, -360, 286,
-                                   -220, 165, -120, 84,   -56,  35,  -20,  10,   -4,   1};
-constexpr long long kDiffTap[8] = {0, 32210, -15289, 9333, -6174, 4228, -3383, 1648};
+// 2^14 cos and sin of 2 pi k / 16
+constexpr long long kCos[16] = {16384, 15137, 11585, 6270, 0, -6270, -11585, -15137,
+                                -16384, -15137, -11585, -6270, 0, 6270, 11585, 15137};
+constexpr long long kSin[16] = {0, 6270, 11585, 15137, 16384, 15137, 11585, 6270,
+                                0, -6270, -11585, -15137, -16384, -15137, -11585, -6270};
+
+int sign_of(long long value) { return (value > 0) - (value < 0); }
+
+// Hybrid from reset on the same input. Every pattern falls back during the
+// warm-up, so the gain takes the signs of the transformed variance
+// differences, of which only lane 5's is nonzero, with the reset gear 2^21.
+// Skew waits for the gain gear to come within GEAR_SLACK of final.
+void test_gain_fallback(bool trim_only) {
+  Bench bench(trim_only);
+  const std::string name = variant(bench) + " gain fallback";
+  alternating_lane5(bench);
+  bench.run_to(6100);
+  expect_eq(bench.read(kStatus), 1u << 14, name + " no freeze reason");
+  expect_eq(bench.read(kSolverStatus), 0x1FE, name + " SOLVER_STATUS");
+
+  // Signs of X_m = v exp(-2 pi i 5 m / 16) with v > 0
+  std::array<long long, 9> re{}, im{};
+  for (int m = 1; m <= 8; ++m) {
+    re[m] = sign_of(kCos[(5 * m) & 15]);
+    im[m] = m == 8 ? 0 : sign_of(-kSin[(5 * m) & 15]);
+  }
+  std::array<long long, 16> wanted{};
+  long long reference = 0;
+  for (int k = 0; k < 16; ++k) {
+    long long sum = 0;
+    for (int m = 1; m <= 8; ++m) sum += re[m] * kCos[(m * k) & 15] - im[m] * kSin[(m * k) & 15];
+    const long long step = (sum * (1ll << 21)) >> 14;
+    if (k == 0) reference = step;
+    wanted[k] = -(step - reference);
+  }
+  const long long low = *std::min_element(wanted.begin(), wanted.end());
+  const long long high = *std::max_element(wanted.begin(), wanted.end());
+  const long long midrange = (low + high) >> 1;
+  std::array<int, 16> gain{};
+  for (int k = 0; k < 16; ++k) {
+    gain[k] = static_cast<int>((wanted[k] - midrange) >> 12);
+    expect_eq(static_cast<int32_t>(bench.read(act_reg(k, 1))), gain[k],
+              name + " ACT_GAIN lane " + std::to_string(k));
+  }
+  bench.run_past(6090);
+  const int sign = 6084 % 2 == 0 ? 1 : -1;
+  expect_eq(bench.beat(6084).sample[0], front_output(sign * 100, gain[0]), name + " lane 0 output");
+  expect_eq(bench.beat(6084).sample[5], front_output(sign * 104, gain[5]), name + " lane 5 output");
+  expect_eq(bench.read(kSolverStatus), 0x1FE, name + " nothing held");
+}
+
+// SOLVER STATISTICS
+// B and C of the first window against a calculation from the output beats.
+// Nothing is held on the first window, and trim-only applies c = 0, so the
+// statistics path sees the output samples in both variants.
+constexpr long long kDiffTap[7] = {32210, -15289, 9333, -6174, 4228, -3383, 1648};
+constexpr long long kStatDiffTap[16] = {32473, -15801, 10064, -7076, 5203, -3903, 2946, -2215,
+                                        1648,  -1204,  859,   -591,  389,  -239,  130,  -42};
 
 long long clamp_to(long long value, long long low, long long high) {
   return value < low ? low : (value > high ? high : value);
 }
 
-void test_oob_window(bool trim_only) {
+long long rounded(long long value, int shift) { return (value + (1ll << (shift - 1))) >> shift; }
+
+void test_solver_window(bool trim_only) {
   Bench bench(trim_only);
-  const std::string name = variant(bench) + " out-of-band window";
+  const std::string name = variant(bench) + " solver window";
   uint32_t state = 12345;
   bench.source = [&](uint64_t, bdl::InBeat& in) {
     for (int k = 0; k < 16; ++k) {
@@ -511,57 +591,65 @@ void test_oob_window(bool trim_only) {
       in.code[k] = static_cast<int16_t>(static_cast<int>((state >> 16) % 1601) - 800);
     }
   };
-  bench.write(kCalCtrl, 0x0C2F);
-  const uint64_t start = commit_now(bench, 0) + 1;
-  bench.run_past(start + 4100);
-  expect((bench.beat(start).tuser & kTuWinStart) != 0, name + " window after the commit");
+  const long long start = 1024;
+  bench.run_past(start + 4200);
 
-  // Counted beats are start + 2, start + 6, ..., start + 4094
   auto y = [&](long long n) -> long long {
     if (n < 0) return 0;
     return bench.beat(static_cast<uint64_t>(n / 16)).sample[n % 16];
   };
-  long long b[16] = {}, c[16] = {};
-  for (long long m = static_cast<long long>(start) + 2; m < static_cast<long long>(start) + 4096;
-       m += 4) {
-    for (int k = 0; k < 16; ++k) {
-      const long long n = 16 * m + k;
-      long long u = kOobTap[0] * y(n);
-      for (int j = 1; j <= 20; ++j) u += kOobTap[j] * (y(n - j) + y(n + j));
-      const long long r = clamp_to((u + 8192) >> 14, -32768, 32767);
-      long long a = 0;
-      for (int i = 1; i <= 7; ++i) a += kDiffTap[i] * (y(n + i) - y(n - i));
-      const long long d = clamp_to((a + 16384) >> 15, -131072, 131071);
-      b[k] += r * y(n);
-      c[k] += r * d;
+  auto d = [&](long long n) -> long long {
+    const long long* taps = trim_only ? kDiffTap : kStatDiffTap;
+    const int half = trim_only ? 7 : 16;
+    long long a = 0;
+    for (int i = 1; i <= half; ++i) a += taps[i - 1] * (y(n + i) - y(n - i));
+    return clamp_to((a + 16384) >> 15, -131072, 131071);
+  };
+
+  // Signed digits of every tap, lowest first
+  std::vector<std::vector<int>> digits(bdl::kSolverTap.size());
+  for (size_t t = 0; t < digits.size(); ++t) {
+    for (long long value = bdl::kSolverTap[t], position = 0; value != 0; ++position, value >>= 1) {
+      if ((value & 1) == 0) continue;
+      const int sign = (value & 2) ? -1 : 1;
+      value -= sign;
+      digits[t].push_back(sign * static_cast<int>(position + 1));
     }
   }
 
-  bench.run_to(start + 4200);
-  for (int k = 0; k < 16; ++k) {
-    const long long want_b = trim_only ? 0 : b[k];
-    const long long want_c = trim_only ? 0 : c[k];
-    expect_eq(static_cast<long long>(bench.read64(stat_reg(k, 4))), want_b,
-              name + " OOB_B lane " + std::to_string(k));
-    expect_eq(static_cast<long long>(bench.read64(stat_reg(k, 5))), want_c,
-              name + " OOB_C lane " + std::to_string(k));
+  const int instants = (4096 - 18) * 2 / 256 * 256;
+  expect_eq(instants, 7936, name + " N");
+  long long b[16] = {}, c[16] = {};
+  for (int i = 0; i < instants; ++i) {
+    const long long beat = start + 9 + i / 2;
+    const long long j = 16 * beat + (((i / 2) + 8 * (i % 2)) & 15);
+    long long u_part[16] = {}, v_part[16] = {};
+    for (int t = -96; t <= 96; ++t) {
+      const long long n = j + t;
+      const long long y_short = rounded(y(n), 2);
+      const long long d_short = rounded(d(n), 2);
+      for (const int digit : digits[static_cast<size_t>(t + 96)]) {
+        const long long weight = (digit > 0 ? 1ll : -1ll) << (std::abs(digit) - 1);
+        u_part[n & 15] += rounded(y_short * weight, 6);
+        v_part[n & 15] += rounded(d_short * weight, 6);
+      }
+    }
+    long long u = 0;
+    for (int k = 0; k < 16; ++k) {
+      u_part[k] = rounded(u_part[k], 4);
+      v_part[k] = rounded(v_part[k], 4);
+      u += u_part[k];
+    }
+    for (int k = 0; k < 16; ++k) {
+      b[k] += u * rounded(u_part[k], 8) * 256;
+      c[k] += u * rounded(v_part[k], 8) * 256;
+    }
   }
-  if (trim_only) return;
 
-  // G_k = -sgn(B_k - B_0) 2^24, then the midrange is taken from all lanes
-  long long gain[16] = {};
-  long long low = 0, high = 0;
-  for (int k = 1; k < 16; ++k) {
-    const long long diff = b[k] - b[0];
-    gain[k] = diff > 0 ? -(1ll << 24) : (diff < 0 ? (1ll << 24) : 0);
-    low = std::min(low, gain[k]);
-    high = std::max(high, gain[k]);
-  }
-  const long long midrange = (low + high) >> 1;
-  bench.run_to(start + 4096 + 1040);
   for (int k = 0; k < 16; ++k) {
-    expect_eq(static_cast<int32_t>(bench.read(act_reg(k, 1))), (gain[k] - midrange) >> 12,
-              name + " ACT_GAIN lane " + std::to_string(k));
+    expect_eq(static_cast<long long>(bench.read64(stat_reg(k, 4))), b[k], name + " OOB_B lane " + std::to_string(k));
+    expect_eq(static_cast<long long>(bench.read64(stat_reg(k, 5))), c[k], name + " OOB_C lane " + std::to_string(k));
+    expect_eq(bench.read(0x434 + 64 * k), 0, name + " SAT lane " + std::to_string(k));
   }
 }
 
@@ -784,11 +872,14 @@ std::array<int, 16> split_amplitude() {
   return amplitude;
 }
 
-// The skew loop waits for a final gain gear, so these cases run with GAIN_EN
-// clear. The commit restarts the schedule on the cycle after its landing,
-// which moves every window by the returned number of cycles.
+// The skew loop waits for a final gain gear, so these cases run in
+// statistics-only mode with GAIN_EN clear, and with a skew step of 2^24. The
+// commit restarts the schedule on the cycle after its landing, which moves
+// every window by the returned number of cycles.
 uint64_t gain_off(Bench& bench, int l_apply, uint32_t cal_ctrl = 0x0C0D) {
   bench.write(kCalCtrl, cal_ctrl);
+  bench.write(kSkewStep, 0x0C18);
+  bench.write(kSkewGear, 16);
   const uint64_t land = commit_now(bench, l_apply);
   return land + 1 - 1024;
 }
@@ -1073,6 +1164,7 @@ void test_skew_clamp_limit() {
   const std::string name = "skew c clamp";
   alternating_source(bench, split_amplitude());
   bench.write(kCalCtrl, 0x0C05);
+  bench.write(kSkewStep, 0x0C18);
   bench.write(skew_reg(8), 1800);
   bench.write(dtc_reg(8), static_cast<uint32_t>(-20));
   const uint64_t restart = commit_now(bench, 0) + 1;
@@ -1117,11 +1209,12 @@ void test_skew_saturation() {
 
 // Lane 5 is committed to T = 2000 at code 0 on a constant input, so the loop
 // is frozen and the first update hands over: q = 1, c = 490. An impulse on
-// lane 4 gives lane 5 d = -15728 on the beats X - 1 and X.
+// lane 4 gives lane 5 d = -15728 on the beats X - 1 and X. In hybrid mode
+// trim-only hands over by the same rule.
 void test_handover(bool trim_only) {
   const std::string name = std::string(trim_only ? "trim-only" : "corrector") + " handover";
   const uint32_t old_word = trim_word(0, 2000);
-  const uint32_t new_word = trim_only ? old_word : trim_word(1, 490);
+  const uint32_t new_word = trim_word(1, 490);
   const uint32_t in_flight = ~(old_word ^ new_word);
 
   // Reads acting from three cycles after the window's last beat up to X + 1
@@ -1165,15 +1258,69 @@ void test_handover_refused(bool trim_only) {
 
   bench.run_to(land - 3);
   expect_eq(bench.read(kStatus) & 0x4u, 0, name + " TRIM_LIMIT not before the decision");
-  expect_eq(bench.read(kStatus) & 0x4u, trim_only ? 0 : 0x4u, name + " TRIM_LIMIT after it");
+  expect_eq(bench.read(kStatus) & 0x4u, 0x4u, name + " TRIM_LIMIT after it");
   bench.run_to(land + 2);
   expect_eq(bench.read(act_reg(2, 3)), trim_word(63, 1500), name + " lane 2 keeps code +63");
-  expect_eq(bench.read(act_reg(3, 3)), trim_only ? trim_word(-63, -1500) : trim_word(-64, 10),
-            name + " lane 3 steps from -63");
+  expect_eq(bench.read(act_reg(3, 3)), trim_word(-64, 10), name + " lane 3 steps from -63");
   for (uint64_t t = restart; t <= land; ++t) {
-    const uint16_t want = (!trim_only && t == land) ? 1u << 3 : 0;
+    const uint16_t want = t == land ? 1u << 3 : 0;
     expect_eq(bench.dtc(t).update, want, name + " strobe on " + std::to_string(t));
   }
+}
+
+// SOLVER REGISTERS AND MOMENT CLEAR
+// Solver registers at reset and their field masks
+void test_solver_registers(bool trim_only) {
+  Bench bench(trim_only);
+  const std::string name = variant(bench) + " solver registers";
+  const std::array<std::pair<uint16_t, uint32_t>, 7> reset = {{{kCalCtrl, 0x0C2F},
+                                                               {kGainStep, 0x0C15},
+                                                               {0x090, 32},
+                                                               {kSkewStep, 0x0F16},
+                                                               {kSkewGear, 32},
+                                                               {kSolverCfg, 0x08660C0E},
+                                                               {kSolverStatus, 0}}};
+  for (const auto& [addr, value] : reset) expect_eq(bench.read(addr), value, name + " reset " + std::to_string(addr));
+  expect(bench.write(kSolverCfg, ~0u), name + " SOLVER_CFG write");
+  expect_eq(bench.read(kSolverCfg), 0xFFF73F3F, name + " SOLVER_CFG fields");
+  expect_eq(bench.read(0x070), 1u << 14, name + " SOLVER_CFG dirty bit");
+  expect(bench.write(kCalCtrl, 0x0CFF), name + " CAL_CTRL write");
+  expect_eq(bench.read(kCalCtrl), 0x0C7F, name + " CAL_CTRL fields");
+  expect(!bench.write(kSolverStatus, 0), name + " SOLVER_STATUS is read-only");
+}
+
+// Patterns fall back until the moment average holds WARM_UP windows, which
+// on broadband input is the only fallback. A commit that lands CAL_CTRL
+// clears the average, and the count starts again.
+int fallback_windows(Bench& bench, int windows, uint64_t* from) {
+  int count = 0;
+  for (int w = 0; w < windows; ++w) {
+    const uint64_t land = next_update(bench, *from);
+    bench.run_to(land + 2);
+    const uint32_t status = bench.read(kSolverStatus);
+    expect(status == 0 || status == 0x1FE, "SOLVER_STATUS all or nothing, got " + std::to_string(status));
+    if (status == 0x1FE) ++count;
+    *from = land;
+  }
+  return count;
+}
+
+void test_solver_clear(bool trim_only) {
+  Bench bench(trim_only);
+  const std::string name = variant(bench) + " moment clear";
+  uint32_t state = 777;
+  bench.source = [&](uint64_t, bdl::InBeat& in) {
+    for (int k = 0; k < 16; ++k) {
+      state = state * 1664525u + 1013904223u;
+      in.code[k] = static_cast<int16_t>(static_cast<int>((state >> 16) % 1601) - 800);
+    }
+  };
+  uint64_t from = 0;
+  expect_eq(fallback_windows(bench, 10, &from), 7, name + " windows falling back after reset");
+  bench.write(kCalCtrl, 0x0C2F);
+  const uint64_t land = commit_now(bench, 0);
+  from = land;
+  expect_eq(fallback_windows(bench, 10, &from), 7, name + " windows falling back after the commit");
 }
 
 // SNAPSHOT BUFFER
@@ -1549,7 +1696,10 @@ int main() {
     test_refusals(trim_only);
     test_offset_window(trim_only);
     test_gain_window(trim_only);
-    test_oob_window(trim_only);
+    test_gain_fallback(trim_only);
+    test_solver_window(trim_only);
+    test_solver_registers(trim_only);
+    test_solver_clear(trim_only);
     test_timebase(trim_only);
     test_restart(trim_only);
     test_offset_gear(trim_only);

@@ -22,10 +22,12 @@ namespace {
 constexpr double kSkewUnit = tb::kSamplePeriod / 4194304.0;  // seconds per c LSB
 constexpr uint16_t kCalCtrl = 0x080;
 constexpr uint16_t kCommitCtrl = 0x058;
+constexpr uint16_t kSolverStatus = 0x078;
+constexpr uint32_t kCalCtrlReset = 0x0C2F;
+constexpr uint16_t kSolverCfg = 0x0B8;
 
 struct Options {
   uint64_t seed = 1;
-  bool statistics = false;
   uint64_t cycles = 1ull << 21;
   double drift = 0.0;  // fs per 2^16 cycles
   uint64_t drift_cycles = 0;
@@ -34,20 +36,21 @@ struct Options {
   double gain = 0.02;
   double skew = 2000.0;
   double offset = 20.0;
+  int mode = -1;          // CAL_CTRL MODE committed after reset, -1 keeps the reset value
   uint32_t cal_ctrl = 0;  // committed after reset when nonzero
   uint32_t skew_step = 0;
   uint32_t skew_gear = ~0u;
   uint32_t gain_step = 0;
   uint32_t gain_gear = ~0u;
+  uint32_t solver_cfg = 0;
   double tone_hz = 0.0;  // a -1 dBFS tone instead of noise
   double tone_dbfs = -1.0;
   bool tone_and_noise = false;
   bool trim_only = false;
-  bdl::SolverSettings solver;
-  int check_window = 0;  // run the gradient check on this window
-  int switch_window = 0;  // change the solver mode on this window
+  int check_window = 0;   // run the gradient check on this window
+  int switch_window = 0;  // commit a new MODE on this window
+  int switch_mode = 1;
   int trace_pattern = 0;  // print one pattern's errors and signs every window
-  bdl::SolverMode switch_mode = bdl::SolverMode::kHybrid;
   std::vector<std::pair<int, double>> set_skew;  // lane and skew in fs after the draw
   int exclude = -1;  // lane left out of the residual
   std::pair<int, double> set_pattern{0, 0.0};  // every lane's skew a cosine of this pattern, amplitude in fs
@@ -55,23 +58,22 @@ struct Options {
   int drop_pattern = 0;  // remove this pattern from them
 };
 
-bdl::SolverMode solver_mode(const char* name) {
-  if (std::strcmp(name, "hybrid") == 0) return bdl::SolverMode::kHybrid;
-  if (std::strcmp(name, "statistics") == 0) return bdl::SolverMode::kStatistics;
-  if (std::strcmp(name, "oob") == 0) return bdl::SolverMode::kOutOfBand;
-  return bdl::SolverMode::kOff;
+int mode_number(const char* name) {
+  if (std::strcmp(name, "statistics") == 0) return 0;
+  if (std::strcmp(name, "hybrid") == 0) return 1;
+  if (std::strcmp(name, "oob") == 0) return 2;
+  std::fprintf(stderr, "mode is statistics, hybrid or oob\n");
+  std::exit(2);
 }
 
-const char* mode_name(bdl::SolverMode mode) {
-  switch (mode) {
-    case bdl::SolverMode::kHybrid:
-      return "hybrid";
-    case bdl::SolverMode::kStatistics:
-      return "statistics";
-    case bdl::SolverMode::kOutOfBand:
-      return "out-of-band only";
+const char* mode_name(uint32_t cal_ctrl) {
+  switch ((cal_ctrl >> 5) & 3u) {
+    case 0:
+      return "statistics-only";
+    case 2:
+      return "out-of-band-only";
     default:
-      return "off";
+      return "hybrid";
   }
 }
 
@@ -238,7 +240,7 @@ void inject(Run& run, tb::Random& random, const Options& options) {
 // Power gain of G, which is the response of H = G * G, from the model's own
 // taps and against its gain at Nyquist
 double power_gain(double freq_hz) {
-  const auto& taps = bdl::solver_arithmetic().signed_digit_taps ? bdl::kSolverTapSignedDigit : bdl::kSolverTap;
+  const auto& taps = bdl::kSolverTap;
   double sum = 0.0;
   double nyquist = 0.0;
   for (int t = -bdl::kSolverHalf; t <= bdl::kSolverHalf; ++t) {
@@ -251,10 +253,9 @@ double power_gain(double freq_hz) {
 }
 
 // Leakage budget of the signal band, checked on the taps the model uses
-int filter_report() {
+int filter_report(bool trim_only) {
   constexpr double kBudgetDb = -55.0;
-  std::printf("G: %d taps%s, H = G * G\n", 2 * bdl::kSolverHalf + 1,
-              bdl::solver_arithmetic().signed_digit_taps ? " in signed digits" : "");
+  std::printf("G: %d taps, H = G * G\n", 2 * bdl::kSolverHalf + 1);
   for (double ghz : {0.5, 1.0, 2.0, 2.8, 3.0, 3.1, 3.2, 3.25, 3.3, 3.35, 3.4, 3.5, 3.6}) {
     std::printf("  %.2f GHz  H %7.1f dB\n", ghz, 10.0 * std::log10(std::max(power_gain(ghz * 1e9), 1e-30)));
   }
@@ -266,8 +267,8 @@ int filter_report() {
   std::printf("aliasing none, every output of G is a full-rate convolution at its instant\n");
 
   // Skew regressor against j w, which is what a delay puts into the data
-  int half = bdl::solver_arithmetic().derivative_half;
-  const int64_t* taps = bdl::statistics_derivative_taps(&half);
+  int half = 0;
+  const int64_t* taps = bdl::statistics_derivative_taps(trim_only, &half);
   double band_low = 1.0, band_high = 1.0, all_low = 1.0, all_high = 1.0;
   for (int i = 1; i <= 640; ++i) {
     const double freq = 3.2e9 * i / 640;
@@ -282,9 +283,8 @@ int filter_report() {
       band_high = std::max(band_high, ratio);
     }
   }
-  std::printf("d of the statistics: %d taps%s, D / j w %.4f to %.4f to 3.2 GHz, %.4f to %.4f from 2.8 GHz\n",
-              2 * half + 1, bdl::solver_arithmetic().derivative_half > 0 ? "" : " of the skew filter", all_low,
-              all_high, band_low, band_high);
+  std::printf("d of the %s statistics: %d taps, D / j w %.4f to %.4f to 3.2 GHz, %.4f to %.4f from 2.8 GHz\n",
+              trim_only ? "trim-only" : "corrector", 2 * half + 1, all_low, all_high, band_low, band_high);
   return worst_db <= kBudgetDb ? 0 : 1;
 }
 
@@ -296,6 +296,7 @@ Options parse(int argc, char** argv) {
       const size_t length = std::strlen(key);
       return std::strncmp(arg, key, length) == 0 ? arg + length : nullptr;
     };
+    auto hex = [](const char* v) { return static_cast<uint32_t>(std::strtoul(v, nullptr, 0)); };
     if (const char* v = value("--seed=")) options.seed = std::strtoull(v, nullptr, 0);
     if (const char* v = value("--cycles=")) options.cycles = std::strtoull(v, nullptr, 0);
     if (const char* v = value("--drift=")) options.drift = std::atof(v);
@@ -305,23 +306,16 @@ Options parse(int argc, char** argv) {
     if (const char* v = value("--gain=")) options.gain = std::atof(v);
     if (const char* v = value("--skew=")) options.skew = std::atof(v);
     if (const char* v = value("--offset=")) options.offset = std::atof(v);
-    if (const char* v = value("--ctrl=")) options.cal_ctrl = static_cast<uint32_t>(std::strtoul(v, nullptr, 0));
-    if (const char* v = value("--skew-step=")) options.skew_step = static_cast<uint32_t>(std::strtoul(v, nullptr, 0));
-    if (const char* v = value("--skew-gear=")) options.skew_gear = static_cast<uint32_t>(std::strtoul(v, nullptr, 0));
-    if (const char* v = value("--gain-step=")) options.gain_step = static_cast<uint32_t>(std::strtoul(v, nullptr, 0));
-    if (const char* v = value("--gain-gear=")) options.gain_gear = static_cast<uint32_t>(std::strtoul(v, nullptr, 0));
+    if (const char* v = value("--mode=")) options.mode = mode_number(v);
+    if (const char* v = value("--ctrl=")) options.cal_ctrl = hex(v);
+    if (const char* v = value("--skew-step=")) options.skew_step = hex(v);
+    if (const char* v = value("--skew-gear=")) options.skew_gear = hex(v);
+    if (const char* v = value("--gain-step=")) options.gain_step = hex(v);
+    if (const char* v = value("--gain-gear=")) options.gain_gear = hex(v);
+    if (const char* v = value("--solver-cfg=")) options.solver_cfg = hex(v);
     if (const char* v = value("--tone=")) options.tone_hz = std::atof(v);
     if (const char* v = value("--tone-dbfs=")) options.tone_dbfs = std::atof(v);
-    if (const char* v = value("--solver=")) options.solver.mode = solver_mode(v);
-    if (const char* v = value("--decimation=")) options.solver.decimation = std::atoi(v);
-    if (const char* v = value("--moment-leak=")) options.solver.moment_leak = std::atoi(v);
-    if (const char* v = value("--moment-every=")) options.solver.moment_every = std::atoi(v);
-    if (const char* v = value("--noise-from=")) options.solver.noise_from = std::atoi(v);
-    if (const char* v = value("--moment-restart=")) options.solver.moment_restart = std::atoi(v);
     if (const char* v = value("--trace=")) options.trace_pattern = std::atoi(v);
-    if (const char* v = value("--warm-up=")) options.solver.warm_up = std::atoi(v);
-    if (const char* v = value("--per-beat=")) options.solver.per_beat = std::atoi(v);
-    if (const char* v = value("--fallback-slack=")) options.solver.fallback_gear_slack = std::atoi(v);
     if (const char* v = value("--set-skew=")) {
       options.set_skew.emplace_back(std::atoi(v), std::atof(std::strchr(v, ':') + 1));
     }
@@ -331,21 +325,10 @@ Options parse(int argc, char** argv) {
       options.set_pattern = {std::atoi(v), std::atof(std::strchr(v, ':') + 1)};
     }
     if (const char* v = value("--drop-pattern=")) options.drop_pattern = std::atoi(v);
-    if (const char* v = value("--det-shift=")) options.solver.det_shift = std::atoi(v);
-    if (const char* v = value("--p2-shift=")) options.solver.p2_shift = std::atoi(v);
     if (const char* v = value("--check=")) options.check_window = std::atoi(v);
     if (const char* v = value("--switch=")) options.switch_window = std::atoi(v);
-    if (const char* v = value("--switch-to=")) options.switch_mode = solver_mode(v);
-    if (std::strcmp(arg, "--statistics") == 0) options.statistics = true;
+    if (const char* v = value("--switch-to=")) options.switch_mode = mode_number(v);
     if (std::strcmp(arg, "--trim-only") == 0) options.trim_only = true;
-    if (std::strcmp(arg, "--held-through-moments") == 0) options.solver.held_in_statistics = false;
-    if (std::strcmp(arg, "--solver-gears") == 0) {
-      // Steps and gears that the solver study settled on
-      options.skew_step = 0x0F16;
-      options.gain_step = 0x0C15;
-      options.skew_gear = 32;
-      options.gain_gear = 32;
-    }
     if (std::strcmp(arg, "--tone-and-noise") == 0) options.tone_and_noise = true;
   }
   return options;
@@ -354,29 +337,10 @@ Options parse(int argc, char** argv) {
 }  // namespace
 
 int main(int argc, char** argv) {
-  bdl::SolverArithmetic arithmetic;
-  for (int i = 1; i < argc; ++i) {
-    if (std::strcmp(argv[i], "--signed-digit") == 0) arithmetic.signed_digit_taps = true;
-    if (std::strncmp(argv[i], "--operand-drop=", 15) == 0) arithmetic.operand_drop = std::atoi(argv[i] + 15);
-    if (std::strncmp(argv[i], "--lane-drop=", 12) == 0) arithmetic.lane_drop = std::atoi(argv[i] + 12);
-    if (std::strncmp(argv[i], "--term-guard=", 13) == 0) arithmetic.term_guard = std::atoi(argv[i] + 13);
-    if (std::strncmp(argv[i], "--derivative=", 13) == 0) arithmetic.derivative_half = std::atoi(argv[i] + 13);
-    if (std::strcmp(argv[i], "--moment-phases") == 0) arithmetic.moment_phases = true;
-  }
-  if (arithmetic.derivative_half != 0 && arithmetic.derivative_half != 12 && arithmetic.derivative_half != 16 &&
-      arithmetic.derivative_half != 20 && arithmetic.derivative_half != 24) {
-    std::fprintf(stderr, "--derivative takes 12, 16, 20 or 24\n");
-    return 2;
-  }
-  if (arithmetic.derivative_half > tb::kLanes && std::find(argv + 1, argv + argc, std::string("--trim-only")) != argv + argc) {
-    std::fprintf(stderr, "--derivative above 16 is not modelled in trim-only\n");
-    return 2;
-  }
-  bdl::set_solver_arithmetic(arithmetic);
-  for (int i = 1; i < argc; ++i) {
-    if (std::strcmp(argv[i], "--filter") == 0) return filter_report();
-  }
   const Options options = parse(argc, argv);
+  for (int i = 1; i < argc; ++i) {
+    if (std::strcmp(argv[i], "--filter") == 0) return filter_report(options.trim_only);
+  }
   tb::Random random(options.seed * 7919 + 13);
   Run run(options.seed, options.trim_only);
   inject(run, random, options);
@@ -389,31 +353,31 @@ int main(int argc, char** argv) {
   }
   run.dtc.reset(random);
   run.model.reset();
-  bdl::SolverSettings solver = options.solver;
-  solver.keep_window = options.check_window > 0;
-  run.model.set_solver(solver);
+  run.model.keep_solver_window(options.check_window > 0);
   run.exclude = options.exclude;
 
-  // Statistics mode needs a commit of CAL_CTRL with OOB_MODE clear
+  // Register writes beyond the reset values, committed together
   bool commit = false;
-  if (options.statistics || options.cal_ctrl != 0) {
-    run.apb(kCalCtrl, true, options.cal_ctrl != 0 ? options.cal_ctrl : 0x0C0F);
+  uint32_t cal_ctrl = kCalCtrlReset;
+  if (options.cal_ctrl != 0 || options.mode >= 0) {
+    if (options.cal_ctrl != 0) cal_ctrl = options.cal_ctrl;
+    if (options.mode >= 0) cal_ctrl = (cal_ctrl & ~0x60u) | (static_cast<uint32_t>(options.mode) << 5);
+    run.apb(kCalCtrl, true, cal_ctrl);
     commit = true;
   }
   if (options.skew_step != 0) run.apb(0x094, true, options.skew_step), commit = true;
   if (options.skew_gear != ~0u) run.apb(0x098, true, options.skew_gear), commit = true;
   if (options.gain_step != 0) run.apb(0x08C, true, options.gain_step), commit = true;
   if (options.gain_gear != ~0u) run.apb(0x090, true, options.gain_gear), commit = true;
+  if (options.solver_cfg != 0) run.apb(kSolverCfg, true, options.solver_cfg), commit = true;
   if (commit) run.apb(kCommitCtrl, true, 2);
 
-  const bool solver_on =
-      solver.mode == bdl::SolverMode::kHybrid || solver.mode == bdl::SolverMode::kOutOfBand;
-  std::printf("%s, mode %s, solver %s, seed %llu, ", options.trim_only ? "trim-only" : "corrector",
-              options.cal_ctrl & 0x20u ? "out-of-band" : "statistics", mode_name(solver.mode),
+  const bool solver_on = ((cal_ctrl >> 5) & 3u) != 0 || options.switch_window > 0;
+  std::printf("%s, mode %s, seed %llu, ", options.trim_only ? "trim-only" : "corrector", mode_name(cal_ctrl),
               static_cast<unsigned long long>(options.seed));
   if (options.tone_hz > 0.0) std::printf("tone %.4g Hz at %.1f dBFS, ", options.tone_hz, options.tone_dbfs);
   if (options.tone_hz <= 0.0 || options.tone_and_noise) std::printf("noise %.0f LSB rms, ", options.noise_rms);
-  std::printf("decimation %d, %d per beat\n", solver.decimation, solver.per_beat);
+  std::printf("%llu cycles\n", static_cast<unsigned long long>(options.cycles));
 
   double peak = 0.0;
   int last_report = 0;
@@ -422,46 +386,28 @@ int main(int argc, char** argv) {
   uint64_t reached_cycle = 0;
   const int settled_window = static_cast<int>(options.cycles / 2 / 4864);
   uint64_t settled_strobes = 0;
-  std::complex<double> traced_skew = 0.0, traced_gain = 0.0, traced_window_skew = 0.0, traced_window_gain = 0.0;
-  int traced = 0;
   while (run.cycle < options.cycles) {
     run.step();
     if (run.windows == last_window) continue;
     last_window = run.windows;
     if (options.switch_window > 0 && run.windows == options.switch_window) {
-      solver.mode = options.switch_mode;
-      run.model.set_solver(solver);
-      std::printf("window %4d: solver switched to %s\n", run.windows, mode_name(solver.mode));
+      cal_ctrl = (cal_ctrl & ~0x60u) | (static_cast<uint32_t>(options.switch_mode) << 5);
+      run.apb(kCalCtrl, true, cal_ctrl);
+      run.apb(kCommitCtrl, true, 2);
+      std::printf("window %4d: %s committed\n", run.windows, mode_name(cal_ctrl));
     }
     if (options.check_window > 0 && run.windows == options.check_window + 1) run.model.check_gradient();
     if (run.windows == settled_window) settled_strobes = run.dtc.strobes();
     const double rms = run.residual_rms(&peak);
-    if (options.trace_pattern > 0 && run.windows > solver.noise_from) {
-      const bdl::SolverTrace& trace = bdl::solver_trace();
-      const int m = options.trace_pattern;
-      traced_skew += trace.skew[m];
-      traced_gain += trace.gain[m];
-      traced_window_skew += trace.window_skew[m];
-      traced_window_gain += trace.window_gain[m];
-      ++traced;
-    }
     if (options.trace_pattern > 0) {
       const int m = options.trace_pattern;
       const bdl::SolverReport report = run.model.solver_report();
-      std::complex<double> gain = run.gain_pattern(m);
-      std::printf("trace %4d skew %8.1f%+8.1fi fs gain %8.1f%+8.1fi ppm  signs G %+d%+d T %+d%+d  fallback 0x%03x\n",
+      const std::complex<double> gain = run.gain_pattern(m);
+      std::printf("trace %4d skew %8.1f%+8.1fi fs gain %8.1f%+8.1fi ppm  signs G %+d%+d T %+d%+d  "
+                  "fallback 0x%03x det %.2e%s\n",
                   run.windows, run.skew_pattern[m].real(), run.skew_pattern[m].imag(), gain.real(), gain.imag(),
                   report.gain_sign[m][0], report.gain_sign[m][1], report.skew_sign[m][0],
-                  report.skew_sign[m][1], report.fell_back);
-      const bdl::SolverTrace& trace = bdl::solver_trace();
-      const double period_fs = tb::kSamplePeriod * 1e15;
-      std::printf("      newton skew %8.1f%+8.1fi fs gain %8.1f%+8.1fi ppm  window skew %8.1f%+8.1fi fs gain "
-                  "%8.1f%+8.1fi ppm det %.2e%s%s%s\n",
-                  trace.skew[m].real() * period_fs, trace.skew[m].imag() * period_fs, trace.gain[m].real() * 1e6,
-                  trace.gain[m].imag() * 1e6, trace.window_skew[m].real() * period_fs,
-                  trace.window_skew[m].imag() * period_fs, trace.window_gain[m].real() * 1e6,
-                  trace.window_gain[m].imag() * 1e6, trace.window_det[m], trace.gain_frozen ? " gain-frozen" : "",
-                  trace.skew_frozen ? " skew-frozen" : "", report.held ? " held" : "");
+                  report.skew_sign[m][1], report.fell_back, report.det_ratio[m], report.held ? " held" : "");
     }
     if (rms < 10.0 && reached_window < 0) {
       reached_window = run.windows;
@@ -473,9 +419,9 @@ int main(int argc, char** argv) {
                   run.windows, static_cast<unsigned long long>(run.cycle), rms, peak, run.gain_rms());
       for (int m = 1; m <= 8; ++m) std::printf(" %.1f", run.pattern[m]);
       if (solver_on) {
-        std::printf("  fallback 0x%03x u^2 %.4f", run.model.solver_report().fell_back,
-                    run.model.solver_report().energy);
-        if (run.model.solver_report().held) std::printf(" held");
+        const uint32_t status = run.apb(kSolverStatus);
+        std::printf("  fallback 0x%03x u^2 %.4f", status & 0x1FEu, run.model.solver_report().energy);
+        if ((status >> 16) != 0) std::printf(" held 0x%04x", status >> 16);
       }
       if (options.exclude >= 0) std::printf(" lane %d residual %.1f fs", options.exclude, run.held_residual);
       std::printf("\n");
@@ -487,36 +433,12 @@ int main(int argc, char** argv) {
   std::printf("\n");
   if (solver_on) {
     const bdl::SolverReport report = run.model.solver_report();
-    std::printf("solver windows %llu, frozen %llu, saturated %llu, fallback 0x%03x, sign checks %llu, "
-                "mismatches %llu\n",
+    std::printf("solver windows %llu, frozen %llu, saturated %llu, fallback 0x%03x\n",
                 static_cast<unsigned long long>(report.windows), static_cast<unsigned long long>(report.frozen),
-                static_cast<unsigned long long>(report.saturated), report.fell_back,
-                static_cast<unsigned long long>(report.sign_checks),
-                static_cast<unsigned long long>(report.sign_mismatches));
-    if (report.noise_windows > 0) {
-      std::printf("per-window Newton skew estimate over %llu windows, fs rms over lanes (mean, rms):",
-                  static_cast<unsigned long long>(report.noise_windows));
-      const double n = static_cast<double>(report.noise_windows);
-      for (int m = 1; m <= 8; ++m) {
-        std::printf(" %d:%.1f/%.1f", m, std::hypot(report.newton_mean_re[m], report.newton_mean_im[m]) / n,
-                    std::sqrt(report.newton_square[m] / n));
-      }
-      std::printf("\n");
-    }
+                static_cast<unsigned long long>(report.saturated), report.fell_back);
     std::printf("pattern det/(P0 P2) and P2 share:");
     for (int m = 1; m <= 8; ++m) std::printf(" %d:%.2e/%.2e", m, report.det_ratio[m], report.p2_share[m]);
     std::printf("\n");
-  }
-  if (traced > 0) {
-    const double period_fs = tb::kSamplePeriod * 1e15;
-    const double n = traced;
-    const int m = options.trace_pattern;
-    std::printf("pattern %d Newton estimate, mean of windows %d to %d: skew %.1f%+.1fi fs gain %.1f%+.1fi ppm, "
-                "from the window's moments skew %.1f%+.1fi fs gain %.1f%+.1fi ppm\n",
-                m, solver.noise_from + 1, run.windows, traced_skew.real() / n * period_fs,
-                traced_skew.imag() / n * period_fs, traced_gain.real() / n * 1e6, traced_gain.imag() / n * 1e6,
-                traced_window_skew.real() / n * period_fs, traced_window_skew.imag() / n * period_fs,
-                traced_window_gain.real() / n * 1e6, traced_window_gain.imag() / n * 1e6);
   }
   std::printf("residual_rms_fs %.2f\nresidual_peak_fs %.2f\ngain_rms_ppm %.1f\nwindows %d\n", rms, peak,
               run.gain_rms() * 1e6, run.windows);

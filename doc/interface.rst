@@ -17,10 +17,11 @@ Two variants are built from one source tree with the top-level parameter
 * trim-only (``TRIM_ONLY = 1``) has no skew filter, corrects skew through the
   DTCs alone, and has a latency of 6 cycles
 
-In this release the skew loop runs in both variants, with automatic trim
-handovers in the corrector and the DTC codes alone in trim-only. The corrector
-runs it in statistics mode by default or in out-of-band mode, and trim-only
-in statistics mode. The snapshot buffer is built.
+Both variants calibrate offset, gain and skew in the background. The reset
+mode is hybrid, in which an out-of-band solver takes gain and skew from the
+band between 3.2 GHz and Nyquist and falls back, pattern by pattern, to the
+in-band statistics where that band cannot resolve them. Statistics-only and
+out-of-band-only modes can be selected. The snapshot buffer is built.
 
 Ports
 -----
@@ -477,33 +478,63 @@ m+1, whether or not those beats belong to the window):
      - number of samples with their own overrange flag
      - 25-bit
    * - OOB_B_k
-     - sum of r[n] y[n] over the counted beats (corrector)
+     - B_k of the solver statistics (see Solver statistics)
      - 56-bit signed
    * - OOB_C_k
-     - sum of r[n] d[n] over the counted beats (corrector)
+     - C_k of the solver statistics
      - 56-bit signed
    * - SAT_k
      - one sticky saturation flag per accumulator
      - 6 flags
 
 Each accumulator saturates at 2^55 - 1 (SUM, OOB_B and OOB_C also at -2^55)
-and sets its flag instead of wrapping. In trim-only OOB_B and OOB_C are not
-built and read as zero, and so do their flags.
+and sets its flag instead of wrapping. The flags of SUM, POWER, MSD and SENS
+belong to their own lane. Flag 4 is set on every lane when any B_k or C_k
+saturated in the window, and flag 5 on every lane when any moment sum
+saturated. The solver statistics are built in both variants and run in every
+calibration mode.
 
-Out-of-band correlations
-~~~~~~~~~~~~~~~~~~~~~~~~
+When a window completes, its values are copied into a readout bank that the
+loops and the APB read until the next window completes. The copy happens no
+later than 64 cycles after the window's last beat leaves the block, and
+WINDOW_COUNT increments and WINDOW_DONE is set with it. An abandoned window
+leaves the readout bank alone. A read of two statistics can straddle a copy,
+so software reads WINDOW_COUNT before and after a group of reads.
 
-The residual r is the corrected output y through the symmetric residual
-filter H, with the taps h[j] = h[-j] of the table below:
+Solver statistics
+~~~~~~~~~~~~~~~~~
 
-* u = h[0] y[n] + sum over j = 1..20 of h[j] (y[n-j] + y[n+j])
-* r = sat16((u + 2^13) >>> 14), clamped to [-32768, 32767]
+The solver statistics measure the band between 3.2 GHz and Nyquist, where a
+band-limited input leaves only the images of the lane mismatch. They are
+taken on a statistics path off the output path, so the output and its latency
+do not depend on them.
+
+**Statistics path.** For each sample n of the output:
+
+* Corrector: with d_f the skew filter's clamped d of the same sample (see Skew
+  correction), y_s = sat16(y + ((y g_k + 2^19) >>> 20) - ((h_k d_f + 2^21) >>> 22)).
+* Trim-only: the path forms d_f from the output samples with the skew
+  filter's seven taps and its clamp, takes x = sat16(y - ((c_k d_f + 2^21) >>>
+  22)), and then y_s = sat16(x + ((x g_k + 2^19) >>> 20) - ((h_k d_f + 2^21)
+  >>> 22)). Here c_k is the trim's c of lane k in effect for the beat, which
+  changes with the same update and commit events as the corrector's active
+  skew coefficient.
+
+g_k and h_k are lane k's held gain and held skew (16-bit signed, see Out-of-band
+solver). The path takes them from the loop on the first beat of every window
+and keeps them until the next window's first beat. They are zero after reset.
+Samples before input cycle 0 count as zero, and sat16 and sat18 clamp to the
+16-bit and 18-bit signed range.
+
+**Skew regressor.** In the corrector the regressor d is the statistics' own
+differentiator on y_s, d = sat18((sum over i = 1..16 of a[i] (y_s[n+i] -
+y_s[n-i]) + 2^14) >>> 15), with the taps below (least squares on the relative
+error up to 3.25 GHz). In trim-only d = d_f.
 
 .. list-table::
    :header-rows: 1
 
-   * - j
-     - 0
+   * - i
      - 1
      - 2
      - 3
@@ -512,65 +543,120 @@ filter H, with the taps h[j] = h[-j] of the table below:
      - 6
      - 7
      - 8
+   * - a[i] (2^-15)
+     - 32473
+     - -15801
+     - 10064
+     - -7076
+     - 5203
+     - -3903
+     - 2946
+     - -2215
+   * - i
      - 9
      - 10
-   * - h[j]
-     - 891
-     - -880
-     - 850
-     - -804
-     - 745
-     - -676
-     - 600
-     - -520
-     - 439
-     - -360
-     - 286
-   * - j
      - 11
      - 12
      - 13
      - 14
      - 15
      - 16
-     - 17
-     - 18
-     - 19
-     - 20
-     -
-   * - h[j]
-     - -220
-     - 165
-     - -120
-     - 84
-     - -56
-     - 35
-     - -20
-     - 10
-     - -4
+   * - a[i] (2^-15)
+     - 1648
+     - -1204
+     - 859
+     - -591
+     - 389
+     - -239
+     - 130
+     - -42
+
+**Residual filter.** G is a symmetric 193-tap filter, g[-t] = g[t], with a
+gain of 65541 at Nyquist and at least 59.8 dB below that under 3.2 GHz. Its
+taps for t = 0 to 96, ten to a line:
+
+.. code-block:: none
+
+     0:   6043  -5957   5704  -5297   4757  -4111   3393  -2637   1879  -1153
+    10:    490     84   -549    896  -1118   1219  -1210   1106   -927    696
+    20:   -437    173     75   -290    459   -573    629   -628    577   -483
+    30:    360   -219     74     63   -182    275   -337    366   -362    329
+    40:   -272    198   -115     30     49   -116    168   -201    214   -209
+    50:    186   -151    107    -58     10     34    -71     98   -115    120
+    60:   -114    100    -79     54    -27      1     22    -40     53    -60
+    70:     61    -57     48    -37     24    -11     -1     12    -19     24
+    80:    -27     26    -24     19    -14      9     -3     -1      5     -7
+    90:      9     -9      8     -7      5     -4      2
+
+Each tap is written in its canonic signed-digit form, g[t] = sum over r of
+s_r 2^e_r with s_r = +1 or -1 and no two digits adjacent, which is unique.
+
+**Instants.** A window of W = 2^w beats starting on cycle X holds N instants,
+N = floor(2 (W - 18) / 256) x 256 (7936 for w = 12). Instant i = 0 to N-1
+sits on beat X + 9 + floor(i / 2), at lane p_i = (floor(i / 2) + 8 (i mod 2))
+mod 16, so every beat from X + 9 on carries two instants, on lanes p and
+p + 8, and p advances by one lane every beat. Its sample index is
+j_i = 16 (X + 9 + floor(i / 2)) + p_i. Through G and the regressor the
+instants use samples of beats X + 2 to X + W - 3 only, so every one of them
+belongs to the window and was taken with one set of coefficients and held
+values.
+
+**Lane parts.** At instant j, every tap t = -96 to 96 contributes to lane
+l = (j + t) mod 16. With y' = (y_s[j+t] + 2) >>> 2 and d' = (d[j+t] + 2) >>> 2,
+each signed digit of g[t] adds the term ((s_r y') << e_r + 32) >>> 6 to the
+sum of lane l for u, and the same term of d' for v. Then:
+
+* u_k = (sum of lane k's terms for u + 8) >>> 4, and v_k likewise
+* u = u_0 + ... + u_15, 21-bit signed
+* ū_k = (u_k + 128) >>> 8, 10-bit signed, and v̄_k = (v_k + 128) >>> 8,
+  12-bit signed
+
+These widths hold for every input (abs(u) <= 906,276, abs(ū_k) <= 287,
+abs(v̄_k) <= 1145, from the magnitudes of the taps), so nothing saturates
+before the sums. u keeps the lane parts before their rounding.
+
+**Sums.** Over the N instants of the window:
+
+* B_k = sum of 256 u ū_k and C_k = sum of 256 u v̄_k, 56-bit saturating
+* the Nyquist sums A = sum of (-1)^j u, A_k = sum of 256 (-1)^j ū_k and
+  A'_k = sum of 256 (-1)^j v̄_k, exact (at most 46 bits), where (-1)^j is
+  +1 on even lanes and -1 on odd ones
+
+**Moments.** On the N / 16 instants with floor(i / 16) mod 16 = i mod 16,
+the lane parts are transformed for every pattern m = 1 to 8:
+
+* Z_m = ((sum over k of 256 ū_k C[mk] + 2^13) >>> 14) + i ((-sum over k of
+  256 ū_k S[mk] + 2^13) >>> 14), and W_m the same of 256 v̄_k, with
+  C[n] and S[n] the twiddles of n mod 16 below
+* P0_m += abs(Z_m)^2, P1_m += Z_m conj(W_m) (real and imaginary part each),
+  P2_m += abs(W_m)^2, every sum 56-bit saturating
+
+.. list-table::
+   :header-rows: 1
+
+   * - n
+     - 0
      - 1
-     -
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+   * - C[n] = round(2^14 cos(2 pi n / 16))
+     - 16384
+     - 15137
+     - 11585
+     - 6270
+     - 0
+     - -6270
+     - -11585
+     - -15137
 
-The taps are (-1)^j times the fourth convolution power of eleven ones, so
-the response of H is never negative, has four-fold zeros at
-(1/2 - m/11) fs and is 0.894 at Nyquist. Here d[n] is the 18-bit derivative
-estimate of the skew filter, after its clamp (see Skew correction), and
-y[n-j] and y[n+j] are output samples of the neighbouring beats, inside the
-window or not, with samples before input cycle 0 taken as zero. A clamp of r
-sets no flag.
+C[n + 8] = -C[n], S[n] = C[(n + 12) mod 16], so S[4] = 16384.
 
-Only every fourth beat of a window is counted: the beats X_j + 2, X_j + 6,
-..., X_j + W - 2, which hold W/4 samples of each lane. The first counted
-beat is two beats into the window, so r and d never reach a beat taken with
-the coefficients of the previous update. OOB_B_k and OOB_C_k add r[n] y[n]
-and r[n] d[n] over the samples of lane k of the counted beats.
-
-When a window completes, its values are copied into a readout bank that the
-loops and the APB read until the next window completes. The copy happens no
-later than 64 cycles after the window's last beat leaves the block, and
-WINDOW_COUNT increments and WINDOW_DONE is set with it. An abandoned window
-leaves the readout bank alone. A read of two statistics can straddle a copy,
-so software reads WINDOW_COUNT before and after a group of reads.
+The window's B_k, C_k, Nyquist sums, moment sums and N go to the solver with
+the readout bank. B_k and C_k are also read as OOB_B and OOB_C.
 
 Loops
 -----
@@ -581,14 +667,31 @@ SUM_k, A_k is POWER_k, S_k is SENS_k, and w is the window's WIN_LOG2.
 Calibration mode
 ~~~~~~~~~~~~~~~~
 
-CAL_CTRL.OOB_MODE selects out-of-band mode (1) or statistics mode (0) in the
-corrector, as it stands in the configuration in effect when the loops run on
-a completed window. The offset loop is the same in both modes. Out-of-band
-mode needs the input to stay below 3.2 GHz, because a signal between 3.2 GHz
-and Nyquist passes H and is taken for a mismatch image. A single tone puts
-images above 3.2 GHz for only a few lane patterns, so statistics mode is the
-reset default in both variants. In trim-only OOB_MODE has no effect, and the
-loops run in statistics mode.
+CAL_CTRL.MODE selects the calibration mode in both variants, as it stands in
+the configuration in effect when the loops run on a completed window:
+
+.. list-table::
+   :header-rows: 1
+
+   * - MODE
+     - mode
+     - gain and skew
+   * - 0
+     - statistics-only
+     - the gain loop and the skew loop below, on in-band statistics
+   * - 1 (reset), 3
+     - hybrid
+     - the out-of-band solver, with the in-band errors for the patterns that
+       fall back
+   * - 2
+     - out-of-band-only
+     - the out-of-band solver, and no step for the patterns that fall back
+
+The offset loop is the same in every mode. The solver needs the input to stay
+below 3.2 GHz, because a signal between 3.2 GHz and Nyquist passes G and is
+taken for a mismatch image. On a tone, or on any input that leaves a pattern's
+band empty, that pattern falls back, so hybrid mode behaves as
+statistics-only mode on a single tone.
 
 Integrators
 ~~~~~~~~~~~
@@ -651,10 +754,7 @@ Lane 0 is never driven by its own error. After the update, on every window in
 which the gain loop advanced, the midrange m = (max G + min G) >>> 1 over all
 sixteen lanes is subtracted from all sixteen gain integrators (saturating).
 A common gain is not an interleaving error, and re-centering leaves each lane
-about half the coefficient range.
-
-In out-of-band mode lanes 1 to 15 use sign = -sgn(B_k - B_0) instead, where
-B_k is OOB_B_k, with the same update and re-centering.
+about half the coefficient range. The gain loop runs in statistics-only mode.
 
 Qualification
 ~~~~~~~~~~~~~
@@ -709,10 +809,11 @@ conditions hold:
      - FRZ_MEAN_SPREAD, FRZ_OFS_DELTA, OVR_k or OVR_0 > 0, SUM flag of lane k or 0
    * - offset, lane 0 (DC_REMOVE only)
      - FRZ_MEAN_SPREAD, FRZ_OFS_DELTA, OVR_0 > 0, SUM flag of lane 0
-   * - gain, lane k >= 1
+   * - gain, lane k >= 1, statistics-only
      - FRZ_POWER, FRZ_PWR_SPREAD, FRZ_MEAN_SPREAD, OVR_k or OVR_0 > 0, SUM or
-       POWER flag of lane k or 0, and in out-of-band mode the OOB_B flag of
-       lane k or 0
+       POWER flag of lane k or 0
+   * - gain and skew, every lane, hybrid and out-of-band-only
+     - see Out-of-band solver
 
 A tone at a multiple of fs/32 folds onto DC or onto Nyquist in every lane, so
 each lane sees a different constant or alternating value, and the spread rules
@@ -730,8 +831,7 @@ G_k >>> 12, and the skew coefficient c_k held by the trim.
 Skew loop
 ~~~~~~~~~
 
-The skew loop runs in both variants, in statistics mode or, in the corrector,
-in out-of-band mode (see Calibration mode). In the corrector it integrates
+The skew loop runs in statistics-only mode in both variants. In the corrector it integrates
 the total skews T_k = q_k Q + c_k held by the trim, with the 12 fraction bits
 of c as the integrator fraction, so one integrator LSB is 2^-12 of a skew
 coefficient LSB. In trim-only it moves the DTC codes directly, as described
@@ -759,11 +859,6 @@ forms E_k = E_{k-1} + D_k - Dm from E_0 = 0.
 On every completed window the loop hands E_k and S_k (SENS_k) of lanes 1 to
 15 to the trim, together with the window's qualification.
 
-In out-of-band mode the error of lane k = 1 to 15 is C_k = OOB_C_k instead
-of E_k. A lane that samples late leaves a residual image that correlates
-positively with its own derivative estimate, so C_k > 0 means that lane k
-needs a larger T.
-
 Qualification
 ^^^^^^^^^^^^^
 
@@ -781,11 +876,6 @@ does a saturated accumulator. A gain error reads as a false skew in the MSD
 detector, so the skew loop waits for the gain loop to settle instead of
 running away with its coarse steps.
 
-In out-of-band mode the rule on the gain gear does not apply, and the other
-rules stand (r reaches twenty samples either side, so an overrange anywhere
-spoils every lane). B_k and C_k are the gradients of one convex quadratic,
-the residual energy, so the gain and skew loops descend it together.
-
 A window on which the loop is not qualified changes nothing in it. No T or
 code moves, nothing leaks, the skew gear does not advance, there is no
 re-centering, and the per-lane state of the trim-only skew loop keeps its
@@ -798,7 +888,7 @@ Corrector
 In integrator units T_k is 32-bit signed, the 20 integer bits of the SKEW
 register and the 12 fraction bits of c. On a qualified window every lane
 k = 1 to 15 is updated as T_k <- sat32(T_k - leak(T_k) + sgn(E_k) x 2^e),
-or with sgn(C_k) in out-of-band mode, with the step, gear and leak of
+with the step, gear and leak of
 SKEW_STEP and SKEW_GEAR, and the loop advances its gear. Lane 0 is never
 driven by its own error.
 
@@ -806,6 +896,119 @@ After the lane updates the midrange m = (max T + min T) >>> 1 over all
 sixteen lanes, taken on the saturated values, is subtracted from every T_k,
 again saturating at 32 bits. Then each lane's c is clamped to
 [-32768, 32767] around its present code, which sets INT_LIMIT when it acts.
+
+Out-of-band solver
+~~~~~~~~~~~~~~~~~~
+
+In hybrid and out-of-band-only mode the solver replaces the gain loop and
+the skew loop of statistics-only mode in both variants. The offset loop is
+the same in every mode. The solver runs once per completed window whose
+update is not discarded by a restart, on the readout bank, and works on lane
+patterns m = 1 to 8 instead of lanes. Each real degree of freedom (real and
+imaginary part for m = 1 to 7, real part for m = 8) takes a sign step of its
+loop's gear in the direction of the Newton step of the residual energy.
+
+Below, bitlen(v) is the bit length of abs(v), and the normalizing shift of a
+set of values to b bits is max(0, L - (b - 1)) with L the largest bitlen in
+the set. Every shift right is arithmetic (a floor), and the DFT of a lane
+vector x at pattern m is X_m = ((sum of x_k C[mk] + 2^13) >>> 14) + i ((-sum
+of x_k S[mk] + 2^13) >>> 14), with the twiddles of Solver statistics.
+
+**Freezes.** Gain is frozen when GAIN_EN is clear or any of FRZ_OVR,
+FRZ_SAT, FRZ_POWER, FRZ_PWR_SPREAD and FRZ_MEAN_SPREAD holds. Skew is frozen
+by the same reasons and by FRZ_SENS. An overrange on any lane freezes both
+on every lane, because the clipped samples enter every pattern. FRZ_SAT
+includes flags 4 and 5 of the solver statistics.
+
+**Moment average.** The loop keeps a leaky average of each pattern's four
+moment sums (56-bit) and a count n of windows averaged (8-bit, saturating at
+255). A window with no overrange on any lane and neither flag 4 nor 5 enters
+it: the first after a clear loads the average, and every later one moves it
+by (window - average) >>> s with s = min(MOMENT_LEAK, bitlen(n)), n taken
+before the window is counted. Reset, calibration restart and a commit that
+lands CAL_CTRL clear the average and n.
+
+**Fallback tests.** For each pattern the four averaged sums are brought to
+24 bits by their own normalizing shift, giving p0, p1 = p1r + i p1i and p2.
+The pattern is *solved* when all of the following hold, and falls back
+otherwise:
+
+* the average has been loaded and n >= WARM_UP
+* p0 p2 > 0 and det = p0 p2 - p1r^2 - p1i^2 >= (p0 p2) >>> DET_SHIFT
+* the averaged P2_m >= (sum over m of the averaged P2_m) >>> P2_SHIFT
+
+**Gradient.** For every lane, b_k = N B_k - A A_k and c_k = N C_k - A A'_k,
+exact. If any of them reaches 2^69 in magnitude, gain and skew are frozen for
+the window. Each is shifted right by bitlen(N) + 1, and then all 32 by one
+common normalizing shift to 24 bits. These B̂_k and Ĉ_k are N times the
+gradient of the energy of u without its Nyquist component, scaled. A lane
+offset pattern m = 8 is a tone at Nyquist that G passes, and the Nyquist sums
+keep it out of the gradient.
+
+**Signs.** For a solved pattern, b_m and c_m are the DFTs of B̂ and Ĉ with
+each part saturated to 28 bits, and with p1 of the tests:
+
+* e_G = p2 b_m - p1 c_m
+* e_T = p0 c_m - conj(p1) b_m
+
+each part saturated to 56 bits. These are det(M_m) times the Newton step
+of gain and of total skew, so their signs are the signs of the step. The
+gain signs are sgn(Re e_G) and sgn(Im e_G), the skew signs sgn(Re e_T) and
+sgn(Im e_T), and both imaginary signs are 0 at m = 8.
+
+A pattern that falls back takes no step in out-of-band-only mode. In hybrid
+mode it takes its gain signs from the DFT of V_k = P_k - P_0 (the AC powers
+of the gain loop, brought to 24 bits by their own normalizing shift), with
+the signs of the real and imaginary parts as above. It takes skew signs from
+the DFT of the running-sum errors E_k of the skew loop (E_0 = 0, brought to
+24 bits by their own shift) only when GAIN_EN is clear or the gain exponent
+is at most FINAL_EXP of GAIN_STEP plus GEAR_SLACK, and no skew step before.
+
+**Inverse transform.** The steps of lane k are
+
+  s_k = ((sum over m = 1..8 of (σ_re,m C[mk] - σ_im,m S[mk])) x 2^e) >>> 14
+
+with σ the signs of one loop and e its gear exponent, and then s_0 is
+subtracted from every s_k, so lane 0 is never driven by its own error.
+
+**Wanted values.** The loop keeps a wanted gain WG_k and a wanted total skew
+WT_k per lane, 36-bit signed, in integrator units. At the start of every
+solve, a lane's wanted value is loaded from the applied one (the gain
+integrator G_k, or the trim's T_k) when the wanted values are cleared or the
+applied value differs from the one the last solve wrote. Reset, calibration
+restart and a commit that lands CAL_CTRL clear them.
+
+**Gain update.** When gain is not frozen and at least one pattern has gain
+signs (a solved pattern, or any pattern in hybrid mode), for lanes 1 to 15
+WG_k <- sat36(WG_k - leak(WG_k) - s_k), with LEAK_SHIFT of GAIN_STEP. Then the
+midrange (max WG + min WG) >>> 1 over the sixteen lanes is subtracted from
+every WG_k (sat36), and G_k <- sat28(WG_k). The gain gear advances.
+
+**Skew update.** When SKEW_EN is set (and TRIM_EN in trim-only), skew is not
+frozen and at least one pattern has skew signs, for lanes 1 to 15
+WT_k <- sat36(WT_k - leak(WT_k) + s_k), with LEAK_SHIFT of SKEW_STEP. Then
+the midrange of the sixteen WT_k is subtracted (sat36), and every lane's T is
+loaded as T_k <- sat32(WT_k), with c_k + fraction = sat28(T_k - q_k Q 2^12),
+so c stays in [-32768, 32767] around the present code. The skew gear
+advances, and the handover of the update is decided as under Handover, in
+both variants.
+
+Any saturation in the two updates sets INT_LIMIT.
+
+**Held values.** After the updates, on every solve, frozen or not, the loop
+records the applied G_k and T_k as written and forms the held values of each
+lane, hg_k = sat16((WG_k - G_k) >>> 12) and ht_k = sat16((WT_k - T_k) >>> 12).
+The statistics path applies them from the next window's first beat, so the
+statistics see every lane as if the loop's whole correction had been applied.
+A lane is *held* when WG_k differs from G_k or WT_k from T_k.
+
+**Status.** SOLVER_STATUS holds the FALLBACK bits (bit m set when pattern m
+fell back) and the HELD bits (bit 16 + k for lane k) of the last solve. It
+may read either value from the cycle after the window's last beat to the
+decision cycle of its update.
+
+In statistics-only mode the solver is idle. SOLVER_STATUS, the moment
+average, the wanted values and the held values keep what they hold.
 
 Trim
 ----
@@ -830,7 +1033,8 @@ output.
 Handover
 ~~~~~~~~
 
-When TRIM_EN is set (corrector only), every update moves DTC codes where the
+When TRIM_EN is set, in the corrector in every mode and in trim-only in
+hybrid and out-of-band-only mode, every update moves DTC codes where the
 digital part has grown too large. On the update's decision cycle
 X - L_apply - 3, for every lane with abs(c_k) > TRIM_WIN (c_k taken after the
 window's skew updates), s = sgn(c_k):
@@ -852,8 +1056,11 @@ the values it carries.
 Trim-only skew loop
 ~~~~~~~~~~~~~~~~~~~
 
-In trim-only the DTC is the whole skew correction, so every code change is an
-uncompensated step of about 50 fs at the output. The loop therefore moves a
+This loop runs in trim-only in statistics-only mode. In the other modes
+trim-only's codes follow T_k by the handover rule, and c_k acts on its
+statistics path only. In trim-only the DTC is the whole skew correction, so
+every code change is an uncompensated step of about 50 fs at the output. The
+loop therefore moves a
 lane's code by at most one per update, toward the sign of its error, until
 the sign reverses. It then keeps whichever of the two codes gave the smaller
 error, and holds that code until the error has kept one sign for TRIM_HOLD
@@ -976,7 +1183,7 @@ Shadows and dirty bits
 ~~~~~~~~~~~~~~~~~~~~~~
 
 The per-lane OFS, GAIN, SKEW and DTC registers and the calibration
-configuration registers (CAL_CTRL to TRIM_HOLD) are shadowed. A write with at
+configuration registers (CAL_CTRL to SOLVER_CFG) are shadowed. A write with at
 least one byte strobe sets the register's dirty bit, whatever the value. Only
 dirty registers land, so committing one setting never reloads coefficients
 the loops have moved.
@@ -1041,6 +1248,8 @@ The commit lands on sample N:
   (n, or n+1 when f is not 0), and COMMIT_LANDED is set
 * offset and gain integrators of dirty lanes take the committed values, and
   a loop whose STEP or GEAR register landed restarts its gear
+* a landed CAL_CTRL, whatever its value, clears the solver's moment average,
+  its wanted values and its held values
 * the window schedule restarts on the cycle after the last landing cycle
 
 A realignment or a CANCEL acting on any cycle up to and including F cancels
@@ -1058,6 +1267,7 @@ committed values:
 * the offset and gain integrators reload the values last committed for each
   lane (0 after reset), each loop's gear restarts, and the previous offset
   differences are forgotten
+* the solver's moment average, wanted values and held values are cleared
 * each lane's c is recomputed as clamp(T'' - q Q) with the present q and Q,
   where T'' is the T' of the last commit that landed the lane's SKEW or DTC
   (0 after reset)
@@ -1199,13 +1409,19 @@ HI word of those returns the latch.
      - DIRTY_CFG
      - RO
      - 0
-     - [13:0] bit i for the configuration register at 0x080 + 4i
+     - [14:0] bit i for the configuration register at 0x080 + 4i
+   * - 0x078
+     - SOLVER_STATUS
+     - RO
+     - 0
+     - [8:1] FALLBACK, bit m for pattern m, [31:16] HELD, bit 16 + k for
+       lane k, of the last solve
    * - 0x080
      - CAL_CTRL
      - shadow
-     - 0x0C0F
-     - [0] OFS_EN, [1] GAIN_EN, [2] SKEW_EN, [3] TRIM_EN, [4] DC_REMOVE, [5]
-       OOB_MODE, [12:8] WIN_LOG2
+     - 0x0C2F
+     - [0] OFS_EN, [1] GAIN_EN, [2] SKEW_EN, [3] TRIM_EN, [4] DC_REMOVE, [6:5]
+       MODE, [12:8] WIN_LOG2
    * - 0x084
      - OFS_STEP
      - shadow
@@ -1219,22 +1435,22 @@ HI word of those returns the latch.
    * - 0x08C
      - GAIN_STEP
      - shadow
-     - 0x00000C18
+     - 0x00000C15
      - as OFS_STEP
    * - 0x090
      - GAIN_GEAR
      - shadow
-     - 8
+     - 32
      - as OFS_GEAR
    * - 0x094
      - SKEW_STEP
      - shadow
-     - 0x00000C18
+     - 0x00000F16
      - as OFS_STEP
    * - 0x098
      - SKEW_GEAR
      - shadow
-     - 16
+     - 32
      - as OFS_GEAR
    * - 0x09C
      - PWR_FLOOR
@@ -1271,6 +1487,12 @@ HI word of those returns the latch.
      - shadow
      - 4
      - [7:0]
+   * - 0x0B8
+     - SOLVER_CFG
+     - shadow
+     - 0x08660C0E
+     - [5:0] DET_SHIFT, [13:8] P2_SHIFT, [18:16] MOMENT_LEAK, [23:20]
+       GEAR_SLACK, [31:24] WARM_UP
    * - 0x0C0 + 4i
      - counters
      - RO
@@ -1342,7 +1564,8 @@ HI word of those returns the latch.
      - RO
      - 0
      - LO and HI words of SUM (j=0), POWER (1), MSD (2), SENS (3), OOB_B (4),
-       OOB_C (5), sign-extended to 64 bits
+       OOB_C (5), sign-extended to 64 bits. OOB_B and OOB_C are the solver's
+       B_k and C_k
    * - 0x430 + 64k
      - STAT_OVR k
      - RO
@@ -1352,7 +1575,8 @@ HI word of those returns the latch.
      - STAT_SAT k
      - RO
      - 0
-     - [5:0] saturation flags in the order of the fields above
+     - [5:0] saturation flags of SUM, POWER, MSD and SENS of the lane, then
+       [4] any B or C, [5] any moment sum, the same on every lane
    * - 0x8000 + 32b + 4p
      - SNAP_DATA b, p
      - RO

@@ -52,6 +52,13 @@
 #define BDL_COMMIT_STOPPED (1u << 2)
 #define BDL_COMMIT_MIN_LEAD 1024u
 
+/* OUT-OF-BAND SOLVER STATUS */
+#define BDL_SOLVER_STATUS 0x078u
+#define BDL_SOLVER_FALLBACK(m) (1u << (m)) /* pattern m = 1 to 8 */
+#define BDL_SOLVER_FALLBACK_MASK 0x1FEu
+#define BDL_SOLVER_HELD(lane) (1u << (16u + (lane)))
+#define BDL_SOLVER_HELD_MASK 0xFFFF0000u
+
 /* CALIBRATION CONFIGURATION, SHADOWED */
 #define BDL_CAL_CTRL 0x080u
 #define BDL_OFS_STEP 0x084u
@@ -67,6 +74,7 @@
 #define BDL_TRIM_WIN 0x0ACu
 #define BDL_TRIM_Q 0x0B0u
 #define BDL_TRIM_HOLD 0x0B4u
+#define BDL_SOLVER_CFG 0x0B8u
 #define BDL_CFG_DIRTY_BIT(offset) (((offset) - BDL_CAL_CTRL) / 4u)
 
 #define BDL_CAL_OFS_EN (1u << 0)
@@ -74,13 +82,22 @@
 #define BDL_CAL_SKEW_EN (1u << 2)
 #define BDL_CAL_TRIM_EN (1u << 3)
 #define BDL_CAL_DC_REMOVE (1u << 4)
-#define BDL_CAL_OOB_MODE (1u << 5)
+#define BDL_CAL_MODE(mode) (((mode) & 0x3u) << 5)
+#define BDL_CAL_MODE_MASK (0x3u << 5)
+#define BDL_MODE_STATISTICS 0u
+#define BDL_MODE_HYBRID 1u
+#define BDL_MODE_OUT_OF_BAND 2u
 #define BDL_CAL_WIN_LOG2(w) (((w) & 0x1Fu) << 8)
+#define BDL_CAL_CTRL_RESET 0x0C2Fu
 
 #define BDL_STEP(start_exp, final_exp, leak_shift) \
   (((start_exp) & 0x1Fu) | (((final_exp) & 0x1Fu) << 8) | (((leak_shift) & 0x1Fu) << 16))
 #define BDL_QUAL(sens_shift, pwr_spread_shift) \
   (((sens_shift) & 0x3Fu) | (((pwr_spread_shift) & 0x3Fu) << 8))
+#define BDL_SOLVER(det_shift, p2_shift, moment_leak, gear_slack, warm_up)                \
+  (((det_shift) & 0x3Fu) | (((p2_shift) & 0x3Fu) << 8) | (((moment_leak) & 0x7u) << 16) | \
+   (((gear_slack) & 0xFu) << 20) | (((warm_up) & 0xFFu) << 24))
+#define BDL_SOLVER_CFG_RESET 0x08660C0Eu
 
 /* COUNTERS */
 #define BDL_COUNTER(i) (0x0C0u + 4u * (i))
@@ -133,12 +150,18 @@
 #define BDL_STAT_POWER 1u
 #define BDL_STAT_MSD 2u
 #define BDL_STAT_SENS 3u
-#define BDL_STAT_OOB_B 4u
-#define BDL_STAT_OOB_C 5u
+#define BDL_STAT_OOB_B 4u /* B_k of the solver statistics */
+#define BDL_STAT_OOB_C 5u /* C_k of the solver statistics */
 #define BDL_STAT_LO(lane, field) (0x400u + 64u * (lane) + 8u * (field))
 #define BDL_STAT_HI(lane, field) (BDL_STAT_LO(lane, field) + 4u)
 #define BDL_STAT_OVR(lane) (0x430u + 64u * (lane))
 #define BDL_STAT_SAT(lane) (0x434u + 64u * (lane))
+#define BDL_SAT_SUM (1u << 0)
+#define BDL_SAT_POWER (1u << 1)
+#define BDL_SAT_MSD (1u << 2)
+#define BDL_SAT_SENS (1u << 3)
+#define BDL_SAT_SOLVER (1u << 4) /* any B or C, every lane */
+#define BDL_SAT_MOMENT (1u << 5) /* any moment sum, every lane */
 
 /* STATUS BITS */
 #define BDL_ST_ACC_SAT (1u << 0)

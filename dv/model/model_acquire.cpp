@@ -4,11 +4,15 @@
 
 #include <algorithm>
 #include <cmath>
+#include <complex>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <fstream>
 #include <string>
 #include <vector>
+
+#include <sys/stat.h>
 
 #include "adc.h"
 #include "bdl_model.h"
@@ -42,6 +46,8 @@ struct Options {
   bool at_limits = false;
   bool bowed = false;
   bool trace = false;
+  bool spurs = false;  // sweep tones after the run as the skew spur test does
+  std::string out_dir = "build/model/spurs";
   std::vector<std::pair<uint16_t, uint32_t>> writes;  // committed before the run
 };
 
@@ -69,7 +75,26 @@ class Driver {
       if ((drive.update >> k) & 1u) dtc_.strobe(k, drive.code[k], cycle_, std::max(l_apply_, 1));
     }
     if ((out.tuser & kTuUpdate) && cycle_ >= 16) ++updates_;
+    if (capture_wanted_ != 0 && (out.tuser & kTuUpdate) && captured_.empty()) capturing_ = true;
+    if (capturing_) {
+      captured_.push_back(out.sample);
+      if (captured_.size() == capture_wanted_) capturing_ = false;
+    }
     ++cycle_;
+  }
+
+  // Output beats from the next update beat on, read while the record runs
+  void start_capture(size_t beats, size_t first_part) {
+    captured_.clear();
+    capture_wanted_ = beats;
+    capturing_ = false;
+    while (captured_.size() < first_part) step();
+  }
+
+  const std::vector<std::array<int16_t, tb::kLanes>>& finish_capture() {
+    while (captured_.size() < capture_wanted_) step();
+    capture_wanted_ = 0;
+    return captured_;
   }
 
   uint32_t access(bool write, uint16_t addr, uint32_t data = 0) {
@@ -144,6 +169,9 @@ class Driver {
   uint64_t cycle_ = 0;
   uint64_t updates_ = 0;
   int l_apply_ = 0;
+  size_t capture_wanted_ = 0;
+  bool capturing_ = false;
+  std::vector<std::array<int16_t, tb::kLanes>> captured_;
 };
 
 // MISMATCH
@@ -177,6 +205,88 @@ void inject(tb::AdcBank& adc, const Options& options) {
   adc.prepare();
 }
 
+// SPURS
+// One record of 4096 beats after an update per tone, written with the
+// mismatch left after calibration for dv/scripts/spurs.py, as the
+// testbench's spur tests do
+constexpr int kDiffTap[7] = {32210, -15289, 9333, -6174, 4228, -3383, 1648};
+
+std::complex<double> differentiator(double freq_hz) {
+  double sum = 0.0;
+  for (int i = 1; i <= 7; ++i) sum += 2.0 * kDiffTap[i - 1] * std::sin(2 * M_PI * freq_hz / tb::kSampleRate * i);
+  return {0.0, sum / 32768.0};
+}
+
+int measure_spurs(Driver& driver, const Options& options, double freq_hz, const std::string& tag,
+                  double* worst_dbfs) {
+  tb::AdcBank& adc = driver.adc();
+  adc.tones = {{coherent(freq_hz), -1.0, 0.3}};
+  adc.prepare();
+  driver.start_capture(4096, 64);
+  std::array<int, tb::kLanes> offset{}, gain{}, digital{}, code{};
+  for (int k = 0; k < tb::kLanes; ++k) {
+    offset[k] = sign_extend(driver.access(false, static_cast<uint16_t>(0x200 + 16 * k)), 12);
+    gain[k] = sign_extend(driver.access(false, static_cast<uint16_t>(0x204 + 16 * k)), 16);
+    digital[k] = sign_extend(driver.access(false, static_cast<uint16_t>(0x20C + 16 * k)) >> 16, 16);
+    code[k] = driver.code(k);
+  }
+  const auto& beats = driver.finish_capture();
+
+  const std::string samples = options.out_dir + "/" + tag + ".bin";
+  const std::string meta = options.out_dir + "/" + tag + ".json";
+  {
+    std::ofstream out(samples, std::ios::binary);
+    for (const auto& beat : beats) out.write(reinterpret_cast<const char*>(beat.data()), sizeof beat);
+  }
+  std::ofstream json(meta);
+  json.precision(12);
+  json << "{\"samples\": \"" << samples << "\", \"sample_rate\": " << tb::kSampleRate
+       << ", \"target_dbfs\": -78, \"coherent\": true, \"two_sided\": false, \"offset_lsb\": [";
+  for (int k = 0; k < tb::kLanes; ++k) {
+    const double corrected = 1.0 + gain[k] * 0x1.0p-20;
+    const double value = adc.lane[k].offset_lsb + adc.dc_lsb * (1.0 + adc.lane[k].gain) - offset[k] / 16.0;
+    json << (k ? ", " : "") << value * corrected;
+  }
+  const tb::Tone& tone = adc.tones[0];
+  std::array<std::complex<double>, tb::kLanes> pattern{};
+  for (int k = 0; k < tb::kLanes; ++k) {
+    std::complex<double> response = (1.0 + adc.lane[k].gain) * (1.0 + gain[k] * 0x1.0p-20);
+    if (adc.lane[k].cutoff_hz > 0.0) response /= std::complex<double>(1.0, tone.freq_hz / adc.lane[k].cutoff_hz);
+    response *= std::polar(1.0, 2 * M_PI * tone.freq_hz * adc.timing_error(k, code[k]));
+    if (!options.trim_only) response *= 1.0 - digital[k] * 0x1.0p-22 * differentiator(tone.freq_hz);
+    pattern[k] = response;
+  }
+  json << "], \"tones\": [{\"freq_hz\": " << tone.freq_hz << ", \"dbfs\": " << tone.dbfs << ", \"pattern_re\": [";
+  for (int k = 0; k < tb::kLanes; ++k) json << (k ? ", " : "") << pattern[k].real();
+  json << "], \"pattern_im\": [";
+  for (int k = 0; k < tb::kLanes; ++k) json << (k ? ", " : "") << pattern[k].imag();
+  json << "]}]}\n";
+  json.close();
+
+  const std::string command = "python3 dv/scripts/spurs.py " + meta + " 2>&1";
+  FILE* pipe = popen(command.c_str(), "r");
+  if (pipe == nullptr) {
+    std::fprintf(stderr, "cannot run the spur script\n");
+    std::exit(2);
+  }
+  std::string text;
+  char line[512];
+  while (std::fgets(line, sizeof line, pipe)) text += line;
+  pclose(pipe);
+  const size_t at = text.rfind("SPURS ");
+  int bound_miss = 0, target_miss = 0;
+  double worst_mhz = 0.0;
+  if (at == std::string::npos ||
+      std::sscanf(text.c_str() + at, "SPURS worst_dbfs=%lf worst_mhz=%lf floor_dbfs=%*f bound_miss=%d target_miss=%d",
+                  worst_dbfs, &worst_mhz, &bound_miss, &target_miss) != 4) {
+    std::fprintf(stderr, "spur script failed: %s\n", text.c_str());
+    std::exit(2);
+  }
+  std::printf("tone %.1f MHz: worst spur %.1f dBFS at %.1f MHz, %d above the bound, %d above -78 dBFS\n",
+              freq_hz / 1e6, *worst_dbfs, worst_mhz, bound_miss, target_miss);
+  return bound_miss + target_miss;
+}
+
 Options parse(int argc, char** argv) {
   Options options;
   for (int i = 1; i < argc; ++i) {
@@ -198,6 +308,10 @@ Options parse(int argc, char** argv) {
       options.bowed = true;
     } else if (key == "trace") {
       options.trace = true;
+    } else if (key == "spurs") {
+      options.spurs = true;
+    } else if (key == "out") {
+      options.out_dir = value;
     } else if (key == "write") {
       // write=ADDR:VALUE, both in C notation
       const size_t colon = value.find(':');
@@ -252,6 +366,24 @@ int main(int argc, char** argv) {
       options.trim_only ? "trim-only" : "corrector", static_cast<unsigned long long>(options.seed),
       kOffsetDone, offset_at, kGainDone, gain_at, skew, peak, options.windows,
       static_cast<unsigned long long>(driver.cycle()), kSkewDone, skew_at);
+  if (!options.spurs) return 0;
+
+  std::string folder;
+  for (size_t at = 0; at != std::string::npos;) {
+    at = options.out_dir.find('/', at + 1);
+    folder = options.out_dir.substr(0, at);
+    mkdir(folder.c_str(), 0755);
+  }
+  const double step = (3.2e9 - 100e6) / 7;
+  double worst = -200.0;
+  int misses = 0;
+  for (int i = 0; i < 8; ++i) {
+    const double freq = i == 7 ? 3.2e9 - 2 * tb::kSampleRate / 65536 : 100e6 + step * i;
+    double level = 0.0;
+    misses += measure_spurs(driver, options, freq, "tone" + std::to_string(i), &level);
+    worst = std::max(worst, level);
+  }
+  std::printf("worst spur %.1f dBFS, %d misses of the bound or of -78 dBFS\n", worst, misses);
   return 0;
 }
 

@@ -28,6 +28,7 @@ constexpr uint16_t kDirtyGain = 0x064;
 constexpr uint16_t kDirtySkew = 0x068;
 constexpr uint16_t kDirtyDtc = 0x06C;
 constexpr uint16_t kDirtyCfg = 0x070;
+constexpr uint16_t kSolverStatus = 0x078;
 
 // Shadowed configuration
 constexpr uint16_t kCalCtrl = 0x080;
@@ -44,7 +45,8 @@ constexpr uint16_t kOfsDelta = 0x0A8;
 constexpr uint16_t kTrimWin = 0x0AC;
 constexpr uint16_t kTrimQ = 0x0B0;
 constexpr uint16_t kTrimHold = 0x0B4;
-constexpr int kConfigRegs = 14;
+constexpr uint16_t kSolverCfg = 0x0B8;
+constexpr int kConfigRegs = 15;
 
 constexpr uint16_t kCounterBase = 0x0C0;
 constexpr int kCounters = 10;
@@ -90,6 +92,10 @@ constexpr int kStatSum = 0;
 constexpr int kStatPower = 1;
 constexpr int kStatMsd = 2;
 constexpr int kStatSens = 3;
+constexpr int kStatOobB = 4;  // solver B_k
+constexpr int kStatOobC = 5;  // solver C_k
+constexpr uint32_t kSatSolver = 1u << 4;  // any B or C, every lane
+constexpr uint32_t kSatMoment = 1u << 5;  // any moment sum, every lane
 
 // CAL_CTRL fields
 constexpr uint32_t kOfsEn = 1u << 0;
@@ -97,9 +103,18 @@ constexpr uint32_t kGainEn = 1u << 1;
 constexpr uint32_t kSkewEn = 1u << 2;
 constexpr uint32_t kTrimEn = 1u << 3;
 constexpr uint32_t kDcRemove = 1u << 4;
-constexpr uint32_t kOobMode = 1u << 5;
+constexpr uint32_t kModeMask = 3u << 5;
+constexpr int kModeStatistics = 0;
+constexpr int kModeHybrid = 1;
+constexpr int kModeOutOfBand = 2;
+constexpr uint32_t mode(int m) { return static_cast<uint32_t>(m) << 5; }
 constexpr uint32_t win_log2(int w) { return static_cast<uint32_t>(w) << 8; }
-constexpr uint32_t kCalCtrlReset = 0x0C0F;
+constexpr uint32_t kCalCtrlReset = 0x0C2F;
+
+// SOLVER_CFG and SOLVER_STATUS
+constexpr uint32_t kSolverCfgReset = 0x08660C0E;
+constexpr uint32_t kFallbackMask = 0x1FEu;  // pattern m in bit m
+constexpr int kHeldShift = 16;              // lane k in bit 16 + k
 
 // COMMIT_CTRL
 constexpr uint32_t kArm = 1u << 0;

@@ -608,25 +608,25 @@ sum of lane l for u, and the same term of d' for v. Then:
 
 * u_k = (sum of lane k's terms for u + 8) >>> 4, and v_k likewise
 * u = u_0 + ... + u_15, 21-bit signed
-* ū_k = (u_k + 128) >>> 8, 10-bit signed, and v̄_k = (v_k + 128) >>> 8,
+* u'_k = (u_k + 128) >>> 8, 10-bit signed, and v'_k = (v_k + 128) >>> 8,
   12-bit signed
 
-These widths hold for every input (abs(u) <= 906,276, abs(ū_k) <= 287,
-abs(v̄_k) <= 1145, from the magnitudes of the taps), so nothing saturates
+These widths hold for every input (abs(u) <= 906,276, abs(u'_k) <= 287,
+abs(v'_k) <= 1145, from the magnitudes of the taps), so nothing saturates
 before the sums. u keeps the lane parts before their rounding.
 
 **Sums.** Over the N instants of the window:
 
-* B_k = sum of 256 u ū_k and C_k = sum of 256 u v̄_k, 56-bit saturating
-* the Nyquist sums A = sum of (-1)^j u, A_k = sum of 256 (-1)^j ū_k and
-  A'_k = sum of 256 (-1)^j v̄_k, exact (at most 46 bits), where (-1)^j is
+* B_k = sum of 256 u u'_k and C_k = sum of 256 u v'_k, 56-bit saturating
+* the Nyquist sums A = sum of (-1)^j u, A_k = sum of 256 (-1)^j u'_k and
+  A'_k = sum of 256 (-1)^j v'_k, exact (at most 46 bits), where (-1)^j is
   +1 on even lanes and -1 on odd ones
 
 **Moments.** On the N / 16 instants with floor(i / 16) mod 16 = i mod 16,
 the lane parts are transformed for every pattern m = 1 to 8:
 
-* Z_m = ((sum over k of 256 ū_k C[mk] + 2^13) >>> 14) + i ((-sum over k of
-  256 ū_k S[mk] + 2^13) >>> 14), and W_m the same of 256 v̄_k, with
+* Z_m = ((sum over k of 256 u'_k C[mk] + 2^13) >>> 14) + i ((-sum over k of
+  256 u'_k S[mk] + 2^13) >>> 14), and W_m the same of 256 v'_k, with
   C[n] and S[n] the twiddles of n mod 16 below
 * P0_m += abs(Z_m)^2, P1_m += Z_m conj(W_m) (real and imaginary part each),
   P2_m += abs(W_m)^2, every sum 56-bit saturating
@@ -940,12 +940,12 @@ otherwise:
 **Gradient.** For every lane, b_k = N B_k - A A_k and c_k = N C_k - A A'_k,
 exact. If any of them reaches 2^69 in magnitude, gain and skew are frozen for
 the window. Each is shifted right by bitlen(N) + 1, and then all 32 by one
-common normalizing shift to 24 bits. These B̂_k and Ĉ_k are N times the
+common normalizing shift to 24 bits. These B'_k and C'_k are N times the
 gradient of the energy of u without its Nyquist component, scaled. A lane
 offset pattern m = 8 is a tone at Nyquist that G passes, and the Nyquist sums
 keep it out of the gradient.
 
-**Signs.** For a solved pattern, b_m and c_m are the DFTs of B̂ and Ĉ with
+**Signs.** For a solved pattern, b_m and c_m are the DFTs of B' and C' with
 each part saturated to 28 bits, and with p1 of the tests:
 
 * e_G = p2 b_m - p1 c_m
@@ -966,10 +966,11 @@ is at most FINAL_EXP of GAIN_STEP plus GEAR_SLACK, and no skew step before.
 
 **Inverse transform.** The steps of lane k are
 
-  s_k = ((sum over m = 1..8 of (σ_re,m C[mk] - σ_im,m S[mk])) x 2^e) >>> 14
+  s_k = ((sum over m = 1..8 of (sr_m C[mk] - si_m S[mk])) x 2^e) >>> 14
 
-with σ the signs of one loop and e its gear exponent, and then s_0 is
-subtracted from every s_k, so lane 0 is never driven by its own error.
+with sr_m and si_m the real and imaginary signs of one loop and e its gear
+exponent. Then s_0 is subtracted from every s_k, so lane 0 is never driven by
+its own error.
 
 **Wanted values.** The loop keeps a wanted gain WG_k and a wanted total skew
 WT_k per lane, 36-bit signed, in integrator units. At the start of every

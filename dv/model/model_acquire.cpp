@@ -23,6 +23,7 @@ namespace {
 constexpr double kSkewUnit = tb::kSamplePeriod / 4194304.0;  // seconds per c LSB
 constexpr uint32_t kTuUpdate = 1u << 18;
 constexpr uint16_t kCommitCtrl = 0x058;
+constexpr uint16_t kSolverStatus = 0x078;
 constexpr double kOffsetDone = 0.25;  // LSB spread
 constexpr double kGainDone = 2e-4;    // relative spread
 constexpr double kSkewDone = 10.0;    // fs rms
@@ -352,9 +353,11 @@ int main(int argc, char** argv) {
       skew_at = -1;
     }
     if (options.trace) {
-      std::printf("update %4d cycle %9llu skew %8.2f fs rms, offset spread %.3f LSB, gain spread %.6f\n",
-                  w, static_cast<unsigned long long>(driver.cycle()), skew, offset_spread,
-                  gain_spread);
+      const uint32_t status = driver.access(false, kSolverStatus);
+      std::printf("update %4d cycle %9llu skew %8.2f fs rms, offset spread %.3f LSB, gain spread %.6f, "
+                  "fallback 0x%03x held 0x%04x\n",
+                  w, static_cast<unsigned long long>(driver.cycle()), skew, offset_spread, gain_spread,
+                  status & 0x1FEu, status >> 16);
     }
   }
   double peak = 0.0;

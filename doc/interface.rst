@@ -526,10 +526,12 @@ and keeps them until the next window's first beat. They are zero after reset.
 Samples before input cycle 0 count as zero, and sat16 and sat18 clamp to the
 16-bit and 18-bit signed range.
 
-**Skew regressor.** In the corrector the regressor d is the statistics' own
+**Skew regressor.** In both variants the regressor d is the statistics' own
 differentiator on y_s, d = sat18((sum over i = 1..16 of a[i] (y_s[n+i] -
 y_s[n-i]) + 2^14) >>> 15), with the taps below (least squares on the relative
-error up to 3.25 GHz). In trim-only d = d_f.
+error up to 3.25 GHz). The skew filter's d_f is not a delay over the band that
+pattern 1 maps into the guard band, and with it as the regressor pattern 1 can
+stall far from its fixed point.
 
 .. list-table::
    :header-rows: 1
@@ -1491,7 +1493,7 @@ HI word of those returns the latch.
    * - 0x0B8
      - SOLVER_CFG
      - shadow
-     - 0x08660C0E
+     - 0x08660A0E
      - [5:0] DET_SHIFT, [13:8] P2_SHIFT, [18:16] MOMENT_LEAK, [23:20]
        GEAR_SLACK, [31:24] WARM_UP
    * - 0x0C0 + 4i

@@ -180,9 +180,9 @@ int64_t derivative(const std::array<int64_t, 3 * kLanes>& y, int k, const int64_
 
 // STUDY HOOKS
 
-const int64_t* statistics_derivative_taps(bool trim_only_variant, int* half) {
-  *half = static_cast<int>(trim_only_variant ? kDiffTap.size() : kStatDiffTap.size());
-  return trim_only_variant ? kDiffTap.data() : kStatDiffTap.data();
+const int64_t* statistics_derivative_taps(int* half) {
+  *half = static_cast<int>(kStatDiffTap.size());
+  return kStatDiffTap.data();
 }
 
 SolverReport Model::solver_report() const { return state_->solver_report(); }
@@ -257,14 +257,16 @@ void ModelState::solver_feed(uint64_t index) {
     }
   }
 
-  // Corrector statistics' own differentiator, one beat behind
-  if (!trim_only && index >= 2) {
+  // Statistics' own differentiator, one beat behind the corrected y, which
+  // trim-only completes a beat late
+  const uint64_t late = trim_only ? 2 : 1;
+  if (index >= late + 1) {
     std::array<int64_t, 3 * kLanes> y{};
-    for (int b = 0; b < 3; ++b) {
-      const SolverBeat& source = stats.ring[(index - 2 + b) % kSolverRing];
+    for (uint64_t b = 0; b < 3; ++b) {
+      const SolverBeat& source = stats.ring[(index - late - 1 + b) % kSolverRing];
       for (int k = 0; k < kLanes; ++k) y[static_cast<size_t>(b * kLanes + k)] = source.y[k];
     }
-    SolverBeat& target = stats.ring[(index - 1) % kSolverRing];
+    SolverBeat& target = stats.ring[(index - late) % kSolverRing];
     for (int k = 0; k < kLanes; ++k) {
       target.d[k] = static_cast<int32_t>(derivative(y, k, kStatDiffTap.data(), static_cast<int>(kStatDiffTap.size())));
     }
@@ -288,14 +290,15 @@ void ModelState::solver_feed(uint64_t index) {
     stats.filling.clear();
   }
 
-  // Both variants complete a beat's y and d one beat late
-  if (stats.keep && stats.window != 0 && index >= 1 && index - 1 >= stats.first &&
-      index - 1 < stats.first + (uint64_t{1} << window_log2_) + kSolverReach) {
-    stats.filling.push_back(stats.ring[(index - 1) % kSolverRing]);
+  // The corrector completes a beat's y and d one beat late, trim-only two
+  if (stats.keep && stats.window != 0 && index >= late && index - late >= stats.first &&
+      index - late < stats.first + (uint64_t{1} << window_log2_) + kSolverReach) {
+    stats.filling.push_back(stats.ring[(index - late) % kSolverRing]);
   }
 
-  if (index < kSolverReach) return;
-  const uint64_t at = index - kSolverReach;
+  const uint64_t reach = kSolverReach + late - 1;
+  if (index < reach) return;
+  const uint64_t at = index - reach;
   const SolverBeat& target = stats.ring[at % kSolverRing];
   if (target.window == 0 || target.window != stats.window) return;
   if (at < stats.first + kSolverMargin) return;

@@ -37,7 +37,7 @@ constexpr int kPatterns = 8;
 constexpr int kWantedWidth = 36;      // wanted gain and total skew, beyond the clamps
 
 // Taps a_1 to a_L over 2^15 of the differentiator that the statistics use
-const int64_t* statistics_derivative_taps(bool trim_only_variant, int* half);
+const int64_t* statistics_derivative_taps(int* half);
 
 struct SolverBeat {
   std::array<int32_t, kLanes> raw{};  // trim-only front output

@@ -571,7 +571,6 @@ void test_gain_fallback(bool trim_only) {
 // B and C of the first window against a calculation from the output beats.
 // Nothing is held on the first window, and trim-only applies c = 0, so the
 // statistics path sees the output samples in both variants.
-constexpr long long kDiffTap[7] = {32210, -15289, 9333, -6174, 4228, -3383, 1648};
 constexpr long long kStatDiffTap[16] = {32473, -15801, 10064, -7076, 5203, -3903, 2946, -2215,
                                         1648,  -1204,  859,   -591,  389,  -239,  130,  -42};
 
@@ -599,10 +598,8 @@ void test_solver_window(bool trim_only) {
     return bench.beat(static_cast<uint64_t>(n / 16)).sample[n % 16];
   };
   auto d = [&](long long n) -> long long {
-    const long long* taps = trim_only ? kDiffTap : kStatDiffTap;
-    const int half = trim_only ? 7 : 16;
     long long a = 0;
-    for (int i = 1; i <= half; ++i) a += taps[i - 1] * (y(n + i) - y(n - i));
+    for (int i = 1; i <= 16; ++i) a += kStatDiffTap[i - 1] * (y(n + i) - y(n - i));
     return clamp_to((a + 16384) >> 15, -131072, 131071);
   };
 
@@ -1278,7 +1275,7 @@ void test_solver_registers(bool trim_only) {
                                                                {0x090, 32},
                                                                {kSkewStep, 0x0F16},
                                                                {kSkewGear, 32},
-                                                               {kSolverCfg, 0x08660C0E},
+                                                               {kSolverCfg, 0x08660A0E},
                                                                {kSolverStatus, 0}}};
   for (const auto& [addr, value] : reset) expect_eq(bench.read(addr), value, name + " reset " + std::to_string(addr));
   expect(bench.write(kSolverCfg, ~0u), name + " SOLVER_CFG write");

@@ -268,7 +268,7 @@ int filter_report(bool trim_only) {
 
   // Skew regressor against j w, which is what a delay puts into the data
   int half = 0;
-  const int64_t* taps = bdl::statistics_derivative_taps(trim_only, &half);
+  const int64_t* taps = bdl::statistics_derivative_taps(&half);
   double band_low = 1.0, band_high = 1.0, all_low = 1.0, all_high = 1.0;
   for (int i = 1; i <= 640; ++i) {
     const double freq = 3.2e9 * i / 640;

@@ -112,7 +112,7 @@ constexpr uint32_t win_log2(int w) { return static_cast<uint32_t>(w) << 8; }
 constexpr uint32_t kCalCtrlReset = 0x0C2F;
 
 // SOLVER_CFG and SOLVER_STATUS
-constexpr uint32_t kSolverCfgReset = 0x08660C0E;
+constexpr uint32_t kSolverCfgReset = 0x08660A0E;
 constexpr uint32_t kFallbackMask = 0x1FEu;  // pattern m in bit m
 constexpr int kHeldShift = 16;              // lane k in bit 16 + k
 

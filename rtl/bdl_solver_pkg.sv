@@ -20,6 +20,21 @@ package bdl_solver_pkg;
   localparam int SOL_DIFF_HALF = 16;  // statistics' own differentiator, 33 taps (corrector)
   localparam int SOL_HELD_W = 16;  // held gain and skew applied in the statistics path
 
+  // SUMS
+  // B and C are kept without the factor 256 of the lane drop. The 2^55 bound
+  // of the model's sums is then exactly the range of SOL_B_SUM_W bits.
+  localparam int SOL_B_SUM_W = ACC_W - SOL_LANE_DROP;
+  localparam int SOL_ALT_U_W = SOL_U_W + 2 + WIN_LOG2_MAX;  // sum of (-1)^j u
+  localparam int SOL_ALT_B_W = SOL_UK_W + 2 + WIN_LOG2_MAX;  // sum of (-1)^j u_k over 256
+  localparam int SOL_ALT_C_W = SOL_VK_W + 2 + WIN_LOG2_MAX;  // sum of (-1)^j v_k over 256
+  localparam int SOL_SUM_LOW_W = 24;  // low word of the split sums
+
+  typedef struct packed {
+    logic win_start;
+    logic win_last;
+    logic win_abort;
+  } sol_window_t;
+
   // LOOP ARITHMETIC
   localparam int SOL_GRADIENT_W = 70;  // N B - (Nyquist sums) before the shift
   localparam int SOL_STAT_W = 24;  // B and C after the common normalizing shift

@@ -26,7 +26,31 @@ UNIT_STATS_VFLAGS := --cc --exe --build -j 0 --assert -O3 \
 UNIT_STATS_TRIM_VFLAGS = $(subst $(UNIT_STATS_BUILD),$(UNIT_STATS_BUILD)/trim_only,$(UNIT_STATS_VFLAGS)) \
 	-GTRIM_ONLY=1
 
-.PHONY: unit-stats unit-stats-sat
+# Solver sums driven with lane parts directly, so that full-scale parts
+# saturate within a few hundred thousand beats
+UNIT_STATS_SUMS_RTL := \
+	$(UNIT_STATS_ROOT)/rtl/bdl_pkg.sv \
+	$(UNIT_STATS_ROOT)/rtl/bdl_solver_pkg.sv \
+	$(UNIT_STATS_ROOT)/rtl/bdl_stats_sol_acc.sv \
+	$(UNIT_STATS_ROOT)/rtl/bdl_stats_sol_lane.sv \
+	$(UNIT_STATS_ROOT)/rtl/bdl_stats_sol_moment.sv \
+	$(UNIT_STATS_ROOT)/rtl/bdl_stats_sol_sums.sv
+
+UNIT_STATS_SUMS_VFLAGS := --cc --exe --build -j 2 --assert -O3 \
+	-Wno-SYNCASYNCNET \
+	--x-initial unique --x-assign unique \
+	--top-module bdl_stats_sol_sums --Mdir $(UNIT_STATS_BUILD)/sums -o Vtb_sol_sums \
+	-CFLAGS "-O2 -std=c++17"
+
+.PHONY: unit-stats unit-stats-sat unit-stats-sums
+
+$(UNIT_STATS_BUILD)/sums/Vtb_sol_sums: $(UNIT_STATS_SUMS_RTL) $(UNIT_STATS_DIR)tb_sol_sums.cpp $(UNIT_STATS_DIR)sol_model.h
+	verilator $(UNIT_STATS_SUMS_VFLAGS) $(UNIT_STATS_SUMS_RTL) $(abspath $(UNIT_STATS_DIR)tb_sol_sums.cpp)
+
+unit-stats-sums: $(UNIT_STATS_BUILD)/sums/Vtb_sol_sums
+	@for seed in $(UNIT_STATS_SEEDS); do \
+	  $< +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed || exit 1; \
+	done
 
 $(UNIT_STATS_BUILD)/Vtb_stats: $(UNIT_STATS_RTL) $(UNIT_STATS_DIR)tb_stats.cpp $(UNIT_STATS_DIR)stats_model.h
 	verilator $(UNIT_STATS_VFLAGS) $(UNIT_STATS_RTL) $(abspath $(UNIT_STATS_DIR)tb_stats.cpp)

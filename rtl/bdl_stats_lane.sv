@@ -1,36 +1,24 @@
 // Statistics of one lane: differences, squares and the window accumulators.
 module bdl_stats_lane
   import bdl_pkg::*;
-  import bdl_stats_oob_pkg::*;
-#(
-    parameter bit OOB = 1'b1  // out-of-band correlations present
-) (
-    input  logic                              clk,
-    input  logic                              rst_n,
-    input  logic                              term_valid_s1,
-    input  sample_t                           sample_s1,
-    input  sample_t                           sample_prev_s1,     // y[n-1]
-    input  sample_t                           sample_next_s1,     // y[n+1]
-    input  logic                              ovr_s1,
-    input  logic                              term_valid_s2,
-    input  logic                              term_load_s2,
-    input  logic                              term_add_s2,
-    output logic        [          ACC_W-1:0] sum_s4,
-    output logic                              sum_negative_s4,
-    output logic        [          ACC_W-1:0] power_s4,
-    output logic        [          ACC_W-1:0] msd_s4,
-    output logic        [          ACC_W-1:0] sens_s4,
-    output logic        [      OVR_CNT_W-1:0] ovr_count_s4,
-    output logic        [   SAT_SENS:SAT_SUM] sat_s4,
-    input  logic                              oob_term_valid_s7,
-    input  logic                              oob_term_load_s7,
-    input  logic                              oob_term_add_s7,
-    input  logic signed [   OOB_B_TERM_W-1:0] oob_b_term_s8,      // r[n] y[n]
-    input  logic signed [   OOB_C_TERM_W-1:0] oob_c_term_s8,      // r[n] d[n]
-    output logic        [          ACC_W-1:0] oob_b_s9,
-    output logic        [          ACC_W-1:0] oob_c_s9,
-    output logic        [SAT_OOB_C:SAT_OOB_B] oob_sat_s9,
-    output logic        [SAT_OOB_C:SAT_OOB_B] oob_negative_s9
+(
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       term_valid_s1,
+    input  sample_t                    sample_s1,
+    input  sample_t                    sample_prev_s1,   // y[n-1]
+    input  sample_t                    sample_next_s1,   // y[n+1]
+    input  logic                       ovr_s1,
+    input  logic                       term_valid_s2,
+    input  logic                       term_load_s2,
+    input  logic                       term_add_s2,
+    output logic    [       ACC_W-1:0] sum_s4,
+    output logic                       sum_negative_s4,
+    output logic    [       ACC_W-1:0] power_s4,
+    output logic    [       ACC_W-1:0] msd_s4,
+    output logic    [       ACC_W-1:0] sens_s4,
+    output logic    [   OVR_CNT_W-1:0] ovr_count_s4,
+    output logic    [SAT_SENS:SAT_SUM] sat_s4
 );
 
   localparam int MAG_W = SAMPLE_W;  // |y| and |17-bit difference| both fit
@@ -221,56 +209,6 @@ module bdl_stats_lane
     if (term_valid_s3 && (term_load_s3 || term_add_s3)) begin
       ovr_count_s4 <= term_load_s3 ? OVR_CNT_W'(ovr_s3) : ovr_count_s4 + OVR_CNT_W'(ovr_s3);
     end
-  end
-
-  // OUT-OF-BAND CORRELATIONS
-  if (OOB) begin : g_oob
-    bdl_stats_acc #(
-        .SIGNED_TERM(1'b1),
-        .LOW_W      (OOB_B_TERM_W)
-    ) u_oob_b (
-        .clk               (clk),
-        .rst_n             (rst_n),
-        .term_valid_s2     (oob_term_valid_s7),
-        .term_load_s2      (oob_term_load_s7),
-        .term_add_s2       (oob_term_add_s7),
-        .term_a_s3         (oob_b_term_s8),
-        .term_b_s3         ('0),
-        .term_neg_s3       (oob_b_term_s8[OOB_B_TERM_W-1]),
-        .result_s4         (oob_b_s9),
-        .result_sat_s4     (oob_sat_s9[SAT_OOB_B]),
-        .result_negative_s4(oob_negative_s9[SAT_OOB_B])
-    );
-
-    bdl_stats_acc #(
-        .SIGNED_TERM(1'b1),
-        .LOW_W      (OOB_C_TERM_W)
-    ) u_oob_c (
-        .clk               (clk),
-        .rst_n             (rst_n),
-        .term_valid_s2     (oob_term_valid_s7),
-        .term_load_s2      (oob_term_load_s7),
-        .term_add_s2       (oob_term_add_s7),
-        .term_a_s3         (oob_c_term_s8),
-        .term_b_s3         ('0),
-        .term_neg_s3       (oob_c_term_s8[OOB_C_TERM_W-1]),
-        .result_s4         (oob_c_s9),
-        .result_sat_s4     (oob_sat_s9[SAT_OOB_C]),
-        .result_negative_s4(oob_negative_s9[SAT_OOB_C])
-    );
-  end else begin : g_no_oob
-    // The terms are tied off in trim-only.
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic unused_oob;
-    assign unused_oob = ^{
-      oob_term_valid_s7, oob_term_load_s7, oob_term_add_s7, oob_b_term_s8, oob_c_term_s8
-    };
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    assign oob_b_s9 = '0;
-    assign oob_c_s9 = '0;
-    assign oob_sat_s9 = '0;
-    assign oob_negative_s9 = '0;
   end
 
 endmodule

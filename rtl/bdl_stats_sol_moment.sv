@@ -12,7 +12,8 @@ module bdl_stats_sol_moment
     input logic signed [1:0][LANES-1:0][SOL_VK_W-1:0] parts_vk_s0,
     input logic copy_s0,  // last beat of a completed window
     output logic [SOL_PATTERNS-1:0][3:0][ACC_W-1:0] bank_moment,
-    output logic bank_sat
+    output logic bank_sat,
+    output logic settled_sat  // any moment sum saturated, for the bank to take
 );
 
   // A sweep is loaded when the ring brings pattern 1 to the adder this many
@@ -424,7 +425,6 @@ module bdl_stats_sol_moment
   localparam logic [2:0] LAST_SLOT = LOAD_SLOT - 3'd2;  // pattern in the last stage
 
   moment_t [SOL_PATTERNS-1:0][MOMENTS-1:0] settled;
-  logic settled_sat;
 
   always_comb begin
     for (int moment = 0; moment < MOMENTS; moment++) begin

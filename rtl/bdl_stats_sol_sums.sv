@@ -18,6 +18,7 @@ module bdl_stats_sol_sums
     output logic stats_loop_sol_valid,
     output logic [1:0] stats_loop_sol_sat,
     output logic sol_swap,  // the bank takes a window this cycle
+    output logic [1:0] sol_swap_sat,  // flags the bank takes
     output logic [LANES-1:0][ACC_W-1:0] sol_bank_b,
     output logic [LANES-1:0][ACC_W-1:0] sol_bank_c
 );
@@ -185,6 +186,7 @@ module bdl_stats_sol_sums
   // MOMENTS
   logic [SOL_PATTERNS-1:0][3:0][ACC_W-1:0] bank_moment;
   logic moment_sat;
+  logic moment_sat_next;
 
   bdl_stats_sol_moment u_moment (
       .clk            (clk),
@@ -196,7 +198,8 @@ module bdl_stats_sol_sums
       .parts_vk_s0    (parts_sums_vk),
       .copy_s0        (last_s0),
       .bank_moment    (bank_moment),
-      .bank_sat       (moment_sat)
+      .bank_sat       (moment_sat),
+      .settled_sat    (moment_sat_next)
   );
 
   // BANK
@@ -221,6 +224,7 @@ module bdl_stats_sol_sums
   lane_entry_t [LANES-1:0] bank_lane;
 
   assign sol_swap = last_s0;
+  assign sol_swap_sat = {moment_sat_next, |{b_sat, c_sat}};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

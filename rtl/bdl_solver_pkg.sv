@@ -20,6 +20,13 @@ package bdl_solver_pkg;
   localparam int SOL_DIFF_HALF = 16;  // statistics' own differentiator, 33 taps (corrector)
   localparam int SOL_HELD_W = 16;  // held gain and skew applied in the statistics path
 
+  // WINDOW FLAGS OF A BEAT
+  typedef struct packed {
+    logic win_start;
+    logic win_last;
+    logic win_abort;
+  } sol_window_t;
+
   // LOOP ARITHMETIC
   localparam int SOL_GRADIENT_W = 70;  // N B - (Nyquist sums) before the shift
   localparam int SOL_STAT_W = 24;  // B and C after the common normalizing shift

@@ -1,0 +1,327 @@
+// Statistics-path beat of the out-of-band solver, from the statistics tap to the parts engine.
+module bdl_stats_sol_front
+  import bdl_pkg::*;
+  import bdl_solver_pkg::*;
+#(
+    parameter bit TRIM_ONLY = 1'b0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                  egress_stats_valid,
+    input bdl_beat_t             egress_stats_beat,
+    input bdl_side_t             egress_stats_side,
+    input deriv_t    [LANES-1:0] egress_stats_deriv,
+
+    input  logic [LANES-1:0]             trim_skewfir_c_wr,
+    input  logic [LANES-1:0][SKEW_W-1:0] trim_skewfir_c_val,
+    output logic [LANES-1:0]             skewfir_trim_c_pending,
+
+    input logic [LANES-1:0][SOL_HELD_W-1:0] loop_stats_held_gain,
+    input logic [LANES-1:0][SOL_HELD_W-1:0] loop_stats_held_skew,
+
+    output logic                    front_parts_valid,
+    output sample_t     [LANES-1:0] front_parts_y,
+    output deriv_t      [LANES-1:0] front_parts_d,
+    output sol_window_t             front_parts_window
+);
+
+  localparam int LATENCY = TRIM_ONLY ? 14 : 10;  // stages after the tap
+  localparam int HALF = TRIM_ONLY ? DIFF_HALF : SOL_DIFF_HALF;
+
+  // Statistics differentiator, least squares on the relative error to
+  // 3.25 GHz, taps 1 to 16 at 2^-15
+  localparam logic signed [DIFF_COEF_W-1:0] SOL_DIFF_TAP[1:SOL_DIFF_HALF] = '{
+      16'sd32473,
+      -16'sd15801,
+      16'sd10064,
+      -16'sd7076,
+      16'sd5203,
+      -16'sd3903,
+      16'sd2946,
+      -16'sd2215,
+      16'sd1648,
+      -16'sd1204,
+      16'sd859,
+      -16'sd591,
+      16'sd389,
+      -16'sd239,
+      16'sd130,
+      -16'sd42
+  };
+
+  typedef struct packed {
+    logic [LANES-1:0][SOL_HELD_W-1:0] gain;
+    logic [LANES-1:0][SOL_HELD_W-1:0] skew;
+  } held_t;
+
+  // UNUSED INPUTS
+  // Overrange flags and the other sideband bits have no reader here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [LANES-1:0] unused_ovr;
+  bdl_side_t unused_side;
+  assign unused_ovr  = egress_stats_beat.ovr;
+  assign unused_side = egress_stats_side;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // VALID AND WINDOW FLAGS
+  logic [LATENCY:1] valid_s;
+  sol_window_t [LATENCY:1] window_s;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s  <= '0;
+      window_s <= '0;
+    end else begin
+      valid_s <= {valid_s[LATENCY-1:1], egress_stats_valid};
+      window_s[1].win_start <= egress_stats_side.win_start;
+      window_s[1].win_last <= egress_stats_side.win_last;
+      window_s[1].win_abort <= egress_stats_side.win_abort;
+      for (int stage = 2; stage <= LATENCY; stage++) window_s[stage] <= window_s[stage-1];
+    end
+  end
+
+  // HELD CORRECTIONS
+  // held_now belongs to the beat at the tap and held_q to the beats behind it
+  // up to the next window start.
+  logic  take_held;
+  held_t held_now;
+  held_t held_q;
+
+  assign take_held = egress_stats_valid && egress_stats_side.win_start;
+  assign held_now  = take_held ? {loop_stats_held_gain, loop_stats_held_skew} : held_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= '0;
+    end else if (take_held) begin
+      held_q <= held_now;
+    end
+  end
+
+  // DIFFERENTIATOR WINDOWS
+  // Lane k reaches lanes k-HALF to k+HALF, across the beats either side. A
+  // beat with no valid beat before it sees zeros there.
+  sample_t [LANES-1:0] window_next;
+  sample_t [LANES-1:0] window_current;
+  sample_t [LANES-1:0] window_prior;
+  logic window_prior_valid;
+  sample_t [LANES-1:0][HALF:1] next_sample;
+  sample_t [LANES-1:0][HALF:1] prior_sample;
+
+  for (genvar k = 0; k < LANES; k++) begin : g_window
+    for (genvar i = 1; i <= HALF; i++) begin : g_tap
+      if (k + i < LANES) begin : g_next_here
+        assign next_sample[k][i] = window_current[k+i];
+      end else begin : g_next_beat
+        assign next_sample[k][i] = window_next[k+i-LANES];
+      end
+
+      if (k >= i) begin : g_prior_here
+        assign prior_sample[k][i] = window_current[k-i];
+      end else begin : g_prior_beat
+        assign prior_sample[k][i] = window_prior_valid ? window_prior[k-i+LANES] : '0;
+      end
+    end
+  end
+
+  if (TRIM_ONLY) begin : g_trim_only
+    // TRIM-ONLY PATH
+    // The 15-tap derivative of the front output feeds the coefficient, the
+    // held skew and the parts engine alike.
+    /* verilator lint_off UNUSEDSIGNAL */
+    deriv_t [LANES-1:0] unused_deriv;
+    assign unused_deriv = egress_stats_deriv;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Trim-only takes its coefficient on the beat at stage 6, the cycle at
+    // which stage 12 of the skew filter would hold it, so the trim meets the
+    // same write deadline in both variants.
+    localparam int TAKE_STAGE = 6;
+    localparam int HELD_STAGE = 10;
+
+    typedef struct packed {
+      logic upd_land;
+      logic [LANES-1:0] commit_mask;
+    } event_side_t;
+
+    sample_t [TAKE_STAGE:1][LANES-1:0] sample_s;
+    deriv_t [LANES-1:0] deriv_s6;
+    deriv_t [LATENCY:TAKE_STAGE+1][LANES-1:0] deriv_s;
+    sample_t [LANES-1:0] corrected_s10;
+    event_side_t [TAKE_STAGE-1:1] event_side_s;
+    logic [LANES-1:0] c_event_s6;
+    held_t held_late_q;
+
+    // SAMPLE DELAY
+    // The path never stalls, so data registers load on every cycle and the
+    // valid bits qualify what they hold.
+    always_ff @(posedge clk) begin
+      sample_s[1] <= egress_stats_beat.sample;
+      for (int stage = 2; stage <= TAKE_STAGE; stage++) sample_s[stage] <= sample_s[stage-1];
+      deriv_s[TAKE_STAGE+1] <= deriv_s6;
+      for (int stage = TAKE_STAGE + 2; stage <= LATENCY; stage++) begin
+        deriv_s[stage] <= deriv_s[stage-1];
+      end
+    end
+
+    assign window_next = egress_stats_beat.sample;
+    assign window_current = sample_s[1];
+    assign window_prior = sample_s[2];
+    assign window_prior_valid = valid_s[2];
+
+    // DERIVATIVE
+    for (genvar k = 0; k < LANES; k++) begin : g_diff
+      bdl_stats_sol_diff #(
+          .HALF(DIFF_HALF),
+          .TAP (DIFF_TAP)
+      ) u_diff (
+          .clk         (clk),
+          .next_sample (next_sample[k]),
+          .prior_sample(prior_sample[k]),
+          .deriv       (deriv_s6[k])
+      );
+    end
+
+    // COEFFICIENT EVENTS
+    // The lane events of the stage-6 beat are decoded a stage early.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        event_side_s <= '0;
+        c_event_s6   <= '0;
+      end else begin
+        event_side_s[1].upd_land <= egress_stats_side.upd_land;
+        event_side_s[1].commit_mask <= egress_stats_side.commit_mask;
+        for (int stage = 2; stage < TAKE_STAGE; stage++)
+        event_side_s[stage] <= event_side_s[stage-1];
+        c_event_s6 <= {LANES{valid_s[TAKE_STAGE-1]}} &
+            ({LANES{event_side_s[TAKE_STAGE-1].upd_land}} | event_side_s[TAKE_STAGE-1].commit_mask);
+      end
+    end
+
+    // HELD CORRECTIONS OF THE STAGE-10 BEAT
+    // Window starts are thousands of beats apart, so held_q still holds the
+    // values of the start beat when it reaches stage 10.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        held_late_q <= '0;
+      end else if (valid_s[HELD_STAGE-1] && window_s[HELD_STAGE-1].win_start) begin
+        held_late_q <= held_q;
+      end
+    end
+
+    for (genvar k = 0; k < LANES; k++) begin : g_lane
+      logic [SKEW_W-1:0] c_pending_value;
+      logic [SKEW_W-1:0] c_active;
+      logic c_pending;
+      logic c_take;  // pending coefficient lands on the stage-6 beat
+      logic [SKEW_W-1:0] c_use;
+
+      // COEFFICIENT
+      assign c_take = c_event_s6[k] && c_pending;
+      assign c_use  = c_take ? c_pending_value : c_active;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          c_pending <= 1'b0;
+          c_active  <= '0;
+        end else begin
+          if (trim_skewfir_c_wr[k] || c_take) c_pending <= trim_skewfir_c_wr[k];
+          if (c_take) c_active <= c_pending_value;
+        end
+      end
+
+      // The pending value is read only while its flag is set
+      always_ff @(posedge clk) begin
+        if (trim_skewfir_c_wr[k]) c_pending_value <= trim_skewfir_c_val[k];
+      end
+
+      assign skewfir_trim_c_pending[k] = c_pending;
+
+      // DIGITAL SKEW, STAGES 7 TO 10
+      bdl_stats_sol_correct u_skew (
+          .clk      (clk),
+          .sample   (sample_s[TAKE_STAGE][k]),
+          .deriv    (deriv_s6[k]),
+          .gain     ('0),
+          .skew     (c_use),
+          .corrected(corrected_s10[k])
+      );
+
+      // HELD CORRECTION, STAGES 11 TO 14
+      bdl_stats_sol_correct u_held (
+          .clk      (clk),
+          .sample   (corrected_s10[k]),
+          .deriv    (deriv_s[HELD_STAGE][k]),
+          .gain     (held_late_q.gain[k]),
+          .skew     (held_late_q.skew[k]),
+          .corrected(front_parts_y[k])
+      );
+    end
+
+    assign front_parts_d = deriv_s[LATENCY];
+
+  end else begin : g_corrector
+    // CORRECTOR PATH
+    // The held correction uses the skew filter's d, and the 33-tap
+    // derivative is then taken of the corrected samples.
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [LANES-1:0] unused_c_wr;
+    logic [LANES-1:0][SKEW_W-1:0] unused_c_val;
+    assign unused_c_wr  = trim_skewfir_c_wr;
+    assign unused_c_val = trim_skewfir_c_val;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    localparam int CORRECTED_STAGE = 4;
+
+    sample_t [LANES-1:0] corrected_s4;
+    sample_t [LATENCY:CORRECTED_STAGE+1][LANES-1:0] corrected_s;
+
+    assign skewfir_trim_c_pending = '0;
+
+    // HELD CORRECTION, STAGES 1 TO 4
+    for (genvar k = 0; k < LANES; k++) begin : g_lane
+      bdl_stats_sol_correct u_held (
+          .clk      (clk),
+          .sample   (egress_stats_beat.sample[k]),
+          .deriv    (egress_stats_deriv[k]),
+          .gain     (held_now.gain[k]),
+          .skew     (held_now.skew[k]),
+          .corrected(corrected_s4[k])
+      );
+    end
+
+    // SAMPLE DELAY
+    always_ff @(posedge clk) begin
+      corrected_s[CORRECTED_STAGE+1] <= corrected_s4;
+      for (int stage = CORRECTED_STAGE + 2; stage <= LATENCY; stage++) begin
+        corrected_s[stage] <= corrected_s[stage-1];
+      end
+    end
+
+    assign window_next = corrected_s4;
+    assign window_current = corrected_s[CORRECTED_STAGE+1];
+    assign window_prior = corrected_s[CORRECTED_STAGE+2];
+    assign window_prior_valid = valid_s[CORRECTED_STAGE+2];
+
+    // DERIVATIVE, STAGES 6 TO 10
+    for (genvar k = 0; k < LANES; k++) begin : g_diff
+      bdl_stats_sol_diff #(
+          .HALF(SOL_DIFF_HALF),
+          .TAP (SOL_DIFF_TAP)
+      ) u_diff (
+          .clk         (clk),
+          .next_sample (next_sample[k]),
+          .prior_sample(prior_sample[k]),
+          .deriv       (front_parts_d[k])
+      );
+    end
+
+    assign front_parts_y = corrected_s[LATENCY];
+  end
+
+  // OUTPUT
+  assign front_parts_valid  = valid_s[LATENCY];
+  assign front_parts_window = window_s[LATENCY];
+
+endmodule

@@ -28,6 +28,7 @@ module bdl_stats_sol
     output logic [           1:0] stats_loop_sol_sat,
 
     output logic                        sol_swap,
+    output logic [      1:0]            sol_swap_sat,
     output logic [LANES-1:0][ACC_W-1:0] sol_bank_b,
     output logic [LANES-1:0][ACC_W-1:0] sol_bank_c
 );
@@ -98,6 +99,7 @@ module bdl_stats_sol
       .stats_loop_sol_valid  (stats_loop_sol_valid),
       .stats_loop_sol_sat    (stats_loop_sol_sat),
       .sol_swap              (sol_swap),
+      .sol_swap_sat          (sol_swap_sat),
       .sol_bank_b            (sol_bank_b),
       .sol_bank_c            (sol_bank_c)
   );

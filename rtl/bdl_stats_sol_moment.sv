@@ -132,8 +132,13 @@ module bdl_stats_sol_moment
     end
   end
 
+  // A new window drops the sweep of an aborted one, so that none of its
+  // terms reach the cleared sums.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      sweep_active <= 1'b0;
+      sweep_index  <= '0;
+    end else if (clear_s0) begin
       sweep_active <= 1'b0;
       sweep_index  <= '0;
     end else if (load || sweep_active) begin
@@ -151,7 +156,7 @@ module bdl_stats_sol_moment
     if (!rst_n) begin
       term_valid <= '0;
     end else begin
-      term_valid <= {term_valid[2:0], sweep_active};
+      term_valid <= clear_s0 ? '0 : {term_valid[2:0], sweep_active};
     end
   end
 

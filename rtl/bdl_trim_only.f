@@ -1,15 +1,25 @@
 bdl_pkg.sv
-bdl_oob_taps_pkg.sv
-bdl_stats_oob_pkg.sv
+bdl_solver_pkg.sv
+bdl_solver_taps_pkg.sv
 bdl_reset_sync.sv
 bdl_timebase.sv
 bdl_front_lane.sv
 bdl_front.sv
 bdl_egress.sv
+bdl_skewfir_csa.sv
 bdl_stats_acc.sv
-bdl_stats_oob_slice.sv
-bdl_stats_oob.sv
 bdl_stats_lane.sv
+bdl_stats_sol_correct.sv
+bdl_stats_sol_diff.sv
+bdl_stats_sol_front.sv
+bdl_stats_sol_history.sv
+bdl_stats_sol_class.sv
+bdl_stats_sol_parts.sv
+bdl_stats_sol_acc.sv
+bdl_stats_sol_lane.sv
+bdl_stats_sol_moment.sv
+bdl_stats_sol_sums.sv
+bdl_stats_sol.sv
 bdl_stats.sv
 bdl_loop_square.sv
 bdl_loop_eval.sv

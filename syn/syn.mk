@@ -10,7 +10,7 @@ SYN_FILELIST ?=
 # which keeps every layout well below 40,000 cells. Their shared control is
 # timed with the whole unit by make synth.
 SYN_PNR_UNITS ?= bdl_reset_sync bdl_timebase bdl_front_lane bdl_skewfir_lane bdl_egress \
-	bdl_stats_lane bdl_stats_oob_slice bdl_loop bdl_trim bdl_regs bdl_snap
+	bdl_stats_lane bdl_stats_sol_lane bdl_stats_sol_moment bdl_loop bdl_trim bdl_regs bdl_snap
 SYN_PNR_MISSING ?=
 
 syn_filelist = $(abspath $(or $(SYN_FILELIST),rtl/bdl_$(1).f))

@@ -1,54 +1,50 @@
 module bdl_stats_chk
   import bdl_pkg::*;
-  import bdl_stats_oob_pkg::*;
 #(
     parameter bit TRIM_ONLY = 1'b0
 ) (
-    input logic                                              clk,
-    input logic                                              rst_n,
-    input logic                                              egress_stats_valid,
+    input logic                                           clk,
+    input logic                                           rst_n,
+    input logic                                           egress_stats_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    input bdl_side_t                                         egress_stats_side,
+    input bdl_side_t                                      egress_stats_side,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                                              loop_stats_rd_en,
-    input logic            [LANE_W-1:0]                      loop_stats_rd_lane,
-    input bdl_stat_field_e                                   loop_stats_rd_field,
-    input logic            [ ACC_W-1:0]                      stats_loop_rd_data,
-    input logic                                              regs_stats_rd_en,
-    input logic            [LANE_W-1:0]                      regs_stats_rd_lane,
-    input bdl_stat_field_e                                   regs_stats_rd_field,
-    input logic            [ ACC_W-1:0]                      stats_regs_rd_data,
-    input logic                                              stats_loop_window_done,
-    input logic                                              stats_regs_acc_sat,
-    input logic                                              term_valid_s2,
-    input logic                                              term_load_s2,
-    input logic                                              term_add_s2,
-    input logic            [ LANES-1:0][          ACC_W-1:0] sum_s4,
-    input logic            [ LANES-1:0]                      sum_negative_s4,
-    input logic            [ LANES-1:0][          ACC_W-1:0] power_s4,
-    input logic            [ LANES-1:0][          ACC_W-1:0] msd_s4,
-    input logic            [ LANES-1:0][          ACC_W-1:0] sens_s4,
-    input logic            [ LANES-1:0][      OVR_CNT_W-1:0] ovr_count_s4,
-    input logic            [ LANES-1:0][   SAT_SENS:SAT_SUM] sat_s4,
-    input logic            [ LANES-1:0]                      oob_term_valid_s7,
-    input logic                                              oob_term_load_s7,
-    input logic                                              oob_term_add_s7,
-    input logic            [ LANES-1:0][          ACC_W-1:0] oob_b_s9,
-    input logic            [ LANES-1:0][          ACC_W-1:0] oob_c_s9,
-    input logic            [ LANES-1:0][SAT_OOB_C:SAT_OOB_B] oob_sat_s9,
-    input logic            [ LANES-1:0][SAT_OOB_C:SAT_OOB_B] oob_negative_s9
+    input logic                                           loop_stats_rd_en,
+    input logic            [LANE_W-1:0]                   loop_stats_rd_lane,
+    input bdl_stat_field_e                                loop_stats_rd_field,
+    input logic            [ ACC_W-1:0]                   stats_loop_rd_data,
+    input logic                                           regs_stats_rd_en,
+    input logic            [LANE_W-1:0]                   regs_stats_rd_lane,
+    input bdl_stat_field_e                                regs_stats_rd_field,
+    input logic            [ ACC_W-1:0]                   stats_regs_rd_data,
+    input logic                                           stats_loop_window_done,
+    input logic                                           stats_regs_acc_sat,
+    input logic                                           term_valid_s2,
+    input logic                                           term_load_s2,
+    input logic                                           term_add_s2,
+    input logic            [ LANES-1:0][       ACC_W-1:0] sum_s4,
+    input logic            [ LANES-1:0]                   sum_negative_s4,
+    input logic            [ LANES-1:0][       ACC_W-1:0] power_s4,
+    input logic            [ LANES-1:0][       ACC_W-1:0] msd_s4,
+    input logic            [ LANES-1:0][       ACC_W-1:0] sens_s4,
+    input logic            [ LANES-1:0][   OVR_CNT_W-1:0] ovr_count_s4,
+    input logic            [ LANES-1:0][SAT_SENS:SAT_SUM] sat_s4,
+    input logic                                           sol_swap,
+    input logic            [       1:0]                   sol_swap_sat,
+    input logic            [ LANES-1:0][       ACC_W-1:0] sol_bank_b,
+    input logic            [ LANES-1:0][       ACC_W-1:0] sol_bank_c,
+    input logic                                           stats_loop_sol_valid,
+    input logic            [       1:0]                   stats_loop_sol_sat
 );
 
   localparam logic [ACC_W-1:0] ACC_MAX = {1'b0, {(ACC_W - 1) {1'b1}}};
   localparam logic [ACC_W-1:0] ACC_MIN = {1'b1, {(ACC_W - 1) {1'b0}}};
   localparam logic signed [ACC_W-1:0] SUM_STEP_MAX = ACC_W'(2 ** (SAMPLE_W - 1));
-  localparam logic [6:0] DONE_LATENCY_MAX = 7'd64;
+  localparam logic [6:0] DONE_LATENCY_MAX = 7'd64;  // tap to the solver's last beat, and some
   localparam int WIN_LEN_W = WIN_LOG2_MAX + 2;
   localparam logic [WIN_LEN_W-1:0] WIN_LEN_MIN = WIN_LEN_W'(1) << WIN_LOG2_MIN;
   localparam logic [WIN_LEN_W-1:0] WIN_LEN_MAX = WIN_LEN_W'(1) << WIN_LOG2_MAX;
-  localparam logic signed [ACC_W-1:0] B_STEP_MAX = ACC_W'(1) <<< (OOB_B_TERM_W - 1);
-  localparam logic signed [ACC_W-1:0] C_STEP_MAX = ACC_W'(1) <<< (OOB_C_TERM_W - 1);
-  localparam logic [5:0] WINDOW_SPACING_MIN = 6'd32;
+  localparam logic [5:0] WINDOW_SPACING_MIN = 6'd48;
 
   // INPUT WINDOW TRACKING
   logic beat_start;
@@ -108,9 +104,9 @@ module bdl_stats_chk
       beat_completes |-> window_length_next >= WIN_LEN_MIN && window_length_next <= WIN_LEN_MAX);
 
   // WINDOW SPACING
-  // The bank copy waits for the out-of-band terms of the last beat, so a new
-  // window must not load the accumulators before it. The schedule keeps 512
-  // beats between windows.
+  // The bank copy waits for the solver's last beat, so a new window must not
+  // load the accumulators before it. The schedule keeps 512 beats between
+  // windows.
   logic [5:0] since_completion;
   logic completion_seen;
 
@@ -181,44 +177,29 @@ module bdl_stats_chk
   logic [LANES-1:0][OVR_CNT_W-1:0] ovr_count_q;
   logic [LANES-1:0][SAT_FLAGS-1:0] sat_q;
   logic [LANES-1:0][SAT_FLAGS-1:0] sat_all;
-  logic [LANES-1:0] oob_accumulates_q;
-  logic [LANES-1:0] oob_loads_q;
-  logic [LANES-1:0][ACC_W-1:0] oob_b_q;
-  logic [LANES-1:0][ACC_W-1:0] oob_c_q;
-  logic [LANES-1:0] oob_b_negative_q;
-  logic [LANES-1:0] oob_c_negative_q;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       sat_all[lane] = '0;
       sat_all[lane][SAT_SENS:SAT_SUM] = sat_s4[lane];
-      sat_all[lane][SAT_OOB_C:SAT_OOB_B] = oob_sat_s9[lane];
+      sat_all[lane][SAT_OOB_C:SAT_OOB_B] = sol_swap_sat;
     end
   end
 
-  // Stage 3 and 8 controls as the accumulators register them
+  // Stage 3 controls as the accumulators register them
   logic term_valid_s3;
   logic term_load_s3;
   logic term_add_s3;
-  logic [LANES-1:0] oob_term_valid_s8;
-  logic oob_term_load_s8;
-  logic oob_term_add_s8;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      term_valid_s3     <= 1'b0;
-      term_load_s3      <= 1'b0;
-      term_add_s3       <= 1'b0;
-      oob_term_valid_s8 <= '0;
-      oob_term_load_s8  <= 1'b0;
-      oob_term_add_s8   <= 1'b0;
+      term_valid_s3 <= 1'b0;
+      term_load_s3  <= 1'b0;
+      term_add_s3   <= 1'b0;
     end else begin
-      term_valid_s3     <= term_valid_s2;
-      term_load_s3      <= term_load_s2;
-      term_add_s3       <= term_add_s2;
-      oob_term_valid_s8 <= oob_term_valid_s7;
-      oob_term_load_s8  <= oob_term_load_s7;
-      oob_term_add_s8   <= oob_term_add_s7;
+      term_valid_s3 <= term_valid_s2;
+      term_load_s3  <= term_load_s2;
+      term_add_s3   <= term_add_s2;
     end
   end
 
@@ -235,14 +216,6 @@ module bdl_stats_chk
     sens_q             <= sens_s4;
     ovr_count_q        <= ovr_count_s4;
     sat_q              <= sat_all;
-    oob_b_q            <= oob_b_s9;
-    oob_c_q            <= oob_c_s9;
-    for (int lane = 0; lane < LANES; lane++) begin
-      oob_accumulates_q[lane] <= oob_term_valid_s8[lane] && oob_term_add_s8 && !oob_term_load_s8;
-      oob_loads_q[lane] <= oob_term_valid_s8[lane] && oob_term_load_s8;
-      oob_b_negative_q[lane] <= oob_negative_s9[lane][SAT_OOB_B];
-      oob_c_negative_q[lane] <= oob_negative_s9[lane][SAT_OOB_C];
-    end
   end
 
   // NO WRAP
@@ -279,40 +252,12 @@ module bdl_stats_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         !term_loads_q |-> (sat_s4[lane] & sat_q[lane][SAT_SENS:SAT_SUM]) ==
         sat_q[lane][SAT_SENS:SAT_SUM]);
+  end
 
-    // The out-of-band sums move only on their own terms, by at most one term
-    logic signed [ACC_W-1:0] oob_b_step;
-    logic signed [ACC_W-1:0] oob_c_step;
-    assign oob_b_step = oob_b_s9[lane] - oob_b_q[lane];
-    assign oob_c_step = oob_c_s9[lane] - oob_c_q[lane];
+  logic [1:0] sol_swap_sat_q;
 
-    a_oob_hold :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        !oob_accumulates_q[lane] && !oob_loads_q[lane] |->
-        oob_b_s9[lane] == oob_b_q[lane] && oob_c_s9[lane] == oob_c_q[lane] &&
-        oob_sat_s9[lane] == sat_q[lane][SAT_OOB_C:SAT_OOB_B]);
-
-    a_oob_b_step :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        oob_accumulates_q[lane] && !sat_q[lane][SAT_OOB_B] && !oob_sat_s9[lane][SAT_OOB_B] |->
-        oob_b_step <= B_STEP_MAX && oob_b_step >= -B_STEP_MAX);
-
-    a_oob_c_step :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        oob_accumulates_q[lane] && !sat_q[lane][SAT_OOB_C] && !oob_sat_s9[lane][SAT_OOB_C] |->
-        oob_c_step <= C_STEP_MAX && oob_c_step >= -C_STEP_MAX);
-
-    a_oob_sat_sticky :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        !oob_loads_q[lane] |-> (oob_sat_s9[lane] & sat_q[lane][SAT_OOB_C:SAT_OOB_B]) ==
-        sat_q[lane][SAT_OOB_C:SAT_OOB_B]);
-
-    if (TRIM_ONLY) begin : g_trim_only
-      a_oob_absent :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          !oob_term_valid_s8[lane] && oob_b_s9[lane] == '0 && oob_c_s9[lane] == '0 &&
-          oob_sat_s9[lane] == '0);
-    end
+  always_ff @(posedge clk) begin
+    sol_swap_sat_q <= sol_swap_sat;
   end
 
   // READOUT SHADOW
@@ -325,10 +270,6 @@ module bdl_stats_chk
   logic [LANES-1:0][ACC_W-1:0] shadow_sens;
   logic [LANES-1:0][OVR_CNT_W-1:0] shadow_ovr;
   logic [LANES-1:0][SAT_FLAGS-1:0] shadow_sat;
-  logic [LANES-1:0][ACC_W-1:0] shadow_oob_b;
-  logic [LANES-1:0][ACC_W-1:0] shadow_oob_c;
-  logic [LANES-1:0] shadow_oob_b_negative;
-  logic [LANES-1:0] shadow_oob_c_negative;
   logic acc_sat_expected;
 
   always_comb begin
@@ -348,23 +289,32 @@ module bdl_stats_chk
 
   always_ff @(posedge clk) begin
     if (stats_loop_window_done) begin
-      shadow_sum            <= sum_q;
-      shadow_sum_negative   <= sum_negative_q;
-      shadow_power          <= power_q;
-      shadow_msd            <= msd_q;
-      shadow_sens           <= sens_q;
-      shadow_ovr            <= ovr_count_q;
-      shadow_sat            <= sat_q;
-      shadow_oob_b          <= oob_b_q;
-      shadow_oob_c          <= oob_c_q;
-      shadow_oob_b_negative <= oob_b_negative_q;
-      shadow_oob_c_negative <= oob_c_negative_q;
+      shadow_sum          <= sum_q;
+      shadow_sum_negative <= sum_negative_q;
+      shadow_power        <= power_q;
+      shadow_msd          <= msd_q;
+      shadow_sens         <= sens_q;
+      shadow_ovr          <= ovr_count_q;
+      shadow_sat          <= sat_q;
     end
   end
 
   a_acc_sat_value :
   assert property (@(posedge clk) disable iff (!rst_n)
       stats_loop_window_done |-> stats_regs_acc_sat == acc_sat_expected);
+
+  // SOLVER BANK
+  // Both banks are taken on the solver's last beat, so the pulse follows it
+  // by one cycle and the solver's flags are those of every lane.
+  a_done_after_swap :
+  assert property (@(posedge clk) disable iff (!rst_n) sol_swap |=> stats_loop_window_done);
+
+  a_swap_before_done :
+  assert property (@(posedge clk) disable iff (!rst_n) stats_loop_window_done |-> $past(sol_swap));
+
+  a_solver_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stats_loop_window_done |-> stats_loop_sol_sat == sol_swap_sat_q);
 
   // A read in the cycle of the pulse already sees the new bank
   function automatic logic [ACC_W-1:0] expected_read(logic [LANE_W-1:0] lane,
@@ -386,20 +336,8 @@ module bdl_stats_chk
       value = flags[SAT_POWER] ? ACC_MAX : bank_new ? power_q[lane] : shadow_power[lane];
       STAT_MSD: value = flags[SAT_MSD] ? ACC_MAX : bank_new ? msd_q[lane] : shadow_msd[lane];
       STAT_SENS: value = flags[SAT_SENS] ? ACC_MAX : bank_new ? sens_q[lane] : shadow_sens[lane];
-      STAT_OOB_B: begin
-        value = bank_new ? oob_b_q[lane] : shadow_oob_b[lane];
-        if (flags[SAT_OOB_B]) begin
-          value = (bank_new ? oob_b_negative_q[lane] : shadow_oob_b_negative[lane]) ?
-              ACC_MIN : ACC_MAX;
-        end
-      end
-      STAT_OOB_C: begin
-        value = bank_new ? oob_c_q[lane] : shadow_oob_c[lane];
-        if (flags[SAT_OOB_C]) begin
-          value = (bank_new ? oob_c_negative_q[lane] : shadow_oob_c_negative[lane]) ?
-              ACC_MIN : ACC_MAX;
-        end
-      end
+      STAT_OOB_B: value = sol_bank_b[lane];
+      STAT_OOB_C: value = sol_bank_c[lane];
       STAT_OVR: value = ACC_W'(bank_new ? ovr_count_q[lane] : shadow_ovr[lane]);
       STAT_SAT: value = ACC_W'(flags);
       default: value = '0;

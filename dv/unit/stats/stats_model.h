@@ -9,26 +9,16 @@ namespace stats {
 constexpr int kLanes = 16;
 constexpr int kFields = 8;
 constexpr int kAccBits = 56;
-constexpr int kAccumulators = 6;
+constexpr int kAccumulators = 4;  // sum, power, msd, sens
 constexpr __int128 kAccMax = (__int128(1) << (kAccBits - 1)) - 1;
 constexpr __int128 kAccMin = -(__int128(1) << (kAccBits - 1));
 
 enum Field { kSum, kPower, kMsd, kSens, kOobB, kOobC, kOvr, kSat };
 
-// Residual filter of the out-of-band correlations, from the table of the
-// specification, and the counted beats of a window
-constexpr int kOobHalf = 20;
-constexpr std::array<int64_t, kOobHalf + 1> kOobTap = {
-    891, -880, 850, -804, 745, -676, 600, -520, 439, -360, 286,
-    -220, 165, -120, 84, -56, 35, -20, 10, -4, 1};
-constexpr int kOobShift = 14;
-constexpr int kOobResidBits = 16;
-constexpr int kOobDecimation = 4;
-constexpr int kOobPhase = 2;
-
 struct Beat {
   std::array<int16_t, kLanes> sample{};
   std::array<int32_t, kLanes> deriv{};  // 18-bit signed
+  uint32_t side = 0;  // marker, realign, update and commit bits as driven
   uint16_t ovr = 0;
   bool win_start = false;
   bool win_last = false;
@@ -53,13 +43,15 @@ struct Accumulator {
   }
 };
 
+// The lanes' own fields. OOB_B, OOB_C and bits 4 and 5 of the flags are the
+// solver's and are filled in by the testbench.
 struct LaneResult {
-  std::array<Accumulator, kAccumulators> acc{};  // sum, power, msd, sens, B, C
+  std::array<Accumulator, kAccumulators> acc{};
   uint32_t ovr = 0;
 
   uint64_t read(int field) const {
     const uint64_t mask = (uint64_t(1) << kAccBits) - 1;
-    if (field <= kOobC) return uint64_t(acc[field].value) & mask;
+    if (field < kAccumulators) return uint64_t(acc[field].value) & mask;
     if (field == kOvr) return ovr;
     if (field == kSat) {
       uint64_t flags = 0;
@@ -72,25 +64,21 @@ struct LaneResult {
 
 using WindowResult = std::array<LaneResult, kLanes>;
 
-// Sums of one window per lane. A beat is taken in when the second beat after
-// it arrives, because r[n] reaches 32 samples ahead. Beats before the first
-// one after reset count as zero.
+// Sums of one window per lane. A beat is taken in when the beat after it
+// arrives, which brings y[n+1] of lane 15. Beats before the first one after
+// reset count as zero.
 class Model {
  public:
-  explicit Model(bool oob = true) : oob_(oob) {}
-
   void reset() {
     history_.clear();
     for (int i = 0; i < kSide; i++) history_.push_back(Slot{});
     open_ = false;
-    select_count_ = 0;
   }
 
   // Returns true when a beat completed a window, with the arrival number of
   // its last beat
   bool push(const Beat& beat, uint64_t arrival, WindowResult* done, uint64_t* last_arrival) {
-    select_count_ = beat.win_start ? 0 : (select_count_ + 1) % kOobDecimation;
-    history_.push_back(Slot{beat, true, select_count_ == kOobPhase, arrival});
+    history_.push_back(Slot{beat, true, arrival});
     if (history_.size() < 2 * kSide + 1) return false;
     while (history_.size() > 2 * kSide + 1) history_.pop_front();
     const Slot& centre = history_[kSide];
@@ -101,12 +89,11 @@ class Model {
   }
 
  private:
-  static constexpr int kSide = 2;
+  static constexpr int kSide = 1;
 
   struct Slot {
     Beat beat;
     bool valid = false;
-    bool selected = false;
     uint64_t arrival = 0;
   };
 
@@ -117,16 +104,6 @@ class Model {
     return history_[beat].beat.sample[lane];
   }
 
-  int64_t resid(int lane) const {
-    int64_t total = 0;
-    for (int j = -kOobHalf; j <= kOobHalf; j++) total += kOobTap[j < 0 ? -j : j] * y_at(lane + j);
-    int64_t r = (total + (int64_t(1) << (kOobShift - 1))) >> kOobShift;
-    const int64_t limit = int64_t(1) << (kOobResidBits - 1);
-    if (r > limit - 1) r = limit - 1;
-    if (r < -limit) r = -limit;
-    return r;
-  }
-
   bool take(WindowResult* done) {
     const Beat& beat = history_[kSide].beat;
     bool in_window = !beat.win_abort && (beat.win_start || open_);
@@ -134,7 +111,6 @@ class Model {
     if (!in_window) return false;
     if (beat.win_start) work_ = WindowResult{};
 
-    bool selected = oob_ && history_[kSide].selected;
     for (int lane = 0; lane < kLanes; lane++) {
       int64_t y = beat.sample[lane];
       int64_t before = y_at(lane - 1);
@@ -145,11 +121,6 @@ class Model {
       r.acc[kMsd].add((y - before) * (y - before));
       r.acc[kSens].add((after - before) * (after - before));
       r.ovr += (beat.ovr >> lane) & 1;
-      if (selected) {
-        int64_t residual = resid(lane);
-        r.acc[kOobB].add(residual * y);
-        r.acc[kOobC].add(residual * beat.deriv[lane]);
-      }
     }
 
     if (!beat.win_last) return false;
@@ -157,10 +128,8 @@ class Model {
     return true;
   }
 
-  bool oob_;
   std::deque<Slot> history_;
   bool open_ = false;
-  int select_count_ = 0;
   WindowResult work_{};
 };
 

@@ -306,6 +306,15 @@ int main(int argc, char** argv) {
   bench.beat(true, false, true);
   bench.gap(300);
 
+  // A window right behind an abort, while the moment engine still works on
+  // the aborted one
+  for (int i = 0; i < 1500 + int(bench.random(16)); ++i) bench.beat(i == 0, false, false);
+  bench.beat(false, false, true);
+  bench.window(1 << 12);
+  ++expected_swaps;
+  ++expected_valid;
+  bench.gap(300);
+
   // A window that ends before its 2^w beats takes fewer than N instants
   bench.set_log2(13);
   bench.window(1 << 12);

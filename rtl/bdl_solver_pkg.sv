@@ -80,4 +80,11 @@ package bdl_solver_pkg;
   localparam int SOL_ADDR_MOMENT = 72;  // 72 + 4 (m - 1) + {P0, P1 re, P1 im, P2}
   localparam int SOL_ADDRS = SOL_ADDR_MOMENT + 4 * SOL_PATTERNS;
 
+  // WINDOW FLAGS
+  typedef struct packed {
+    logic win_start;
+    logic win_last;
+    logic win_abort;
+  } sol_window_t;
+
 endpackage

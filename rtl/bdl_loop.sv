@@ -1,6 +1,7 @@
-// Calibration loops: window schedule, window evaluation, integrators and skew commands.
+// Calibration loops: window schedule, window evaluation, integrators, solver and skew commands.
 module bdl_loop
   import bdl_pkg::*;
+  import bdl_solver_pkg::*;
 #(
     parameter bit TRIM_ONLY = 1'b0
 ) (
@@ -32,6 +33,15 @@ module bdl_loop
     input  logic            [ ACC_W-1:0] stats_loop_rd_data,
     input  logic                         stats_loop_window_done,
 
+    output logic                  loop_stats_sol_rd_en,
+    output logic [SOL_ADDR_W-1:0] loop_stats_sol_rd_addr,
+    input  logic [     ACC_W-1:0] stats_loop_sol_rd_data,
+    input  logic                  stats_loop_sol_valid,
+    input  logic [           1:0] stats_loop_sol_sat,
+
+    output logic [LANES-1:0][SOL_HELD_W-1:0] loop_stats_held_gain,
+    output logic [LANES-1:0][SOL_HELD_W-1:0] loop_stats_held_skew,
+
     output logic [LANES-1:0]             loop_front_ofs_wr,
     output logic [LANES-1:0][ OFS_W-1:0] loop_front_ofs_val,
     output logic [LANES-1:0]             loop_front_gain_wr,
@@ -39,15 +49,18 @@ module bdl_loop
     input  logic [LANES-1:0]             front_loop_ofs_pending,
     input  logic [LANES-1:0]             front_loop_gain_pending,
 
-    output logic                      loop_trim_cmd_valid,
-    output bdl_skew_cmd_t             loop_trim_cmd,
-    output logic                      loop_trim_decide,
-    output logic          [LANES-1:0] loop_trim_strobe_next,
-    output logic                      loop_trim_restart,
+    output logic                                      loop_trim_cmd_valid,
+    output bdl_skew_cmd_t                             loop_trim_cmd,
+    output logic                                      loop_trim_decide,
+    output logic          [LANES-1:0]                 loop_trim_strobe_next,
+    output logic                                      loop_trim_restart,
+    input  logic          [LANES-1:0][SKEW_INT_W-1:0] trim_loop_total,
 
-    output bdl_frz_t loop_regs_frz,
-    output logic     loop_regs_int_limit,
-    output logic     loop_regs_update_dropped
+    output bdl_frz_t                  loop_regs_frz,
+    output logic                      loop_regs_int_limit,
+    output logic                      loop_regs_update_dropped,
+    output logic     [SOL_PATTERNS:1] loop_regs_fallback,
+    output logic     [     LANES-1:0] loop_regs_held
 );
 
   // SEQUENCER
@@ -86,18 +99,15 @@ module bdl_loop
   logic [LANES-1:0] eval_int_lane_ovr;
   logic [LANES-1:0] eval_int_sat_sum;
   logic [LANES-1:0] eval_int_sat_gain;
-  logic eval_oob_mode;
+  logic eval_solver_mode;
   logic eval_skew_msd_valid;
   logic eval_skew_msd_first;
   logic [ACC_W-1:0] eval_skew_msd;
+  logic [LANES-1:0][ACC_W:0] eval_solver_variance;
   logic eval_busy;
   logic eval_stats_rd_en;
   logic [LANE_W-1:0] eval_stats_rd_lane;
   bdl_stat_field_e eval_stats_rd_field;
-  logic oob_mode;
-
-  // Out-of-band statistics exist in the corrector only.
-  assign oob_mode = !TRIM_ONLY && regs_cal_cfg.oob_mode;
   logic int_eval_ofs_final;
   logic int_loop_gain_final;
   logic int_eval_delta_store;
@@ -110,7 +120,7 @@ module bdl_loop
       .seq_eval_win_log2     (seq_done_win_log2),
       .regs_pwr_floor        (regs_cal_cfg.pwr_floor),
       .regs_sens_shift       (regs_cal_cfg.sens_shift),
-      .regs_oob_mode         (oob_mode),
+      .regs_solver_mode      (regs_cal_cfg.mode != MODE_STATISTICS),
       .regs_mean_spread      (regs_cal_cfg.mean_spread),
       .regs_pwr_spread_shift (regs_cal_cfg.pwr_spread_shift),
       .regs_ofs_delta        (regs_cal_cfg.ofs_delta),
@@ -130,14 +140,54 @@ module bdl_loop
       .eval_int_gain_down    (eval_int_gain_down),
       .eval_int_sat_sum      (eval_int_sat_sum),
       .eval_int_sat_gain     (eval_int_sat_gain),
-      .eval_oob_mode         (eval_oob_mode),
+      .eval_solver_mode      (eval_solver_mode),
       .eval_skew_msd_valid   (eval_skew_msd_valid),
       .eval_skew_msd_first   (eval_skew_msd_first),
       .eval_skew_msd         (eval_skew_msd),
+      .eval_solver_variance  (eval_solver_variance),
       .eval_busy             (eval_busy)
   );
 
+  // SOLVER OUTPUTS
+  logic eval_solver_start;
+  logic eval_solver_discard;
+  logic solver_clear;
+  logic cal_ctrl_landing;  // the commit carries CAL_CTRL
+  logic solver_int_gain_wr;
+  logic [LANES-1:0][GAIN_INT_W-1:0] solver_int_gain_val;
+  logic solver_gain_advanced;
+  logic solver_skew_advanced;
+  logic solver_trim_cmd_valid;
+  bdl_skew_cmd_t solver_trim_cmd;
+  logic solver_int_limit;
+  logic solver_busy;
+  logic solver_started;
+  logic solver_owed;  // a started solve has outputs left
+  logic solver_discard;
+  logic solver_issue;
+
+  // FREEZE REASONS OF THE SOLVER
+  // Any overrange freezes gain and skew of every lane, because it spoils
+  // every pattern. Fallback skew steps wait for the gain gear to come within
+  // GEAR_SLACK of final, not for final itself, because the solver's gain gear
+  // runs far longer than the lane-wise loop's.
+  logic frz_common;
+  logic eval_solver_gain_frozen;
+  logic eval_solver_skew_frozen;
+  logic eval_solver_gain_final;
+  logic [LANES-1:0][GAIN_INT_W-1:0] int_solver_gain;
+  logic [EXP_W-1:0] int_solver_gain_exp;
+
+  assign frz_common = eval_int_frz.ovr || eval_int_frz.sat || eval_int_frz.power ||
+      eval_int_frz.pwr_spread || eval_int_frz.mean_spread;
+  assign eval_solver_gain_frozen = !regs_cal_cfg.gain_en || frz_common;
+  assign eval_solver_skew_frozen = frz_common || eval_int_frz.sens;
+  assign eval_solver_gain_final = !regs_cal_cfg.gain_en ||
+      {1'b0, int_solver_gain_exp} <=
+      {1'b0, regs_cal_cfg.gain_step.final_exp} + (EXP_W + 1)'(regs_cal_cfg.solver.gear_slack);
+
   // INTEGRATORS
+  logic int_regs_int_limit;
   logic [LANES-1:0][OFS_W-1:0] int_front_ofs_val;
   logic [LANES-1:0][GAIN_W-1:0] int_front_gain_val;
   logic int_front_commit_wr;
@@ -150,7 +200,7 @@ module bdl_loop
       .clk(clk),
       .rst_n(rst_n),
       .regs_ofs_en(regs_cal_cfg.ofs_en),
-      .regs_gain_en(regs_cal_cfg.gain_en),
+      .regs_gain_en(regs_cal_cfg.gain_en && !eval_solver_mode),
       .regs_dc_remove(regs_cal_cfg.dc_remove),
       .regs_ofs_step(regs_cal_cfg.ofs_step),
       .regs_gain_step(regs_cal_cfg.gain_step),
@@ -166,6 +216,9 @@ module bdl_loop
       .eval_int_sat_gain(eval_int_sat_gain),
       .seq_window_complete(seq_window_complete),
       .seq_restart(seq_restart),
+      .solver_int_gain_wr(solver_int_gain_wr && solver_issue),
+      .solver_int_gain_val(solver_int_gain_val),
+      .solver_gain_advanced(solver_gain_advanced && solver_issue),
       .tb_fire(tb_fire),
       .tb_loop_resume_next(tb_loop_resume_next),
       .regs_shadow_ofs(regs_shadow_ofs),
@@ -178,11 +231,13 @@ module bdl_loop
       .int_front_commit_wr(int_front_commit_wr),
       .int_front_ofs_mask(int_front_ofs_mask),
       .int_front_gain_mask(int_front_gain_mask),
+      .int_solver_gain(int_solver_gain),
+      .int_solver_gain_exp(int_solver_gain_exp),
       .int_eval_ofs_final(int_eval_ofs_final),
       .int_loop_gain_final(int_loop_gain_final),
       .int_eval_delta_store(int_eval_delta_store),
       .int_eval_delta_forget(int_eval_delta_forget),
-      .int_regs_int_limit(loop_regs_int_limit),
+      .int_regs_int_limit(int_regs_int_limit),
       .int_window_owed(int_window_owed),
       .int_busy(int_busy)
   );
@@ -210,6 +265,12 @@ module bdl_loop
   logic skew_stats_rd_en;
   logic [LANE_W-1:0] skew_stats_rd_lane;
   bdl_stat_field_e skew_stats_rd_field;
+  logic skew_trim_cmd_valid;
+  bdl_skew_cmd_t skew_trim_cmd;
+  logic [LANES-1:0][SKEW_ERR_W-1:0] skew_solver_msd;
+  logic [EXP_W-1:0] skew_solver_exp;
+  logic skew_pass_done;
+  logic skew_discard;
   logic skew_idle;
   logic skew_owed;
 
@@ -230,22 +291,107 @@ module bdl_loop
       .seq_window_complete(seq_window_complete),
       .seq_restart(seq_restart),
       .int_skew_gain_final(int_loop_gain_final),
-      .eval_oob_mode(eval_oob_mode),
+      .eval_solver_mode(eval_solver_mode),
       .eval_skew_msd_valid(eval_skew_msd_valid),
       .eval_skew_msd_first(eval_skew_msd_first),
       .eval_skew_msd(eval_skew_msd),
       .eval_int_done(eval_int_done),
-      .eval_int_skew_frozen(eval_int_frz.ovr || eval_int_frz.sat || eval_int_frz.power ||
-                            eval_int_frz.sens || eval_int_frz.pwr_spread || eval_int_frz.mean_spread),
+      .eval_int_skew_frozen(frz_common || eval_int_frz.sens),
+      .solver_skew_advanced(solver_skew_advanced && solver_issue),
       .skew_stats_rd_en(skew_stats_rd_en),
       .skew_stats_rd_lane(skew_stats_rd_lane),
       .skew_stats_rd_field(skew_stats_rd_field),
       .stats_loop_rd_data(stats_loop_rd_data),
-      .skew_trim_cmd_valid(loop_trim_cmd_valid),
-      .skew_trim_cmd(loop_trim_cmd),
+      .skew_trim_cmd_valid(skew_trim_cmd_valid),
+      .skew_trim_cmd(skew_trim_cmd),
+      .skew_solver_msd(skew_solver_msd),
+      .skew_solver_exp(skew_solver_exp),
+      .skew_pass_done(skew_pass_done),
+      .skew_discard(skew_discard),
       .skew_idle(skew_idle),
       .skew_owed(skew_owed)
   );
+
+  // SOLVER
+  // The solver starts once the skew pass has formed the running-sum errors,
+  // which it needs for the patterns that fall back. A restart after the
+  // window completed discards everything the solver would still write.
+  localparam int CFG_CAL_CTRL = 0;
+
+
+  assign eval_solver_start = skew_pass_done && eval_solver_mode;
+  assign eval_solver_discard = skew_discard || seq_restart;
+  assign solver_clear = seq_restart || (tb_loop_resume_next && cal_ctrl_landing);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cal_ctrl_landing <= 1'b0;
+    end else if (tb_fire) begin
+      cal_ctrl_landing <= regs_dirty_cfg[CFG_CAL_CTRL];
+    end else if (tb_loop_resume_next) begin
+      cal_ctrl_landing <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      solver_started <= 1'b0;
+      solver_discard <= 1'b0;
+    end else begin
+      solver_started <= eval_solver_start;
+      if (eval_solver_start) begin
+        solver_discard <= eval_solver_discard;
+      end else if (seq_restart && solver_owed) begin
+        solver_discard <= 1'b1;
+      end
+    end
+  end
+
+  assign solver_owed  = solver_started || solver_busy;
+  assign solver_issue = !solver_discard && !seq_restart;
+
+  bdl_loop_solver #(
+      .TRIM_ONLY(TRIM_ONLY)
+  ) u_solver (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .regs_cal_cfg           (regs_cal_cfg),
+      .eval_solver_start      (eval_solver_start),
+      .eval_solver_discard    (eval_solver_discard),
+      .eval_solver_gain_frozen(eval_solver_gain_frozen),
+      .eval_solver_skew_frozen(eval_solver_skew_frozen),
+      .eval_solver_overrange  (eval_int_frz.ovr),
+      .eval_solver_gain_final (eval_solver_gain_final),
+      .eval_solver_variance   (eval_solver_variance),
+      .skew_solver_msd        (skew_solver_msd),
+      .int_solver_gain_exp    (int_solver_gain_exp),
+      .skew_solver_exp        (skew_solver_exp),
+      .int_solver_gain        (int_solver_gain),
+      .trim_loop_total        (trim_loop_total),
+      .solver_clear           (solver_clear),
+      .loop_stats_sol_rd_en   (loop_stats_sol_rd_en),
+      .loop_stats_sol_rd_addr (loop_stats_sol_rd_addr),
+      .stats_loop_sol_rd_data (stats_loop_sol_rd_data),
+      .stats_loop_sol_valid   (stats_loop_sol_valid),
+      .stats_loop_sol_sat     (stats_loop_sol_sat),
+      .solver_int_gain_wr     (solver_int_gain_wr),
+      .solver_int_gain_val    (solver_int_gain_val),
+      .solver_gain_advanced   (solver_gain_advanced),
+      .solver_skew_advanced   (solver_skew_advanced),
+      .solver_trim_cmd_valid  (solver_trim_cmd_valid),
+      .solver_trim_cmd        (solver_trim_cmd),
+      .loop_stats_held_gain   (loop_stats_held_gain),
+      .loop_stats_held_skew   (loop_stats_held_skew),
+      .loop_regs_fallback     (loop_regs_fallback),
+      .loop_regs_held         (loop_regs_held),
+      .solver_int_limit       (solver_int_limit),
+      .solver_busy            (solver_busy)
+  );
+
+  // TRIM COMMANDS
+  // The skew loop and the solver never run in the same window.
+  assign loop_trim_cmd_valid = skew_trim_cmd_valid || (solver_trim_cmd_valid && solver_issue);
+  assign loop_trim_cmd = solver_trim_cmd_valid ? solver_trim_cmd : skew_trim_cmd;
 
   // STATISTICS READS
   // The evaluation pass is over before the skew pass starts.
@@ -274,6 +420,10 @@ module bdl_loop
   assign loop_trim_restart = seq_restart;
 
   assign loop_regs_frz = eval_int_done ? eval_int_frz : '0;
+
+  // INT_LIMIT
+  // The solver's flag comes at the end of its run, well before the decision.
+  assign loop_regs_int_limit = int_regs_int_limit || (solver_int_limit && solver_issue);
 
   // UNUSED INPUTS
   // The pending flags and the busy, idle and owed states are only watched by the

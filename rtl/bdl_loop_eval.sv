@@ -9,7 +9,7 @@ module bdl_loop_eval
     input logic [WIN_LOG2_W-1:0] seq_eval_win_log2,
     input logic [          31:0] regs_pwr_floor,
     input logic [           5:0] regs_sens_shift,
-    input logic                  regs_oob_mode,
+    input logic                  regs_solver_mode,
     input logic [          15:0] regs_mean_spread,
     input logic [           5:0] regs_pwr_spread_shift,
     input logic [          15:0] regs_ofs_delta,
@@ -22,20 +22,21 @@ module bdl_loop_eval
     output bdl_stat_field_e              loop_stats_rd_field,
     input  logic            [ ACC_W-1:0] stats_loop_rd_data,
 
-    output logic                 eval_int_done,
-    output bdl_frz_t             eval_int_frz,
-    output logic     [LANES-1:0] eval_int_ofs_up,      // offset sign +1
-    output logic     [LANES-1:0] eval_int_ofs_down,    // offset sign -1
-    output logic     [LANES-1:0] eval_int_gain_up,     // gain sign +1
-    output logic     [LANES-1:0] eval_int_gain_down,   // gain sign -1
-    output logic     [LANES-1:0] eval_int_lane_ovr,    // OVR_k > 0
-    output logic     [LANES-1:0] eval_int_sat_sum,
-    output logic     [LANES-1:0] eval_int_sat_gain,
-    output logic                 eval_oob_mode,
-    output logic                 eval_skew_msd_valid,
-    output logic                 eval_skew_msd_first,  // D_0, the first of a window
-    output logic     [ACC_W-1:0] eval_skew_msd,
-    output logic                 eval_busy
+    output logic                          eval_int_done,
+    output bdl_frz_t                      eval_int_frz,
+    output logic     [LANES-1:0]          eval_int_ofs_up,       // offset sign +1
+    output logic     [LANES-1:0]          eval_int_ofs_down,     // offset sign -1
+    output logic     [LANES-1:0]          eval_int_gain_up,      // gain sign +1
+    output logic     [LANES-1:0]          eval_int_gain_down,    // gain sign -1
+    output logic     [LANES-1:0]          eval_int_lane_ovr,     // OVR_k > 0
+    output logic     [LANES-1:0]          eval_int_sat_sum,
+    output logic     [LANES-1:0]          eval_int_sat_gain,
+    output logic                          eval_solver_mode,
+    output logic                          eval_skew_msd_valid,
+    output logic                          eval_skew_msd_first,   // D_0, the first of a window
+    output logic     [ACC_W-1:0]          eval_skew_msd,
+    output logic     [LANES-1:0][ACC_W:0] eval_solver_variance,  // P_k - P_0
+    output logic                          eval_busy
 );
 
   // A window of at most 2^24 beats keeps every SUM within 41 bits, so only
@@ -61,22 +62,20 @@ module bdl_loop_eval
     mean_t                mean;
     power_t               power;
     power_t               sens;
-    power_t               band;   // D_k, or B_k in out-of-band mode
     logic                 ovr;
     logic [SAT_FLAGS-1:0] sat;
   } lane_record_t;
 
   // READ SEQUENCE
   // Every lane takes six cycles, one per field read, which matches the six
-  // products of its squaring. The last slot reads MSD, or OOB_B in
-  // out-of-band mode.
-  logic oob_mode;
+  // products of its squaring.
+  logic solver_mode;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      oob_mode <= 1'b0;
+      solver_mode <= 1'b0;
     end else if (stats_loop_window_done) begin
-      oob_mode <= regs_oob_mode;
+      solver_mode <= regs_solver_mode;
     end
   end
 
@@ -114,7 +113,7 @@ module bdl_loop_eval
       3'd2: loop_stats_rd_field = STAT_SENS;
       3'd3: loop_stats_rd_field = STAT_OVR;
       3'd4: loop_stats_rd_field = STAT_SAT;
-      default: loop_stats_rd_field = oob_mode ? STAT_OOB_B : STAT_MSD;
+      default: loop_stats_rd_field = STAT_MSD;
     endcase
   end
 
@@ -137,6 +136,7 @@ module bdl_loop_eval
 
   // LANE RECORD
   lane_record_t record;
+  logic [ACC_W-1:0] record_msd;
   logic record_done;
 
   always_ff @(posedge clk) begin
@@ -148,7 +148,7 @@ module bdl_loop_eval
         3'd2: record.sens <= stats_loop_rd_data;
         3'd3: record.ovr <= |stats_loop_rd_data[OVR_CNT_W-1:0];
         3'd4: record.sat <= stats_loop_rd_data[SAT_FLAGS-1:0];
-        default: record.band <= stats_loop_rd_data;
+        default: record_msd <= stats_loop_rd_data;
       endcase
     end
   end
@@ -161,10 +161,10 @@ module bdl_loop_eval
     end
   end
 
-  assign eval_oob_mode = oob_mode;
-  assign eval_skew_msd_valid = record_done && !oob_mode;
+  assign eval_solver_mode = solver_mode;
+  assign eval_skew_msd_valid = record_done;
   assign eval_skew_msd_first = record.lane == '0;
-  assign eval_skew_msd = record.band;
+  assign eval_skew_msd = record_msd;
 
   // SQUARING
   // The record of a lane waits beside the squarer, and is replaced only
@@ -312,27 +312,21 @@ module bdl_loop_eval
   end
 
   // Step 3: power compares, low halves
-  // The gain error compares P_k with P_0, or B_k with B_0 in out-of-band
-  // mode. B is signed, so its sign bit is inverted to compare it unsigned.
-  power_t gain_metric;
-  power_t metric_zero;
+  power_t power_zero;
   power_t power_max;
   power_t power_min;
   total_t power_total;
   logic total_carry;
   logic [HALF_W:0] below_max_low;  // max P - P
   logic [HALF_W:0] above_min_low;  // P - min P
-  logic [HALF_W:0] versus_zero_low;  // P - P_0, or B - B_0
+  logic [HALF_W:0] versus_zero_low;  // P - P_0
   logic [DRIFT_W-1:0] drift_size;
-
-  assign gain_metric = oob_mode ? {!lane_record.band[POWER_W-1], lane_record.band[POWER_W-2:0]} :
-      power;
 
   always_ff @(posedge clk) begin
     if (step_valid[3]) begin
       below_max_low <= {1'b0, power_max[HALF_W-1:0]} - {1'b0, power[HALF_W-1:0]};
       above_min_low <= {1'b0, power[HALF_W-1:0]} - {1'b0, power_min[HALF_W-1:0]};
-      versus_zero_low <= {1'b0, gain_metric[HALF_W-1:0]} - {1'b0, metric_zero[HALF_W-1:0]};
+      versus_zero_low <= {1'b0, power[HALF_W-1:0]} - {1'b0, power_zero[HALF_W-1:0]};
       {total_carry, power_total[TOTAL_HALF_W-1:0]} <=
           (lane_first ? '0 : {1'b0, power_total[TOTAL_HALF_W-1:0]}) +
           {1'b0, power[TOTAL_HALF_W-1:0]};
@@ -345,6 +339,7 @@ module bdl_loop_eval
   logic [HALF_W:0] above_min_high;
   logic [HALF_W:0] versus_zero_high;
   logic versus_zero_equal_low;
+  logic [HALF_W-1:0] variance_low;
   logic [LANES-1:1] drift_over;
 
   always_ff @(posedge clk) begin
@@ -353,9 +348,10 @@ module bdl_loop_eval
           (HALF_W + 1)'(below_max_low[HALF_W]);
       above_min_high <= {1'b0, power[POWER_W-1:HALF_W]} - {1'b0, power_min[POWER_W-1:HALF_W]} -
           (HALF_W + 1)'(above_min_low[HALF_W]);
-      versus_zero_high <= {1'b0, gain_metric[POWER_W-1:HALF_W]} -
-          {1'b0, metric_zero[POWER_W-1:HALF_W]} - (HALF_W + 1)'(versus_zero_low[HALF_W]);
+      versus_zero_high <= {1'b0, power[POWER_W-1:HALF_W]} - {1'b0, power_zero[POWER_W-1:HALF_W]} -
+          (HALF_W + 1)'(versus_zero_low[HALF_W]);
       versus_zero_equal_low <= versus_zero_low[HALF_W-1:0] == '0;
+      variance_low <= versus_zero_low[HALF_W-1:0];
       power_total[TOTAL_POWER_W-1:TOTAL_HALF_W] <=
           (lane_first ? '0 : power_total[TOTAL_POWER_W-1:TOTAL_HALF_W]) +
           (TOTAL_POWER_W - TOTAL_HALF_W)'(power[POWER_W-1:TOTAL_HALF_W]) +
@@ -372,7 +368,8 @@ module bdl_loop_eval
   logic [LANES-1:0] lane_ovr;
   logic [LANES-1:0] lane_sat;
   logic [LANES-1:0] sat_sum;
-  logic [LANES-1:0] sat_gain;  // POWER, or POWER and OOB_B
+  logic [LANES-1:0] sat_gain;
+  logic [LANES-1:0][ACC_W:0] variance;
   logic lanes_done;
 
   always_ff @(posedge clk) begin
@@ -383,15 +380,16 @@ module bdl_loop_eval
       if (!lane_record.ovr && (lane_first || !power_seen || above_min_high[HALF_W])) begin
         power_min <= power;
       end
-      if (lane_first) metric_zero <= gain_metric;
+      if (lane_first) power_zero <= power;
       gain_up[lane_record.lane] <= !lane_first && versus_zero_high[HALF_W];
       gain_down[lane_record.lane] <= !lane_first && !versus_zero_high[HALF_W] &&
           !(versus_zero_high[HALF_W-1:0] == '0 && versus_zero_equal_low);
       lane_ovr[lane_record.lane] <= lane_record.ovr;
-      lane_sat[lane_record.lane] <= |lane_record.sat;
+      lane_sat[lane_record.lane] <= |lane_record.sat[SAT_SENS:SAT_SUM] ||
+          (solver_mode && |lane_record.sat[SAT_FLAGS-1:SAT_OOB_B]);
       sat_sum[lane_record.lane] <= lane_record.sat[SAT_SUM];
-      sat_gain[lane_record.lane] <= lane_record.sat[SAT_POWER] ||
-          (oob_mode && lane_record.sat[SAT_OOB_B]);
+      sat_gain[lane_record.lane] <= lane_record.sat[SAT_POWER];
+      variance[lane_record.lane] <= lane_first ? '0 : {versus_zero_high, variance_low};
     end
   end
 
@@ -510,6 +508,7 @@ module bdl_loop_eval
       eval_int_lane_ovr <= lane_ovr;
       eval_int_sat_sum <= sat_sum;
       eval_int_sat_gain <= sat_gain;
+      eval_solver_variance <= variance;
     end
   end
 

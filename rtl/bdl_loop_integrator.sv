@@ -25,6 +25,10 @@ module bdl_loop_integrator
     input logic seq_window_complete,
     input logic seq_restart,
 
+    input logic                             solver_int_gain_wr,
+    input logic [LANES-1:0][GAIN_INT_W-1:0] solver_int_gain_val,
+    input logic                             solver_gain_advanced,
+
     input logic                            tb_fire,
     input logic                            tb_loop_resume_next,
     input logic [   LANES-1:0][ OFS_W-1:0] regs_shadow_ofs,
@@ -38,6 +42,9 @@ module bdl_loop_integrator
     output logic                         int_front_commit_wr,
     output logic [LANES-1:0]             int_front_ofs_mask,
     output logic [LANES-1:0]             int_front_gain_mask,
+
+    output logic [LANES-1:0][GAIN_INT_W-1:0] int_solver_gain,
+    output logic [EXP_W-1:0]                 int_solver_gain_exp,
 
     output logic int_eval_ofs_final,
     output logic int_loop_gain_final,
@@ -235,12 +242,13 @@ module bdl_loop_integrator
       end
       if (gain_gear_reload) begin
         gain_gear <= '{exponent: regs_gain_step.start_exp, count: '0};
-      end else if (state == ST_FINISH && !discard && |gain_qual) begin
+      end else if ((state == ST_FINISH && !discard && |gain_qual) || solver_gain_advanced) begin
         gain_gear <= gear_advance(gain_gear, regs_gain_step.gear_windows, regs_gain_step.final_exp);
       end
     end
   end
 
+  assign int_solver_gain_exp = gain_gear.exponent;
   assign int_eval_ofs_final = ofs_gear.exponent <= regs_ofs_step.final_exp;
   assign int_loop_gain_final = gain_gear.exponent <= regs_gain_step.final_exp;
   assign int_eval_delta_store = state == ST_FINISH && !discard && |ofs_qual;
@@ -398,7 +406,8 @@ module bdl_loop_integrator
   // INTEGRATORS
   // A restart reload or a commit load wins over an update write. Neither
   // meets a live update, because a restart discards the window in progress
-  // and the engine is idle when a commit fires.
+  // and the engine is idle when a commit fires. The solver writes every gain
+  // long after the lane pass of its window has finished.
   logic write_enable;
 
   assign write_enable = !discard && !seq_restart;
@@ -428,11 +437,15 @@ module bdl_loop_integrator
             gain_int[k] <= gain_new;
           end else if (write_enable && recenter_valid && recenter_lane == LANE_W'(k)) begin
             gain_int[k] <= recenter_new;
+          end else if (solver_int_gain_wr) begin
+            gain_int[k] <= solver_int_gain_val[k];
           end
         end
       end
     end
   end
+
+  assign int_solver_gain = gain_int;
 
   always_comb begin
     for (int k = 0; k < LANES; k++) begin

@@ -21,12 +21,13 @@ module bdl_loop_skew
     input logic seq_restart,
     input logic int_skew_gain_final,
 
-    input logic             eval_oob_mode,
+    input logic             eval_solver_mode,
     input logic             eval_skew_msd_valid,
     input logic             eval_skew_msd_first,
     input logic [ACC_W-1:0] eval_skew_msd,
     input logic             eval_int_done,
     input logic             eval_int_skew_frozen,
+    input logic             solver_skew_advanced,
 
     output logic                         skew_stats_rd_en,
     output logic            [LANE_W-1:0] skew_stats_rd_lane,
@@ -35,8 +36,14 @@ module bdl_loop_skew
 
     output logic skew_trim_cmd_valid,
     output bdl_skew_cmd_t skew_trim_cmd,
+
+    output logic [LANES-1:0][SKEW_ERR_W-1:0] skew_solver_msd,  // E_k, E_0 = 0
+    output logic [EXP_W-1:0]                 skew_solver_exp,
+    output logic                             skew_pass_done,
+    output logic                             skew_discard,
+
     output logic skew_idle,
-    output logic skew_owed  // a completed window has not issued its commands yet
+    output logic skew_owed   // a completed window has not issued its commands yet
 );
 
   localparam int CFG_SKEW_STEP = (int'(REG_SKEW_STEP) - int'(REG_CAL_CTRL)) / 4;
@@ -98,15 +105,14 @@ module bdl_loop_skew
   assign msd_mean = ACC_W'({sum_high, sum_low} >> LANE_W);
 
   // QUALIFICATION
-  // Lanes 1 to 15 qualify together, because Dm, and in out-of-band mode the
-  // residual, take every lane. In statistics mode skew waits for the gain
-  // loop, because a gain error reads as a false skew in the MSD detector and
-  // the early coarse steps would run away with it.
+  // Lanes 1 to 15 qualify together, because Dm takes every lane. Skew waits
+  // for the gain loop, because a gain error reads as a false skew in the MSD
+  // detector and the early coarse steps would run away with it.
   logic skew_enable;
   logic skew_qual;
 
   assign skew_enable = regs_skew_en && (regs_trim_en || !TRIM_ONLY) &&
-      (eval_oob_mode || int_skew_gain_final || !regs_gain_en);
+      (int_skew_gain_final || !regs_gain_en);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -117,8 +123,9 @@ module bdl_loop_skew
   end
 
   // CONTROL
-  // The second pass reads D_k (C_k in out-of-band mode) and S_k of lanes 1
-  // to 15, two cycles a lane, after the freeze reasons are known.
+  // The second pass reads D_k and S_k of lanes 1 to 15, two cycles a lane,
+  // after the freeze reasons are known. With the solver it reads D_k alone,
+  // one lane a cycle, because the solver waits for the errors.
   skew_state_e state;
   logic [LANE_W-1:0] read_lane;
   logic read_slot;  // 0 reads the error statistic, 1 reads SENS
@@ -139,8 +146,8 @@ module bdl_loop_skew
           if (eval_int_done) state <= SKEW_READ;
         end
         SKEW_READ: begin
-          read_slot <= !read_slot;
-          if (read_slot) begin
+          read_slot <= !read_slot && !eval_solver_mode;
+          if (read_slot || eval_solver_mode) begin
             read_lane <= read_lane + 1'b1;
             if (read_lane == LANE_W'(LANES - 1)) state <= SKEW_DRAIN;
           end
@@ -172,17 +179,19 @@ module bdl_loop_skew
     end
   end
 
-  assign issue = !discard && !seq_restart;
+  assign issue = !discard && !seq_restart && !eval_solver_mode;
   assign skew_idle = state == SKEW_IDLE;
+  assign skew_pass_done = state == SKEW_FINISH;
+  assign skew_discard = discard;
 
   assign skew_stats_rd_en = state == SKEW_READ;
   assign skew_stats_rd_lane = read_lane;
-  assign skew_stats_rd_field = read_slot ? STAT_SENS : eval_oob_mode ? STAT_OOB_C : STAT_MSD;
+  assign skew_stats_rd_field = read_slot ? STAT_SENS : STAT_MSD;
 
   // RUNNING SUM
   // Lane k adds D_k - Dm to the sum of the lanes before it. Each stage holds
   // one half-width add: the low difference, then the high difference with
-  // the low sum, then the high sum. Out-of-band mode takes C_k alone.
+  // the low sum, then the high sum.
   logic [4:1] pass_valid;
   logic [4:1][LANE_W-1:0] pass_lane;
   logic [ACC_W-1:0] subtrahend;
@@ -192,6 +201,7 @@ module bdl_loop_skew
   logic [RUN_HIGH_W-1:0] operand_high;
   logic [RUN_HIGH_W-1:0] diff_high;
   logic [RUN_LOW_W-1:0] run_low;
+  logic [RUN_LOW_W-1:0] run_low_s4;  // the next lane's low sum may be in run_low
   logic [RUN_HIGH_W-1:0] run_high;
   logic run_carry;
   logic run_restart;
@@ -211,9 +221,9 @@ module bdl_loop_skew
     for (int i = 2; i <= 4; i++) pass_lane[i] <= pass_lane[i-1];
   end
 
-  assign subtrahend = eval_oob_mode ? '0 : msd_mean;
-  assign operand = eval_oob_mode ? RUN_W'($signed(stats_loop_rd_data)) : RUN_W'(stats_loop_rd_data);
-  assign run_restart = eval_oob_mode || pass_lane[2] == LANE_W'(1);
+  assign subtrahend = msd_mean;
+  assign operand = RUN_W'(stats_loop_rd_data);
+  assign run_restart = pass_lane[2] == LANE_W'(1);
 
   always_ff @(posedge clk) begin
     if (pass_valid[1]) begin
@@ -229,7 +239,8 @@ module bdl_loop_skew
       run_restart_s3 <= run_restart;
     end
     if (pass_valid[3]) begin
-      run_high <= (run_restart_s3 ? '0 : run_high) + diff_high + RUN_HIGH_W'(run_carry);
+      run_high   <= (run_restart_s3 ? '0 : run_high) + diff_high + RUN_HIGH_W'(run_carry);
+      run_low_s4 <= run_low;
     end
   end
 
@@ -241,9 +252,20 @@ module bdl_loop_skew
   logic err_up;
   logic err_down;
 
-  assign err = {run_high, run_low};
+  assign err = {run_high, run_low_s4};
   assign err_down = err[SKEW_ERR_W-1];
   assign err_up = !err[SKEW_ERR_W-1] && err != '0;
+
+  // SOLVER ERRORS
+  logic [LANES-1:1][SKEW_ERR_W-1:0] lane_error;
+
+  always_ff @(posedge clk) begin
+    for (int k = 1; k < LANES; k++) begin
+      if (pass_valid[4] && pass_lane[4] == LANE_W'(k)) lane_error[k] <= err;
+    end
+  end
+
+  assign skew_solver_msd = {lane_error, SKEW_ERR_W'(0)};
 
   // GEAR
   skew_gear_t gear;
@@ -269,8 +291,8 @@ module bdl_loop_skew
       gear <= '0;
     end else if (gear_reload) begin
       gear <= '{exponent: regs_skew_start_exp, count: '0};
-    end else if (state == SKEW_FINISH && !discard && skew_qual &&
-                 regs_skew_gear_windows != '0) begin
+    end else if (((state == SKEW_FINISH && !discard && skew_qual && !eval_solver_mode) ||
+                  solver_skew_advanced) && regs_skew_gear_windows != '0) begin
       if (gear.count + 1'b1 >= regs_skew_gear_windows) begin
         gear.count <= '0;
         if (gear.exponent > regs_skew_final_exp) gear.exponent <= gear.exponent - 1'b1;
@@ -279,6 +301,8 @@ module bdl_loop_skew
       end
     end
   end
+
+  assign skew_solver_exp = gear.exponent;
 
   // COMMANDS
   function automatic delta_t skew_delta(logic up, logic down, logic [EXP_W-1:0] exponent);
@@ -298,6 +322,7 @@ module bdl_loop_skew
       if (pass_valid[4] && issue && skew_qual) begin
         skew_trim_cmd_valid <= 1'b1;
         skew_trim_cmd <= '{
+            load: 1'b0,
             recentre: 1'b0,
             lane: pass_lane[4],
             delta: skew_delta(err_up, err_down, gear.exponent),
@@ -306,7 +331,14 @@ module bdl_loop_skew
         };
       end else if (state == SKEW_RECENTRE && issue && skew_qual) begin
         skew_trim_cmd_valid <= 1'b1;
-        skew_trim_cmd <= '{recentre: 1'b1, lane: '0, delta: '0, err: '0, sens: '0};
+        skew_trim_cmd <= '{
+            load: 1'b0,
+            recentre: 1'b1,
+            lane: '0,
+            delta: '0,
+            err: '0,
+            sens: '0
+        };
       end
     end
   end

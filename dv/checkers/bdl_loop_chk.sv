@@ -1,5 +1,6 @@
 module bdl_loop_chk
   import bdl_pkg::*;
+  import bdl_solver_pkg::*;
 #(
     parameter bit TRIM_ONLY = 1'b0
 ) (
@@ -48,7 +49,14 @@ module bdl_loop_chk
     input logic skew_read,
     input logic msd_valid,
     input logic msd_first,
-    input logic oob_mode
+    input logic solver_mode,
+
+    input logic solver_start,
+    input logic solver_owed,
+    input logic solver_gain_wr,
+    input logic solver_cmd_valid,
+    input logic skew_cmd_valid,
+    input logic int_idle
 );
 
   localparam int SINCE_W = WIN_LOG2_MAX + 2;
@@ -304,8 +312,10 @@ module bdl_loop_chk
       held_reg && !resume_next |-> !win_start_next);
 
   // UPDATES
+  // Every pending value and strobe decision is ready by X - L_apply - 3,
+  // the solver's included.
   a_ready_at_decision :
-  assert property (@(posedge clk) disable iff (!rst_n) decide |-> !window_owed);
+  assert property (@(posedge clk) disable iff (!rst_n) decide |-> !window_owed && !solver_owed);
 
   a_one_update_per_window :
   assert property (@(posedge clk) disable iff (!rst_n) win_last_next |-> !window_update);
@@ -361,21 +371,25 @@ module bdl_loop_chk
 
   // SKEW COMMANDS
   logic [LANES-1:0] commanded;  // lanes with a command from this window
+  logic [LANES-1:0] loaded;  // lanes with a load from this window
   logic recentred;
   logic [2:1] decide_delay;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       commanded <= '0;
+      loaded <= '0;
       recentred <= 1'b0;
       decide_delay <= '0;
     end else begin
       decide_delay <= {decide_delay[1], decide};
       if (eval_done) begin
         commanded <= '0;
+        loaded <= '0;
         recentred <= 1'b0;
       end else if (cmd_valid) begin
-        if (cmd.recentre) recentred <= 1'b1;
+        if (cmd.load) loaded[cmd.lane] <= 1'b1;
+        else if (cmd.recentre) recentred <= 1'b1;
         else commanded[cmd.lane] <= 1'b1;
       end
     end
@@ -387,11 +401,16 @@ module bdl_loop_chk
 
   a_command_lane :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cmd_valid && !cmd.recentre |-> cmd.lane != '0 && !commanded[cmd.lane] && !recentred);
+      cmd_valid && !cmd.recentre && !cmd.load |->
+      cmd.lane != '0 && !commanded[cmd.lane] && !recentred && loaded == '0);
 
   a_recentre_after_lanes :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cmd_valid && cmd.recentre |-> commanded != '0 && !recentred);
+      cmd_valid && cmd.recentre |-> !cmd.load && commanded != '0 && !recentred);
+
+  a_load_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_valid && cmd.load |-> !loaded[cmd.lane] && commanded == '0 && !recentred);
 
   // A step is a power of two, up to 2^31 either way.
   logic [SKEW_DELTA_W-1:0] step_size;
@@ -400,7 +419,7 @@ module bdl_loop_chk
 
   a_command_step :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cmd_valid && !cmd.recentre && cmd.delta != '0 |->
+      cmd_valid && !cmd.recentre && !cmd.load && cmd.delta != '0 |->
       $countones(
       step_size
   ) == 1 && !step_size[SKEW_DELTA_W-1]);
@@ -411,7 +430,7 @@ module bdl_loop_chk
   // The step has the sign of the error it was formed from.
   a_command_sign :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cmd_valid && !cmd.recentre |->
+      cmd_valid && !cmd.recentre && !cmd.load |->
       (cmd.delta == '0) == (cmd.err == '0) && (cmd.delta < 0) == (cmd.err < 0));
 
   // SKEW PASS
@@ -433,11 +452,32 @@ module bdl_loop_chk
   assert property (@(posedge clk) disable iff (!rst_n) !(eval_read && skew_read));
 
   a_mean_before_pass :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      skew_read && !oob_mode |-> msd_count[LANES-1]);
+  assert property (@(posedge clk) disable iff (!rst_n) skew_read |-> msd_count[LANES-1]);
 
-  a_no_skew_in_trim_only_oob :
-  assert property (@(posedge clk) disable iff (!rst_n) TRIM_ONLY |-> !oob_mode);
+  // SOLVER
+  // The solver owns gain and skew in every mode but statistics-only, and the
+  // lane-wise loops own them there. Its gain write comes after the lane pass
+  // of the integrators, and it shares the trim port with the skew loop.
+  a_solver_start_mode :
+  assert property (@(posedge clk) disable iff (!rst_n) solver_start |-> solver_mode);
+
+  a_solver_gain_mode :
+  assert property (@(posedge clk) disable iff (!rst_n) solver_gain_wr |-> solver_mode && int_idle);
+
+  a_solver_cmd_mode :
+  assert property (@(posedge clk) disable iff (!rst_n) solver_cmd_valid |-> solver_mode);
+
+  a_skew_cmd_mode :
+  assert property (@(posedge clk) disable iff (!rst_n) skew_cmd_valid |-> !solver_mode);
+
+  a_cmd_port_shared :
+  assert property (@(posedge clk) disable iff (!rst_n) !(skew_cmd_valid && solver_cmd_valid));
+
+  a_load_from_solver :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid && cmd.load |-> solver_cmd_valid);
+
+  a_solver_one_run :
+  assert property (@(posedge clk) disable iff (!rst_n) solver_start |-> !solver_owed);
 
   // COVERAGE
   c_abort :
@@ -455,48 +495,61 @@ module bdl_loop_chk
   c_recentre :
   cover property (@(posedge clk) disable iff (!rst_n) cmd_valid && cmd.recentre);
 
+  c_solver_long_lead :
+  cover property (@(posedge clk) disable iff (!rst_n) decide && solver_mode && l_apply == 7'd127);
+
+  c_solver_restart_in_run :
+  cover property (@(posedge clk) disable iff (!rst_n) restart && solver_owed);
+
+
 endmodule
 
 bind bdl_loop bdl_loop_chk #(
     .TRIM_ONLY(TRIM_ONLY)
 ) u_loop_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .win_log2       (regs_cal_cfg.win_log2),
-    .l_apply        (regs_l_apply),
-    .win_start_next (loop_tb_win_start_next),
-    .win_last_next  (loop_tb_win_last_next),
-    .win_abort_next (loop_tb_win_abort_next),
-    .upd_land_next  (loop_tb_upd_land_next),
-    .stop_next      (tb_loop_stop_next),
-    .resume_next    (tb_loop_resume_next),
-    .resume_lead    (tb_loop_resume_lead),
-    .restart_next   (regs_loop_restart_next),
-    .ofs_wr         (loop_front_ofs_wr),
-    .gain_wr        (loop_front_gain_wr),
-    .ofs_pending    (front_loop_ofs_pending),
-    .gain_pending   (front_loop_gain_pending),
-    .decide         (loop_trim_decide),
-    .restart        (loop_trim_restart),
-    .update_dropped (loop_regs_update_dropped),
-    .window_done    (stats_loop_window_done),
-    .window_complete(seq_window_complete),
-    .window_owed    (int_window_owed),
-    .eval_busy      (eval_busy),
-    .ofs_write      (u_integrator.update_valid[2]),
-    .ofs_sum        (u_integrator.ofs_sum_s3),
-    .ofs_new        (u_integrator.ofs_new),
-    .gain_sum       (u_integrator.gain_sum_s3),
-    .gain_new       (u_integrator.gain_new),
-    .eval_done      (eval_int_done),
-    .skew_idle      (skew_idle),
-    .skew_owed      (skew_owed),
-    .cmd_valid      (loop_trim_cmd_valid),
-    .cmd            (loop_trim_cmd),
-    .strobe_next    (loop_trim_strobe_next),
-    .eval_read      (eval_stats_rd_en),
-    .skew_read      (skew_stats_rd_en),
-    .msd_valid      (eval_skew_msd_valid),
-    .msd_first      (eval_skew_msd_first),
-    .oob_mode       (eval_oob_mode)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .win_log2        (regs_cal_cfg.win_log2),
+    .l_apply         (regs_l_apply),
+    .win_start_next  (loop_tb_win_start_next),
+    .win_last_next   (loop_tb_win_last_next),
+    .win_abort_next  (loop_tb_win_abort_next),
+    .upd_land_next   (loop_tb_upd_land_next),
+    .stop_next       (tb_loop_stop_next),
+    .resume_next     (tb_loop_resume_next),
+    .resume_lead     (tb_loop_resume_lead),
+    .restart_next    (regs_loop_restart_next),
+    .ofs_wr          (loop_front_ofs_wr),
+    .gain_wr         (loop_front_gain_wr),
+    .ofs_pending     (front_loop_ofs_pending),
+    .gain_pending    (front_loop_gain_pending),
+    .decide          (loop_trim_decide),
+    .restart         (loop_trim_restart),
+    .update_dropped  (loop_regs_update_dropped),
+    .window_done     (stats_loop_window_done),
+    .window_complete (seq_window_complete),
+    .window_owed     (int_window_owed),
+    .eval_busy       (eval_busy),
+    .ofs_write       (u_integrator.update_valid[2]),
+    .ofs_sum         (u_integrator.ofs_sum_s3),
+    .ofs_new         (u_integrator.ofs_new),
+    .gain_sum        (u_integrator.gain_sum_s3),
+    .gain_new        (u_integrator.gain_new),
+    .eval_done       (eval_int_done),
+    .skew_idle       (skew_idle),
+    .skew_owed       (skew_owed),
+    .cmd_valid       (loop_trim_cmd_valid),
+    .cmd             (loop_trim_cmd),
+    .strobe_next     (loop_trim_strobe_next),
+    .eval_read       (eval_stats_rd_en),
+    .skew_read       (skew_stats_rd_en),
+    .msd_valid       (eval_skew_msd_valid),
+    .msd_first       (eval_skew_msd_first),
+    .solver_mode     (eval_solver_mode),
+    .solver_start    (eval_solver_start),
+    .solver_owed     (solver_owed),
+    .solver_gain_wr  (solver_int_gain_wr),
+    .solver_cmd_valid(solver_trim_cmd_valid),
+    .skew_cmd_valid  (skew_trim_cmd_valid),
+    .int_idle        (!int_busy)
 );

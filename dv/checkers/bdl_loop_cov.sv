@@ -1,6 +1,7 @@
 // Cover points of qualification, gears and saturation of the loops.
 module bdl_loop_cov
   import bdl_pkg::*;
+  import bdl_solver_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -10,7 +11,7 @@ module bdl_loop_cov
     input logic                      loop_regs_update_dropped,
     input logic                      eval_int_done,
     input logic          [LANES-1:0] eval_int_lane_ovr,
-    input logic                      eval_oob_mode,
+    input logic                      eval_solver_mode,
     input logic                      int_loop_gain_final,
     input logic                      seq_restart,
     input logic          [LANES-1:0] eval_int_ofs_up,
@@ -38,7 +39,19 @@ module bdl_loop_cov
     input logic recenter_clamped,
     input logic int_discard,
     input logic [LANES-1:0] ofs_qual,
-    input logic [LANES-1:0] gain_qual
+    input logic [LANES-1:0] gain_qual,
+
+    input logic                  loop_trim_decide,
+    input logic                  eval_solver_start,
+    input logic                  eval_solver_discard,
+    input logic                  eval_solver_gain_final,
+    input logic                  solver_int_gain_wr,
+    input logic                  solver_gain_advanced,
+    input logic                  solver_skew_advanced,
+    input logic                  solver_int_limit,
+    input logic                  solver_discard,
+    input logic [SOL_PATTERNS:1] loop_regs_fallback,
+    input logic [     LANES-1:0] loop_regs_held
 );
 
   // FREEZE RULES
@@ -64,10 +77,8 @@ module bdl_loop_cov
   cover property (@(posedge clk) eval_int_done && eval_int_lane_ovr == 16'd1);
   c_skew_waits_gain :
   cover property (@(posedge clk)
-      eval_int_done && regs_cal_cfg.skew_en && regs_cal_cfg.gain_en && !eval_oob_mode &&
+      eval_int_done && regs_cal_cfg.skew_en && regs_cal_cfg.gain_en && !eval_solver_mode &&
       !int_loop_gain_final);
-  c_oob_window :
-  cover property (@(posedge clk) eval_int_done && eval_oob_mode);
   c_update_dropped :
   cover property (@(posedge clk) loop_regs_update_dropped);
   c_restart_discard :
@@ -112,6 +123,37 @@ module bdl_loop_cov
   cover property (@(posedge clk)
       gain_write && |gain_qual && regs_cal_cfg.gain_step.leak_shift != 0);
 
+  // SOLVER
+  // Fallback and held lanes are scored on the decision of the update that
+  // carries them.
+  c_solver_window :
+  cover property (@(posedge clk) eval_int_done && eval_solver_mode);
+  c_solver_discarded :
+  cover property (@(posedge clk) eval_solver_start && eval_solver_discard);
+  c_solver_gain_not_final :
+  cover property (@(posedge clk) eval_solver_start && !eval_solver_gain_final);
+  c_solver_gain_write :
+  cover property (@(posedge clk) solver_int_gain_wr && !solver_discard);
+  c_solver_gain_gear :
+  cover property (@(posedge clk) solver_gain_advanced && !solver_discard);
+  c_solver_skew_gear :
+  cover property (@(posedge clk) solver_skew_advanced && !solver_discard);
+  c_solver_limit :
+  cover property (@(posedge clk) solver_int_limit && !solver_discard);
+  c_every_pattern_fell_back :
+  cover property (@(posedge clk) loop_trim_decide && eval_solver_mode && &loop_regs_fallback);
+  c_no_pattern_fell_back :
+  cover property (@(posedge clk) loop_trim_decide && eval_solver_mode && loop_regs_fallback == '0);
+  c_held_lane :
+  cover property (@(posedge clk) loop_trim_decide && eval_solver_mode && |loop_regs_held);
+
+  for (genvar m = 1; m <= SOL_PATTERNS; m++) begin : g_pattern
+    c_fell_back :
+    cover property (@(posedge clk) loop_trim_decide && eval_solver_mode && loop_regs_fallback[m]);
+    c_solved :
+    cover property (@(posedge clk) loop_trim_decide && eval_solver_mode && !loop_regs_fallback[m]);
+  end
+
   // INTEGRATOR SATURATION
   c_ofs_saturated :
   cover property (@(posedge clk) ofs_write && ofs_clamped);
@@ -130,7 +172,7 @@ bind bdl_loop bdl_loop_cov u_bdl_loop_cov (
     .loop_regs_update_dropped(loop_regs_update_dropped),
     .eval_int_done           (eval_int_done),
     .eval_int_lane_ovr       (eval_int_lane_ovr),
-    .eval_oob_mode           (eval_oob_mode),
+    .eval_solver_mode        (eval_solver_mode),
     .int_loop_gain_final     (int_loop_gain_final),
     .seq_restart             (seq_restart),
     .eval_int_ofs_up         (eval_int_ofs_up),
@@ -156,5 +198,16 @@ bind bdl_loop bdl_loop_cov u_bdl_loop_cov (
     .recenter_clamped        (u_integrator.recenter_clamped),
     .int_discard             (u_integrator.discard),
     .ofs_qual                (u_integrator.ofs_qual),
-    .gain_qual               (u_integrator.gain_qual)
+    .gain_qual               (u_integrator.gain_qual),
+    .loop_trim_decide        (loop_trim_decide),
+    .eval_solver_start       (eval_solver_start),
+    .eval_solver_discard     (eval_solver_discard),
+    .eval_solver_gain_final  (eval_solver_gain_final),
+    .solver_int_gain_wr      (solver_int_gain_wr),
+    .solver_gain_advanced    (solver_gain_advanced),
+    .solver_skew_advanced    (solver_skew_advanced),
+    .solver_int_limit        (solver_int_limit),
+    .solver_discard          (solver_discard),
+    .loop_regs_fallback      (loop_regs_fallback),
+    .loop_regs_held          (loop_regs_held)
 );

@@ -9,6 +9,7 @@
 #include <vector>
 
 #include "Vbdl_loop.h"
+#include "Vbdl_loop___024root.h"
 #include "verilated.h"
 
 using i64 = int64_t;
@@ -27,12 +28,14 @@ struct Step {
 };
 
 struct Config {
-  bool ofs_en, gain_en, skew_en, trim_en, dc_remove, oob_mode;
+  bool ofs_en, gain_en, skew_en, trim_en, dc_remove;
+  unsigned mode;  // 0 statistics only, 1 hybrid, 2 out-of-band only, 3 as hybrid
   unsigned win_log2;
   Step ofs, gain, skew;
   u64 pwr_floor;
   unsigned sens_shift, pwr_spread_shift;
   u64 mean_spread, ofs_delta;
+  unsigned gear_slack;
 };
 
 template <size_t N>
@@ -62,24 +65,33 @@ u64 pack_step(const Step& s) {
          s.leak_shift;
 }
 
+// Fields of bdl_cal_cfg_t from the least significant end. The solver
+// settings other than GEAR_SLACK, TRIM_HOLD, TRIM_Q and TRIM_WIN are left at
+// zero.
 void drive_config(Vbdl_loop& dut, const Config& c) {
   auto& w = dut.regs_cal_cfg;
   for (size_t i = 0; i < w.Words; i++) w[i] = 0;
-  put(w, 36, 16, c.ofs_delta);
-  put(w, 52, 6, c.pwr_spread_shift);
-  put(w, 58, 16, c.mean_spread);
-  put(w, 74, 6, c.sens_shift);
-  put(w, 80, 32, c.pwr_floor);
-  put(w, 112, 31, pack_step(c.skew));
-  put(w, 143, 31, pack_step(c.gain));
-  put(w, 174, 31, pack_step(c.ofs));
-  put(w, 205, 5, c.win_log2);
-  put(w, 211, 1, c.dc_remove);
-  put(w, 212, 1, c.trim_en);
-  put(w, 210, 1, c.oob_mode);
-  put(w, 213, 1, c.skew_en);
-  put(w, 214, 1, c.gain_en);
-  put(w, 215, 1, c.ofs_en);
+  put(w, 8, 4, c.gear_slack);
+  int lsb = 27 + 8 + 12 + 16;
+  auto field = [&](int width, u64 value) {
+    put(w, lsb, width, value);
+    lsb += width;
+  };
+  field(16, c.ofs_delta);
+  field(6, c.pwr_spread_shift);
+  field(16, c.mean_spread);
+  field(6, c.sens_shift);
+  field(32, c.pwr_floor);
+  field(31, pack_step(c.skew));
+  field(31, pack_step(c.gain));
+  field(31, pack_step(c.ofs));
+  field(5, c.win_log2);
+  field(2, c.mode);
+  field(1, c.dc_remove);
+  field(1, c.trim_en);
+  field(1, c.skew_en);
+  field(1, c.gain_en);
+  field(1, c.ofs_en);
 }
 
 i64 sign_extend(u64 value, int width) {
@@ -92,7 +104,6 @@ int sgn(i128 v) { return v > 0 ? 1 : (v < 0 ? -1 : 0); }
 struct Bank {
   i64 sum[kLanes];
   u64 power[kLanes], msd[kLanes], sens[kLanes], ovr[kLanes], sat[kLanes];
-  i64 oob_b[kLanes], oob_c[kLanes];
 };
 
 // LOOP REFERENCE
@@ -103,6 +114,13 @@ struct Gear {
 struct Outcome {
   unsigned frz;
   bool limit;
+};
+
+// What the solver is handed at its start
+struct SolverInputs {
+  bool gain_frozen, skew_frozen, overrange, gain_final;
+  i128 variance[kLanes];  // P_k - P_0
+  i128 msd[kLanes];  // E_k, E_0 = 0
 };
 
 // One skew command as the trim receives it
@@ -134,7 +152,8 @@ struct Loops {
   std::vector<Command> commands;
   i128 delta_prev[kLanes];
   unsigned wide_errors = 0;  // errors past 57 bits
-  unsigned oob_commands = 0;
+  unsigned solver_windows = 0;  // applied windows that the solver owned
+  SolverInputs solver_inputs{};
 
   void reset(const Config& c) {
     for (int k = 0; k < kLanes; k++) ofs[k] = gain[k] = ofs_committed[k] = gain_committed[k] = 0;
@@ -171,8 +190,12 @@ struct Loops {
     }
   }
 
-  // Returns the freeze reasons in status order and whether an integrator saturated.
+  // Returns the freeze reasons in status order and whether an integrator
+  // saturated. The solver's own flags count only in the modes that use it.
+  // The solver's bank is never valid here, so in those modes it must leave
+  // gain, skew and both gears alone, and only the offset loop moves.
   Outcome window(const Bank& b, unsigned w, const Config& c, bool apply) {
+    const bool solver = c.mode != 0;
     i128 p[kLanes];
     i128 sum_p = 0, sum_s = 0;
     bool any_ovr = false, any_sat = false;
@@ -182,7 +205,7 @@ struct Loops {
       sum_p += p[k];
       sum_s += b.sens[k];
       any_ovr |= b.ovr[k] != 0;
-      any_sat |= b.sat[k] != 0;
+      any_sat |= (b.sat[k] & (solver ? 0x3F : 0x0F)) != 0;
     }
     // Spreads over the lanes without overrange
     i128 max_p = 0, min_p = 0, max_m = 0, min_m = 0;
@@ -209,13 +232,26 @@ struct Loops {
     const bool frz_delta = ofs_gear.exp <= c.ofs.final_exp && delta_held && drift;
     const unsigned frz = any_ovr | any_sat << 1 | frz_power << 2 | frz_sens << 3 | frz_mean << 4 |
                          frz_spread << 5 | frz_delta << 6;
+    const bool common = any_ovr || any_sat || frz_power || frz_spread || frz_mean;
+    SolverInputs& in = solver_inputs;
+    in.gain_frozen = !c.gain_en || common;
+    in.skew_frozen = common || frz_sens;
+    in.overrange = any_ovr;
+    in.gain_final = !c.gain_en || gain_gear.exp <= c.gain.final_exp + c.gear_slack;
+    {
+      i128 total = 0;
+      for (int k = 0; k < kLanes; k++) total += b.msd[k];
+      in.msd[0] = 0;
+      for (int k = 1; k < kLanes; k++) in.msd[k] = in.msd[k - 1] + i128(b.msd[k]) - (total >> 4);
+      for (int k = 0; k < kLanes; k++) in.variance[k] = p[k] - p[0];
+    }
     commands.clear();
     if (!apply) return {frz, false};
 
     bool limit = false, ofs_adv = false, gain_adv = false;
-    const bool oob = c.oob_mode && !kTrimOnly;
-    const bool skew_after_gain = oob || !c.gain_en || gain_gear.exp <= c.gain.final_exp;
-    const u64 gain_flags = oob ? 0x13 : 0x3;
+    const bool skew_after_gain = !c.gain_en || gain_gear.exp <= c.gain.final_exp;
+    const u64 gain_flags = 0x3;
+    solver_windows += solver;
     const bool bad0 = b.ovr[0] != 0 || (b.sat[0] & 1);
     for (int k = 0; k < kLanes; k++) {
       bool qual = c.ofs_en && !frz_mean && !frz_delta && !bad0 && !b.ovr[k] && !(b.sat[k] & 1);
@@ -228,10 +264,10 @@ struct Loops {
       }
     }
     for (int k = 1; k < kLanes; k++) {
-      const bool qual = c.gain_en && !frz_power && !frz_spread && !frz_mean && !bad0 &&
+      const bool qual = c.gain_en && !solver && !frz_power && !frz_spread && !frz_mean && !bad0 &&
                         !(b.sat[0] & gain_flags) && !b.ovr[k] && !(b.sat[k] & gain_flags);
       if (qual) {
-        const int s = oob ? -sgn(i128(b.oob_b[k]) - b.oob_b[0]) : -sgn(p[k] - p[0]);
+        const int s = -sgn(p[k] - p[0]);
         const i64 leak = c.gain.leak_shift ? gain[k] >> c.gain.leak_shift : 0;
         gain[k] =
             clamp(i128(gain[k]) - leak + i128(s) * (i128(1) << gain_gear.exp), kGainMax, limit);
@@ -248,7 +284,7 @@ struct Loops {
     // On a qualified window every lane 1 to 15 gets a command, then the
     // re-centering. Lane k's error is the running sum of D_i - Dm over lanes
     // 1 to k.
-    const bool skew_qual = c.skew_en && (c.trim_en || !kTrimOnly) && skew_after_gain &&
+    const bool skew_qual = !solver && c.skew_en && (c.trim_en || !kTrimOnly) && skew_after_gain &&
                            !any_ovr && !any_sat && !frz_power && !frz_sens && !frz_spread &&
                            !frz_mean;
     i128 sum_d = 0;
@@ -258,8 +294,7 @@ struct Loops {
     for (int k = 1; k < kLanes && skew_qual; k++) {
       running += i128(b.msd[k]) - mean_d;
       wide_errors += running >= (i128(1) << 56) || running < -(i128(1) << 56);
-      const i64 err = oob ? b.oob_c[k] : i64(running);
-      oob_commands += oob;
+      const i64 err = i64(running);
       commands.push_back({false, k, skew_delta(sgn(err), skew_gear.exp), err, b.sens[k]});
     }
     if (!commands.empty()) {
@@ -319,9 +354,6 @@ struct Generator {
       if (full && k >= 1 && k <= 8) b.msd[k] = (1ULL << 55) - 1 - (rng() % 1000);
       b.ovr[k] = chance(0.01) ? rng() % 100 + 1 : 0;
       b.sat[k] = chance(0.01) ? 1u << (rng() % 6) : 0;
-      // Out-of-band correlations, signed, sometimes equal to lane 0 or zero
-      b.oob_b[k] = chance(0.1) && k > 0 ? b.oob_b[0] : sign_extend(rng(), 56) >> int(rng() % 40);
-      b.oob_c[k] = chance(0.05) ? 0 : sign_extend(rng(), 56) >> int(rng() % 40);
     }
     return b;
   }
@@ -334,8 +366,6 @@ u64 read_field(const Bank& b, int lane, int field) {
     case 1: return b.power[lane];
     case 2: return b.msd[lane];
     case 3: return b.sens[lane];
-    case 4: return u64(b.oob_b[lane]) & mask;
-    case 5: return u64(b.oob_c[lane]) & mask;
     case 6: return b.ovr[lane];
     case 7: return b.sat[lane];
     default: return 0;
@@ -356,7 +386,7 @@ struct Coverage {
   unsigned frz = 0, windows = 0, limits = 0, drops = 0, restarts = 0, commits = 0, aborts = 0;
   unsigned gear_moves = 0, leaks = 0, kept = 0, start_aborts = 0;
   unsigned skew_commands = 0, skew_zero = 0, recentres = 0, skew_gear_moves = 0, handovers = 0;
-  unsigned wide_errors = 0, oob_commands = 0;
+  unsigned wide_errors = 0, solver_windows = 0, solver_starts = 0, solver_discards = 0;
   unsigned command_span = 0;  // most cycles from the bank copy to a command
 };
 
@@ -386,6 +416,12 @@ void tick(Vbdl_loop& dut) {
 void run_phase(Vbdl_loop& dut, u64 seed, Coverage& cov) {
   std::mt19937_64 rng(seed);
   auto pick = [&](unsigned lo, unsigned hi) { return unsigned(lo + rng() % (hi - lo + 1)); };
+  // The solver settings draw from their own generator, so that the event
+  // plans stay as they were before the modes were added.
+  std::mt19937_64 solver_rng(seed * 31 + 7);
+  auto solver_pick = [&](unsigned lo, unsigned hi) {
+    return unsigned(lo + solver_rng() % (hi - lo + 1));
+  };
   auto step = [&](bool big) {
     Step s{};
     s.start_exp = big ? pick(22, 31) : pick(6, 16);
@@ -400,7 +436,7 @@ void run_phase(Vbdl_loop& dut, u64 seed, Coverage& cov) {
   cfg.skew_en = rng() % 8 != 0;
   cfg.trim_en = seed % 10 != 9;
   cfg.dc_remove = rng() % 2;
-  cfg.oob_mode = seed % 3 == 1;
+  cfg.mode = seed % 3 == 1 ? solver_pick(1, 3) : 0;
   cfg.win_log2 = seed % 7 == 3 ? 16 : 12 + rng() % 2;
   cfg.ofs = step(rng() % 4 == 0);
   cfg.gain = step(rng() % 4 == 0);
@@ -410,6 +446,7 @@ void run_phase(Vbdl_loop& dut, u64 seed, Coverage& cov) {
   cfg.pwr_spread_shift = pick(2, 4);
   cfg.mean_spread = pick(800, 4000);
   cfg.ofs_delta = pick(1, 6);
+  cfg.gear_slack = solver_pick(0, 15);
   Config landed = cfg;
   landed.ofs.start_exp = pick(8, 14);
   landed.ofs.final_exp = landed.ofs.start_exp - 2;
@@ -418,7 +455,7 @@ void run_phase(Vbdl_loop& dut, u64 seed, Coverage& cov) {
   landed.skew.final_exp = landed.skew.start_exp - 3;
   landed.skew.gear_windows = pick(1, 2);
   landed.win_log2 = 12;
-  landed.oob_mode = seed % 4 == 0 ? !cfg.oob_mode : cfg.oob_mode;
+  landed.mode = seed % 4 == 0 ? (cfg.mode == 0 ? solver_pick(1, 3) : 0) : cfg.mode;
   const unsigned l_apply = std::vector<unsigned>{0, 1, 127, pick(2, 126)}[rng() % 4];
   const int windows = cfg.win_log2 == 16 ? 6 : 40;
   const i64 span = i64(windows) * ((1LL << cfg.win_log2) + 768);
@@ -450,7 +487,7 @@ void run_phase(Vbdl_loop& dut, u64 seed, Coverage& cov) {
   plan[cancel_at].lead = true;
   bool commit_planned = !aimed;
 
-  const unsigned dirty_cfg = unsigned(rng() & 0x7E);
+  const unsigned dirty_cfg = unsigned(rng() & 0x7E) | (landed.mode != cfg.mode ? 1u : 0u);
   const bool ofs_gear_landed = dirty_cfg & 0x6, gain_gear_landed = dirty_cfg & 0x18;
   const bool skew_gear_landed = dirty_cfg & 0x60;
   const u64 dirty_ofs = rng() & 0xFFFF, dirty_gain = rng() & 0xFFFF;
@@ -471,6 +508,10 @@ void run_phase(Vbdl_loop& dut, u64 seed, Coverage& cov) {
   dut.tb_loop_stop_next = dut.tb_loop_resume_next = dut.tb_loop_resume_lead = 0;
   dut.regs_loop_restart_next = dut.tb_fire = dut.stats_loop_window_done = 0;
   dut.front_loop_ofs_pending = dut.front_loop_gain_pending = 0;
+  dut.stats_loop_sol_rd_data = 0;
+  dut.stats_loop_sol_valid = 0;
+  dut.stats_loop_sol_sat = 0;
+  for (size_t i = 0; i < dut.trim_loop_total.Words; i++) dut.trim_loop_total[i] = 0;
   for (int k = 0; k < kLanes; k++) {
     put(dut.regs_shadow_ofs, 12 * k, 12, u64(shadow_ofs[k]));
     put(dut.regs_shadow_gain, 16 * k, 16, u64(shadow_gain[k]));
@@ -505,6 +546,8 @@ void run_phase(Vbdl_loop& dut, u64 seed, Coverage& cov) {
   int evaluated = 0;
   std::vector<Command> seen_commands;
   std::vector<i64> decisions;
+  bool solver_owed = false;
+  auto& root = *dut.rootp;
 
   for (i64 c = -1; evaluated < windows && c < 3 * span; c++) {
     // A restart inside an evaluation moves past it, because the reference
@@ -644,6 +687,7 @@ void run_phase(Vbdl_loop& dut, u64 seed, Coverage& cov) {
     seen_frz |= dut.loop_regs_frz;
     seen_limit |= dut.loop_regs_int_limit;
     if (c == check_at) {
+      expect(!solver_owed, c, "solver not started");
       expect(seen_frz == want.frz, c, "freeze reasons");
       expect(seen_limit == want.limit, c, "INT_LIMIT");
       expect(seen_commands == ref.commands, c, "skew commands");
@@ -672,10 +716,37 @@ void run_phase(Vbdl_loop& dut, u64 seed, Coverage& cov) {
       evaluated++;
     }
 
-    // Stats read port with one cycle of latency
+    // Stats read port with one cycle of latency. The solver's sums have a
+    // port of their own.
     u64 next_data = rd_data;
-    if (dut.loop_stats_rd_en)
+    if (dut.loop_stats_rd_en) {
       next_data = read_field(bank, dut.loop_stats_rd_lane, dut.loop_stats_rd_field);
+      expect(dut.loop_stats_rd_field != 4 && dut.loop_stats_rd_field != 5, c,
+             "solver sums read on the lane port");
+    }
+
+    // Solver start and what it is handed, seen inside the loop
+    if (root.bdl_loop__DOT__eval_solver_start) {
+      const SolverInputs& in = ref.solver_inputs;
+      expect(solver_owed && c > done_at && c < check_at, c, "solver start outside an evaluation");
+      expect(now_cfg.mode != 0, c, "solver start in statistics mode");
+      expect(root.bdl_loop__DOT__eval_solver_discard == owed_discard, c, "solver discard");
+      expect(root.bdl_loop__DOT__eval_solver_gain_frozen == in.gain_frozen, c, "solver gain frozen");
+      expect(root.bdl_loop__DOT__eval_solver_skew_frozen == in.skew_frozen, c, "solver skew frozen");
+      expect(root.bdl_loop__DOT__eval_int_frz % 2 == in.overrange, c, "solver overrange");
+      expect(root.bdl_loop__DOT__eval_solver_gain_final == in.gain_final, c, "solver gain final");
+      for (int k = 0; k < kLanes; k++) {
+        const i128 variance = sign_extend(get(root.bdl_loop__DOT__eval_solver_variance, 57 * k, 57), 57);
+        const i128 msd = sign_extend(get(root.bdl_loop__DOT__skew_solver_msd, 60 * k, 60), 60);
+        expect(variance == in.variance[k], c, "solver variance");
+        expect(msd == in.msd[k], c, "solver running-sum error");
+        if (msd != in.msd[k] && errors < 20)
+          std::printf("  lane %d E %lld want %lld\n", k, (long long)msd, (long long)in.msd[k]);
+      }
+      solver_owed = false;
+      cov.solver_starts++;
+      cov.solver_discards += owed_discard;
+    }
 
     // Reference state at the edge ending cycle c
     if (ev.restart) {
@@ -713,6 +784,7 @@ void run_phase(Vbdl_loop& dut, u64 seed, Coverage& cov) {
       i64 before[kLanes];
       for (int k = 0; k < kLanes; k++) before[k] = ref.ofs[k];
       want = ref.window(bank, owed_log2, now_cfg, !owed_discard);
+      solver_owed = now_cfg.mode != 0;
       cov.gear_moves += exp_before != ref.ofs_gear.exp + 64 * ref.gain_gear.exp;
       cov.skew_gear_moves += skew_before != ref.skew_gear.exp;
       if (now_cfg.ofs.leak_shift)
@@ -731,7 +803,7 @@ void run_phase(Vbdl_loop& dut, u64 seed, Coverage& cov) {
   }
   expect(evaluated == windows, -1, "phase ended early");
   cov.wide_errors += ref.wide_errors;
-  cov.oob_commands += ref.oob_commands;
+  cov.solver_windows += ref.solver_windows;
 }
 
 }  // namespace
@@ -750,16 +822,18 @@ int main(int argc, char** argv) {
       cov.windows, cov.restarts, cov.commits, cov.aborts, cov.start_aborts, cov.drops, cov.kept,
       cov.limits, cov.gear_moves, cov.leaks, cov.frz);
   std::printf(
-      "skew commands %u (%u with sign 0, %u past 57 bits, %u out-of-band), re-centerings %u, skew "
-      "gear moves %u, handover strobes %u, last command %u cycles after the copy\n",
-      cov.skew_commands, cov.skew_zero, cov.wide_errors, cov.oob_commands, cov.recentres,
+      "skew commands %u (%u with sign 0, %u past 57 bits), solver windows %u, starts %u (%u "
+      "discarded), re-centerings %u, skew gear moves %u, handover strobes %u, last command %u "
+      "cycles after the copy\n",
+      cov.skew_commands, cov.skew_zero, cov.wide_errors, cov.solver_windows, cov.solver_starts,
+      cov.solver_discards, cov.recentres,
       cov.skew_gear_moves,
       cov.handovers, cov.command_span);
   const bool covered = cov.frz == 0x7F && cov.limits > 0 && cov.gear_moves > 0 && cov.leaks > 0 &&
                        cov.restarts > 0 && cov.commits > 0 && cov.drops > 0 && cov.aborts > 0 &&
                        cov.kept > 0 && cov.start_aborts > 0 && cov.skew_commands > 0 &&
                        cov.skew_zero > 0 && cov.wide_errors > 0 &&
-                       (cov.oob_commands > 0) != kTrimOnly && cov.recentres > 0 &&
+                       cov.solver_windows > 0 && cov.solver_starts > 0 && cov.recentres > 0 &&
                        cov.skew_gear_moves > 0 &&
                        cov.handovers > 0;
   if (!covered) std::printf("coverage goal missed\n");

@@ -7,7 +7,7 @@ module bdl_trim
     input logic clk,
     input logic rst_n,
 
-    // The trim reads TRIM_EN, TRIM_WIN, TRIM_Q and the skew leak
+    // The trim reads MODE, TRIM_EN, TRIM_WIN, TRIM_Q and the skew leak
     /* verilator lint_off UNUSEDSIGNAL */
     input bdl_cal_cfg_t                regs_cal_cfg,
     input bdl_cal_cfg_t                regs_shadow_cfg,
@@ -23,7 +23,8 @@ module bdl_trim
     input logic [LANES-1:0] tb_trim_strobe_next,
 
     input logic loop_trim_cmd_valid,
-    // The corrector reads the step of a command, trim-only its error and SENS
+    // Lane commands and loads carry a step or a total, seek reads the error
+    // and SENS
     /* verilator lint_off UNUSEDSIGNAL */
     input bdl_skew_cmd_t loop_trim_cmd,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -48,6 +49,8 @@ module bdl_trim
 
     output logic [LANES*DTC_W-1:0] dtc_code,
     output logic [      LANES-1:0] dtc_update,
+
+    output logic [LANES-1:0][SKEW_INT_W-1:0] trim_loop_total,
 
     output logic [LANES-1:0][ DTC_W-1:0] trim_regs_q,
     output logic [LANES-1:0][SKEW_W-1:0] trim_regs_c,
@@ -182,6 +185,24 @@ module bdl_trim
   coef_t [LANES-1:0] handover_coef;
   code_t [LANES-1:0] handover_code;
 
+  // LOAD
+  logic solver_mode;
+  logic [3:1] load_stage;
+  logic [3:1][LANE_W-1:0] load_lane;
+  delta_t load_delta_s1;
+  wide_t load_wanted_s2;
+  wide_t load_code_part_s2;
+  logic load_saturated_s2;
+  wide_t load_diff_s3;
+  logic load_saturated_s3;
+  fine_t load_result;
+  logic load_clamp;
+  logic load_write;
+  logic load_busy;
+
+  // TOTALS
+  product_t [LANES-1:0] total_product;
+
   // TRIM-ONLY SKEW LOOP
   logic seek_write;
   code_t [LANES-1:0] seek_code_next;
@@ -309,7 +330,8 @@ module bdl_trim
       command_valid <= '0;
     end else begin
       command_valid <= {
-        command_valid[3:1], skew_active && loop_trim_cmd_valid && !loop_trim_cmd.recentre
+        command_valid[3:1],
+        skew_active && loop_trim_cmd_valid && !loop_trim_cmd.recentre && !loop_trim_cmd.load
       };
     end
   end
@@ -465,13 +487,58 @@ module bdl_trim
     end
   end
 
+  // LOAD
+  // A load sets T to the total the solver wants, saturated to 32 bits, and c
+  // to the rest after q Q, clamped. It runs in both variants, and the code
+  // follows T by the handover rule on the next decision.
+  assign solver_mode = regs_cal_cfg.mode != MODE_STATISTICS;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_stage <= '0;
+    end else if (command_kill) begin
+      load_stage <= '0;
+    end else begin
+      load_stage <= {load_stage[2:1], loop_trim_cmd_valid && loop_trim_cmd.load};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    load_lane[1]   <= loop_trim_cmd.lane;
+    load_lane[3:2] <= load_lane[2:1];
+    if (loop_trim_cmd_valid && loop_trim_cmd.load) load_delta_s1 <= loop_trim_cmd.delta;
+    if (load_stage[1]) begin
+      load_wanted_s2 <= saturate_total(wide_t'(load_delta_s1));
+      load_saturated_s2 <= saturate_total(wide_t'(load_delta_s1)) != wide_t'(load_delta_s1);
+      load_code_part_s2 <= wide_t'(product[load_lane[1]]) <<< SKEW_FRAC_W;
+    end
+    if (load_stage[2]) begin
+      load_diff_s3 <= load_wanted_s2 - load_code_part_s2;
+      load_saturated_s3 <= load_saturated_s2;
+    end
+  end
+
+  always_comb begin
+    load_clamp = 1'b1;
+    if (load_diff_s3 > FINE_MAX) load_result = FINE_W'(FINE_MAX);
+    else if (load_diff_s3 < FINE_MIN) load_result = FINE_W'(FINE_MIN);
+    else begin
+      load_result = FINE_W'(load_diff_s3);
+      load_clamp  = 1'b0;
+    end
+  end
+
+  assign load_write = load_stage[3] && !command_kill;
+  assign load_busy = load_stage != '0;
+
   assign trim_busy = command_valid != '0 || recentre_state != RC_IDLE || apply_stage != '0 ||
-      apply_valid;
+      apply_valid || load_busy;
 
   // HANDOVER
   // On the decision cycle every lane with abs(c) above TRIM_WIN steps its
-  // code toward the sign of c and gives up Q of c, so T stays.
-  assign handover_enable = !TRIM_ONLY && regs_cal_cfg.trim_en && loop_trim_decide;
+  // code toward the sign of c and gives up Q of c, so T stays. Trim-only
+  // takes the same rule when the solver moves T.
+  assign handover_enable = (!TRIM_ONLY || solver_mode) && regs_cal_cfg.trim_en && loop_trim_decide;
 
   always_comb begin
     for (int k = 0; k < LANES; k++) begin
@@ -494,6 +561,10 @@ module bdl_trim
   // TRIM-ONLY SKEW LOOP
   // A commit or restart returns its lanes to seek when it writes them.
   if (TRIM_ONLY) begin : g_seek
+    logic seek_cmd_valid;
+
+    assign seek_cmd_valid = loop_trim_cmd_valid && !loop_trim_cmd.recentre && !loop_trim_cmd.load;
+
     bdl_trim_seek #(
         .ERR_W ($bits(loop_trim_cmd.err)),
         .SENS_W($bits(loop_trim_cmd.sens))
@@ -501,7 +572,7 @@ module bdl_trim
         .clk                (clk),
         .rst_n              (rst_n),
         .regs_trim_hold     (regs_cal_cfg.trim_hold),
-        .loop_seek_cmd_valid(loop_trim_cmd_valid && !loop_trim_cmd.recentre),
+        .loop_seek_cmd_valid(seek_cmd_valid),
         .loop_seek_cmd_lane (loop_trim_cmd.lane),
         .loop_seek_cmd_err  (loop_trim_cmd.err),
         .loop_seek_cmd_sens (loop_trim_cmd.sens),
@@ -549,6 +620,8 @@ module bdl_trim
           code[k] <= seek_code_next[k];
         end else if (apply_valid && apply_lane == LANE_W'(k)) begin
           {coef[k], fraction[k]} <= apply_result;
+        end else if (load_write && load_lane[3] == LANE_W'(k)) begin
+          {coef[k], fraction[k]} <= load_result;
         end
       end
     end
@@ -564,7 +637,8 @@ module bdl_trim
       trim_skewfir_c_wr <= loop_trim_decide ? '1 : (calc_s3 && calc_commit) ? commit_lanes : '0;
       trim_regs_int_limit <= |(clamp_s3 & write_lanes_s3) ||
           (apply_valid && (apply_clamp || apply_saturated)) ||
-          (command_write && command_saturated);
+          (command_write && command_saturated) ||
+          (load_write && (load_clamp || load_saturated_s3));
       trim_regs_trim_limit <= |handover_refuse || seek_refuse;
     end
   end
@@ -573,6 +647,17 @@ module bdl_trim
   assign trim_regs_q = code;
   assign trim_regs_c = coef;
   assign trim_regs_q_step = q_step;
+
+  // TOTALS
+  // T = q Q + c in integrator units, two cycles behind the state. The product
+  // is skipped on the cycle that the commit pipeline borrows the multipliers.
+  always_ff @(posedge clk) begin
+    if (!calc_s2) total_product <= product;
+    for (int k = 0; k < LANES; k++) begin
+      trim_loop_total[k] <= SKEW_INT_W'((wide_t'(total_product[k]) <<< SKEW_FRAC_W) +
+                                        wide_t'(fine[k]));
+    end
+  end
 
   // DTC PORT
   // Both ports come straight from flops, so a request is formed one cycle

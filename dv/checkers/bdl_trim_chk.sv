@@ -36,6 +36,8 @@ module bdl_trim_chk
     input logic [LANES*DTC_W-1:0] dtc_code,
     input logic [      LANES-1:0] dtc_update,
 
+    input logic [LANES-1:0][SKEW_INT_W-1:0] trim_loop_total,
+
     input logic [LANES-1:0][ DTC_W-1:0] trim_regs_q,
     input logic [LANES-1:0][SKEW_W-1:0] trim_regs_c,
     input logic [  Q_W-1:0]             trim_regs_q_step,
@@ -47,10 +49,13 @@ module bdl_trim_chk
     input logic        [LANES-1:0][SKEW_FRAC_W-1:0] fraction,
 
     input logic                                              command_write,
+    input logic        [       4:1]                          command_valid,
     // Only the write stage of the command pipeline is watched
     /* verilator lint_off UNUSEDSIGNAL */
     input logic        [       4:1][             LANE_W-1:0] command_lane,
+    input logic        [       3:1][             LANE_W-1:0] load_lane,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic                                              load_write,
     input logic                                              command_kill,
     input logic signed [ LANES-1:0][TOTAL_W+SKEW_FRAC_W+3:0] moved,
     input logic        [ LANES-1:0]                          moved_valid,
@@ -61,6 +66,7 @@ module bdl_trim_chk
 );
 
   localparam int TRIM_Q_DIRTY = (int'(REG_TRIM_Q) - int'(REG_CAL_CTRL)) / 4;
+  localparam int CFG_CAL_CTRL = 0;
   localparam int C_MAX = (1 << (SKEW_W - 1)) - 1;
   localparam int C_MIN = -(1 << (SKEW_W - 1));
   localparam int SETTLE = 5;  // fire or restart to the last cycle allowed for the new c
@@ -92,6 +98,14 @@ module bdl_trim_chk
     if (value < C_MIN) return C_MIN;
     return value;
   endfunction
+
+  // MODE
+  // Trim-only follows T by the handover rule when the solver moves T.
+  logic solver_mode;
+  logic window_rule;
+
+  assign solver_mode = regs_cal_cfg.mode != MODE_STATISTICS;
+  assign window_rule = !TRIM_ONLY || solver_mode;
 
   // CYCLES SINCE RESET
   longint unsigned clock;
@@ -234,7 +248,7 @@ module bdl_trim_chk
       coef_match[k] = int'($signed(trim_regs_c[k])) == coef_expected[k];
       seek_step_small[k] = int'($signed(trim_regs_q[k])) - code_before[k] <= (k == 0 ? 1 : 2) &&
           int'($signed(trim_regs_q[k])) - code_before[k] >= (k == 0 ? -1 : -2);
-      seek_moved_seen[k] = TRIM_ONLY && decide_delay[1] &&
+      seek_moved_seen[k] = TRIM_ONLY && !solver_mode && decide_delay[1] &&
           int'($signed(trim_regs_q[k])) != code_before[k];
       request_expected[k] = (strobe_due[k] || seek_moved_seen[k]) &&
           (tb_trim_strobe_next[k] || decide_delay[1]);
@@ -250,7 +264,7 @@ module bdl_trim_chk
   int code_after[LANES];
   int coef_after[LANES];
 
-  assign handover_on = !TRIM_ONLY && regs_cal_cfg.trim_en && loop_trim_decide &&
+  assign handover_on = window_rule && regs_cal_cfg.trim_en && loop_trim_decide &&
       write_lanes_s3 == '0;
 
   always_comb begin
@@ -306,11 +320,11 @@ module bdl_trim_chk
     end
   end
 
-  // Trim-only refusals come from the seek decision, which is not modelled
-  // here. The model comparison checks TRIM_LIMIT in that variant.
+  // Refusals of the trim-only seek decision are not modelled here. The model
+  // comparison checks TRIM_LIMIT there.
   a_trim_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !TRIM_ONLY |-> trim_regs_trim_limit == refuse_held);
+    window_rule |-> trim_regs_trim_limit == refuse_held);
 
   a_strobe_before_next_decision :
   assert property (@(posedge clk) disable iff (!rst_n) loop_trim_decide |-> strobe_owed == '0);
@@ -347,7 +361,7 @@ module bdl_trim_chk
     end else begin
       if (command_write) command_owed[command_lane[4]] <= 1'b0;
       if (recentre_state == 3'd2 && recentre_lane == '0) command_moved <= '0;
-      if (loop_trim_cmd_valid && !loop_trim_cmd.recentre && !TRIM_ONLY) begin
+      if (loop_trim_cmd_valid && !loop_trim_cmd.recentre && !loop_trim_cmd.load && !TRIM_ONLY) begin
         automatic int lane = int'(loop_trim_cmd.lane);
         automatic
         longint
@@ -362,6 +376,53 @@ module bdl_trim_chk
         command_limit[lane] <= saturate_total(
             total - leak + longint'(loop_trim_cmd.delta)
         ) != total - leak + longint'(loop_trim_cmd.delta);
+      end
+    end
+  end
+
+  // LOADS
+  // A load sets T to its total, saturated to 32 bits, and c to the rest
+  // after q Q, clamped to the range of c. The code and Q of the lane are
+  // taken on arrival, because nothing else moves them before the write.
+  longint load_expected[LANES];
+  logic [LANES-1:0] load_limit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_limit <= '0;
+      for (int k = 0; k < LANES; k++) load_expected[k] <= 0;
+    end else if (loop_trim_cmd_valid && loop_trim_cmd.load) begin
+      automatic int lane = int'(loop_trim_cmd.lane);
+      automatic longint wanted = saturate_total(longint'(loop_trim_cmd.delta));
+      automatic
+      longint
+      rest = wanted - total_of(
+          int'($signed(trim_regs_q[lane])), int'(trim_regs_q_step), 0
+      );
+      load_expected[lane] <= clamp_fine(rest);
+      load_limit[lane] <= wanted != longint'(loop_trim_cmd.delta) || clamp_fine(rest) != rest;
+    end
+  end
+
+  // TOTALS
+  // The total read by the loop trails q, c and Q by two cycles.
+  logic [LANES-1:0] total_settled;
+  longint total_expected[LANES];
+
+  always_comb begin
+    for (int k = 0; k < LANES; k++) begin
+      total_expected[k] =
+          total_of(int'($signed(trim_regs_q[k])), int'(trim_regs_q_step), fine_now[k]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      total_settled <= '0;
+    end else begin
+      for (int k = 0; k < LANES; k++) begin
+        total_settled[k] <= clock >= 3 && $stable(trim_regs_q[k]) && $stable(trim_regs_c[k]) &&
+            $stable(fraction[k]) && $stable(trim_regs_q_step);
       end
     end
   end
@@ -435,7 +496,15 @@ module bdl_trim_chk
   assert property (@(posedge clk) disable iff (!rst_n) !TRIM_ONLY |-> !seek_busy);
 
   a_no_skew_in_trim_only :
-  assert property (@(posedge clk) disable iff (!rst_n) TRIM_ONLY |-> !trim_busy);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    TRIM_ONLY |-> command_valid == '0 && recentre_state == '0);
+
+  a_no_load_in_statistics :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    loop_trim_cmd_valid && loop_trim_cmd.load |-> solver_mode);
+
+  a_no_seek_with_solver :
+  assert property (@(posedge clk) disable iff (!rst_n) solver_mode |-> !seek_busy);
 
   a_killed :
   assert property (@(posedge clk) disable iff (!rst_n) command_kill |=> !trim_busy);
@@ -471,6 +540,27 @@ module bdl_trim_chk
     a_command_limit :
     assert property (@(posedge clk) disable iff (!rst_n)
       command_write && command_lane[4] == LANE_W'(k) |=> trim_regs_int_limit == command_limit[k]);
+
+    a_load_result :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      load_write && load_lane[3] == LANE_W'(k) |=> fine_now[k] == load_expected[k]);
+
+    a_load_limit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      load_write && load_lane[3] == LANE_W'(k) |=> trim_regs_int_limit == load_limit[k]);
+
+    a_total :
+    assert property (@(posedge clk) disable iff (!rst_n) total_settled[k] && $stable(
+        trim_regs_q[k]
+    ) && $stable(
+        trim_regs_c[k]
+    ) && $stable(
+        fraction[k]
+    ) && $stable(
+        trim_regs_q_step
+    ) |-> longint'($signed(
+        trim_loop_total[k]
+    )) == total_expected[k]);
 
     a_command_keeps_c :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -740,7 +830,9 @@ module bdl_trim_chk
 
     a_c_kept :
     assert property (@(posedge clk) disable iff (!rst_n)
-      !TRIM_ONLY && land_s12[k] && !coef_owed[k] |=> !$fell(skewfir_trim_c_pending[k]));
+      !TRIM_ONLY && land_s12[k] && !coef_owed[k] |=> !$fell(
+        skewfir_trim_c_pending[k]
+    ));
 
     // 3. q Q + c holds across the landing
     a_total_held :

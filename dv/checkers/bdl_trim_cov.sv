@@ -18,7 +18,15 @@ module bdl_trim_cov
     input logic                         apply_clamp,
     input logic                         apply_saturated,
     input logic                         command_write,
-    input logic                         command_saturated
+    input logic                         command_saturated,
+
+    input logic                         solver_mode,
+    input logic                         loop_trim_decide,
+    input logic [LANES-1:0][ DTC_W-1:0] code,
+    input logic                         load_write,
+    input logic [      3:1][LANE_W-1:0] load_lane,
+    input logic                         load_clamp,
+    input logic                         load_saturated_s3
 );
 
   localparam logic [DTC_W-1:0] CODE_MAX = DTC_W'(DTC_MAX);
@@ -69,6 +77,30 @@ module bdl_trim_cov
   // COMMIT LOADS
   c_commit_code_lanes :
   cover property (@(posedge clk) calc_commit && &write_lanes_s3);
+
+  // SOLVER LOADS
+  // A load on a lane whose code is at a limit is where the solver holds a
+  // correction that the data path cannot apply.
+  logic load_code_max;
+  logic load_code_min;
+
+  assign load_code_max = code[load_lane[3]] == CODE_MAX;
+  assign load_code_min = code[load_lane[3]] == CODE_MIN;
+
+  c_load :
+  cover property (@(posedge clk) load_write);
+  c_load_clamped :
+  cover property (@(posedge clk) load_write && load_clamp);
+  c_load_saturated :
+  cover property (@(posedge clk) load_write && load_saturated_s3);
+  c_load_at_code_max :
+  cover property (@(posedge clk) load_write && load_code_max);
+  c_load_at_code_min :
+  cover property (@(posedge clk) load_write && load_code_min);
+  c_load_clamped_at_code_limit :
+  cover property (@(posedge clk) load_write && load_clamp && (load_code_max || load_code_min));
+  c_solver_handover :
+  cover property (@(posedge clk) loop_trim_decide && solver_mode && |handover_step);
 
 endmodule
 

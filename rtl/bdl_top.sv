@@ -1,6 +1,7 @@
 // Top level of the calibration engine, corrector or trim-only.
 module bdl_top
   import bdl_pkg::*;
+  import bdl_solver_pkg::*;
 #(
     parameter bit TRIM_ONLY = 1'b0
 ) (
@@ -75,6 +76,17 @@ module bdl_top
   logic [ACC_W-1:0] stats_regs_rd_data;
   logic stats_loop_window_done;
   logic stats_regs_acc_sat;
+  logic loop_stats_sol_rd_en;
+  logic [SOL_ADDR_W-1:0] loop_stats_sol_rd_addr;
+  logic [ACC_W-1:0] stats_loop_sol_rd_data;
+  logic stats_loop_sol_valid;
+  logic [1:0] stats_loop_sol_sat;
+  logic [LANES-1:0][SOL_HELD_W-1:0] loop_stats_held_gain;
+  logic [LANES-1:0][SOL_HELD_W-1:0] loop_stats_held_skew;
+  // The corrector takes its pending flags from the skew filter
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [LANES-1:0] stats_trim_c_pending;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // SCHEDULE AND COMMITS
   logic loop_tb_win_start_next;
@@ -137,13 +149,15 @@ module bdl_top
   bdl_frz_t loop_regs_frz;
   logic loop_regs_int_limit;
   logic loop_regs_update_dropped;
+  logic [SOL_PATTERNS:1] loop_regs_fallback;
+  logic [LANES-1:0] loop_regs_held;
 
   // TRIM
-  // Trim-only has no skew filter to take these.
-  /* verilator lint_off UNUSEDSIGNAL */
+  // The skew filter takes c in the corrector, and the statistics path in
+  // trim-only.
   logic [LANES-1:0] trim_skewfir_c_wr;
   logic [LANES-1:0][SKEW_W-1:0] trim_skewfir_c_val;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [LANES-1:0][SKEW_INT_W-1:0] trim_loop_total;
   logic [LANES-1:0][DTC_W-1:0] trim_regs_q;
   logic [LANES-1:0][SKEW_W-1:0] trim_regs_c;
   logic [Q_W-1:0] trim_regs_q_step;
@@ -241,7 +255,7 @@ module bdl_top
     assign skewfir_egress_own_ovr = front_skewfir_beat_s5.ovr;
     assign skewfir_egress_side = front_skewfir_side_s5;
     assign skewfir_egress_deriv = '0;
-    assign skewfir_trim_c_pending = '0;
+    assign skewfir_trim_c_pending = stats_trim_c_pending;
   end else begin : g_corrector
     bdl_skewfir u_skewfir (
         .clk                       (clk),
@@ -295,7 +309,17 @@ module bdl_top
       .regs_stats_rd_field   (regs_stats_rd_field),
       .stats_regs_rd_data    (stats_regs_rd_data),
       .stats_loop_window_done(stats_loop_window_done),
-      .stats_regs_acc_sat    (stats_regs_acc_sat)
+      .stats_regs_acc_sat    (stats_regs_acc_sat),
+      .loop_stats_sol_rd_en  (loop_stats_sol_rd_en),
+      .loop_stats_sol_rd_addr(loop_stats_sol_rd_addr),
+      .stats_loop_sol_rd_data(stats_loop_sol_rd_data),
+      .stats_loop_sol_valid  (stats_loop_sol_valid),
+      .stats_loop_sol_sat    (stats_loop_sol_sat),
+      .loop_stats_held_gain  (loop_stats_held_gain),
+      .loop_stats_held_skew  (loop_stats_held_skew),
+      .trim_skewfir_c_wr     (trim_skewfir_c_wr),
+      .trim_skewfir_c_val    (trim_skewfir_c_val),
+      .skewfir_trim_c_pending(stats_trim_c_pending)
   );
 
   bdl_loop #(
@@ -324,6 +348,13 @@ module bdl_top
       .loop_stats_rd_field     (loop_stats_rd_field),
       .stats_loop_rd_data      (stats_loop_rd_data),
       .stats_loop_window_done  (stats_loop_window_done),
+      .loop_stats_sol_rd_en    (loop_stats_sol_rd_en),
+      .loop_stats_sol_rd_addr  (loop_stats_sol_rd_addr),
+      .stats_loop_sol_rd_data  (stats_loop_sol_rd_data),
+      .stats_loop_sol_valid    (stats_loop_sol_valid),
+      .stats_loop_sol_sat      (stats_loop_sol_sat),
+      .loop_stats_held_gain    (loop_stats_held_gain),
+      .loop_stats_held_skew    (loop_stats_held_skew),
       .loop_front_ofs_wr       (loop_front_ofs_wr),
       .loop_front_ofs_val      (loop_front_ofs_val),
       .loop_front_gain_wr      (loop_front_gain_wr),
@@ -335,9 +366,12 @@ module bdl_top
       .loop_trim_decide        (loop_trim_decide),
       .loop_trim_strobe_next   (loop_trim_strobe_next),
       .loop_trim_restart       (loop_trim_restart),
+      .trim_loop_total         (trim_loop_total),
       .loop_regs_frz           (loop_regs_frz),
       .loop_regs_int_limit     (loop_regs_int_limit),
-      .loop_regs_update_dropped(loop_regs_update_dropped)
+      .loop_regs_update_dropped(loop_regs_update_dropped),
+      .loop_regs_fallback      (loop_regs_fallback),
+      .loop_regs_held          (loop_regs_held)
   );
 
   bdl_trim #(
@@ -365,6 +399,7 @@ module bdl_top
       .skewfir_trim_c_pending(skewfir_trim_c_pending),
       .dtc_code              (dtc_code),
       .dtc_update            (dtc_update),
+      .trim_loop_total       (trim_loop_total),
       .trim_regs_q           (trim_regs_q),
       .trim_regs_c           (trim_regs_c),
       .trim_regs_q_step      (trim_regs_q_step),
@@ -436,6 +471,8 @@ module bdl_top
       .loop_regs_frz           (loop_regs_frz),
       .loop_regs_int_limit     (loop_regs_int_limit),
       .loop_regs_update_dropped(loop_regs_update_dropped),
+      .loop_regs_fallback      (loop_regs_fallback),
+      .loop_regs_held          (loop_regs_held),
       .trim_regs_int_limit     (trim_regs_int_limit),
       .trim_regs_trim_limit    (trim_regs_trim_limit),
       .regs_snap_arm           (regs_snap_arm),

@@ -102,6 +102,7 @@ module bdl_loop
   logic eval_solver_mode;
   logic eval_skew_msd_valid;
   logic eval_skew_msd_first;
+  logic eval_skew_msd_last;
   logic [ACC_W-1:0] eval_skew_msd;
   logic [LANES-1:0][ACC_W:0] eval_solver_variance;
   logic eval_busy;
@@ -143,6 +144,7 @@ module bdl_loop
       .eval_solver_mode      (eval_solver_mode),
       .eval_skew_msd_valid   (eval_skew_msd_valid),
       .eval_skew_msd_first   (eval_skew_msd_first),
+      .eval_skew_msd_last    (eval_skew_msd_last),
       .eval_skew_msd         (eval_skew_msd),
       .eval_solver_variance  (eval_solver_variance),
       .eval_busy             (eval_busy)
@@ -294,6 +296,7 @@ module bdl_loop
       .eval_solver_mode(eval_solver_mode),
       .eval_skew_msd_valid(eval_skew_msd_valid),
       .eval_skew_msd_first(eval_skew_msd_first),
+      .eval_skew_msd_last(eval_skew_msd_last),
       .eval_skew_msd(eval_skew_msd),
       .eval_int_done(eval_int_done),
       .eval_int_skew_frozen(frz_common || eval_int_frz.sens),

@@ -34,6 +34,7 @@ module bdl_loop_eval
     output logic                          eval_solver_mode,
     output logic                          eval_skew_msd_valid,
     output logic                          eval_skew_msd_first,   // D_0, the first of a window
+    output logic                          eval_skew_msd_last,    // D_15
     output logic     [ACC_W-1:0]          eval_skew_msd,
     output logic     [LANES-1:0][ACC_W:0] eval_solver_variance,  // P_k - P_0
     output logic                          eval_busy
@@ -164,6 +165,7 @@ module bdl_loop_eval
   assign eval_solver_mode = solver_mode;
   assign eval_skew_msd_valid = record_done;
   assign eval_skew_msd_first = record.lane == '0;
+  assign eval_skew_msd_last = record.lane == LANE_W'(LANES - 1);
   assign eval_skew_msd = record_msd;
 
   // SQUARING
@@ -385,8 +387,7 @@ module bdl_loop_eval
       gain_down[lane_record.lane] <= !lane_first && !versus_zero_high[HALF_W] &&
           !(versus_zero_high[HALF_W-1:0] == '0 && versus_zero_equal_low);
       lane_ovr[lane_record.lane] <= lane_record.ovr;
-      lane_sat[lane_record.lane] <= |lane_record.sat[SAT_SENS:SAT_SUM] ||
-          (solver_mode && |lane_record.sat[SAT_FLAGS-1:SAT_OOB_B]);
+      lane_sat[lane_record.lane] <= |lane_record.sat;
       sat_sum[lane_record.lane] <= lane_record.sat[SAT_SUM];
       sat_gain[lane_record.lane] <= lane_record.sat[SAT_POWER];
       variance[lane_record.lane] <= lane_first ? '0 : {versus_zero_high, variance_low};

@@ -24,6 +24,7 @@ module bdl_loop_skew
     input logic             eval_solver_mode,
     input logic             eval_skew_msd_valid,
     input logic             eval_skew_msd_first,
+    input logic             eval_skew_msd_last,
     input logic [ACC_W-1:0] eval_skew_msd,
     input logic             eval_int_done,
     input logic             eval_int_skew_frozen,
@@ -78,14 +79,18 @@ module bdl_loop_skew
   logic sum_carry;
   logic sum_high_valid;
   logic sum_high_first;
+  logic sum_high_last;
+  logic mean_ready;  // the sum of the sixteen D is complete
   logic [ACC_W-SUM_LOW_W-1:0] sum_pending;  // high half of the D just added
   logic [ACC_W-1:0] msd_mean;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sum_high_valid <= 1'b0;
+      mean_ready <= 1'b0;
     end else begin
       sum_high_valid <= eval_skew_msd_valid;
+      mean_ready <= sum_high_valid && sum_high_last;
     end
   end
 
@@ -95,6 +100,7 @@ module bdl_loop_skew
           {1'b0, eval_skew_msd[SUM_LOW_W-1:0]};
       sum_pending <= eval_skew_msd[ACC_W-1:SUM_LOW_W];
       sum_high_first <= eval_skew_msd_first;
+      sum_high_last <= eval_skew_msd_last;
     end
     if (sum_high_valid) begin
       sum_high <= (sum_high_first ? '0 : sum_high) + (SUM_W - SUM_LOW_W)'(sum_pending) +
@@ -125,7 +131,8 @@ module bdl_loop_skew
   // CONTROL
   // The second pass reads D_k and S_k of lanes 1 to 15, two cycles a lane,
   // after the freeze reasons are known. With the solver it reads D_k alone,
-  // one lane a cycle, because the solver waits for the errors.
+  // one lane a cycle, as soon as the mean of D is known, because the solver
+  // waits for the errors and needs no qualification from this pass.
   skew_state_e state;
   logic [LANE_W-1:0] read_lane;
   logic read_slot;  // 0 reads the error statistic, 1 reads SENS
@@ -143,7 +150,7 @@ module bdl_loop_skew
         SKEW_IDLE: begin
           read_lane <= LANE_W'(1);
           read_slot <= 1'b0;
-          if (eval_int_done) state <= SKEW_READ;
+          if (eval_solver_mode ? mean_ready : eval_int_done) state <= SKEW_READ;
         end
         SKEW_READ: begin
           read_slot <= !read_slot && !eval_solver_mode;

@@ -476,6 +476,21 @@ module bdl_loop_chk
   a_load_from_solver :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_valid && cmd.load |-> solver_cmd_valid);
 
+  // The solver starts with the skew pass, which runs ahead of the
+  // evaluation in these modes, so the freeze reasons must be known by then.
+  logic evaluated;  // this window's freeze reasons are known
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evaluated <= 1'b0;
+    end else if (window_done || eval_done) begin
+      evaluated <= eval_done;
+    end
+  end
+
+  a_solver_after_evaluation :
+  assert property (@(posedge clk) disable iff (!rst_n) solver_start |-> evaluated);
+
   a_solver_one_run :
   assert property (@(posedge clk) disable iff (!rst_n) solver_start |-> !solver_owed);
 

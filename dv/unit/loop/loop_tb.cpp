@@ -191,8 +191,7 @@ struct Loops {
   }
 
   // Returns the freeze reasons in status order and whether an integrator
-  // saturated. The solver's own flags count only in the modes that use it.
-  // The solver's bank is never valid here, so in those modes it must leave
+  // saturated. The solver's bank is never valid here, so in those modes it must leave
   // gain, skew and both gears alone, and only the offset loop moves.
   Outcome window(const Bank& b, unsigned w, const Config& c, bool apply) {
     const bool solver = c.mode != 0;
@@ -205,7 +204,7 @@ struct Loops {
       sum_p += p[k];
       sum_s += b.sens[k];
       any_ovr |= b.ovr[k] != 0;
-      any_sat |= (b.sat[k] & (solver ? 0x3F : 0x0F)) != 0;
+      any_sat |= b.sat[k] != 0;
     }
     // Spreads over the lanes without overrange
     i128 max_p = 0, min_p = 0, max_m = 0, min_m = 0;
@@ -388,6 +387,7 @@ struct Coverage {
   unsigned skew_commands = 0, skew_zero = 0, recentres = 0, skew_gear_moves = 0, handovers = 0;
   unsigned wide_errors = 0, solver_windows = 0, solver_starts = 0, solver_discards = 0;
   unsigned command_span = 0;  // most cycles from the bank copy to a command
+  unsigned start_span = 0;  // most cycles from the bank copy to the solver start
 };
 
 int errors = 0;
@@ -745,6 +745,7 @@ void run_phase(Vbdl_loop& dut, u64 seed, Coverage& cov) {
       }
       solver_owed = false;
       cov.solver_starts++;
+      cov.start_span = std::max(cov.start_span, unsigned(c - done_at));
       cov.solver_discards += owed_discard;
     }
 
@@ -823,10 +824,10 @@ int main(int argc, char** argv) {
       cov.limits, cov.gear_moves, cov.leaks, cov.frz);
   std::printf(
       "skew commands %u (%u with sign 0, %u past 57 bits), solver windows %u, starts %u (%u "
-      "discarded), re-centerings %u, skew gear moves %u, handover strobes %u, last command %u "
-      "cycles after the copy\n",
+      "discarded, the last %u cycles after the copy), re-centerings %u, skew gear moves %u, "
+      "handover strobes %u, last command %u cycles after the copy\n",
       cov.skew_commands, cov.skew_zero, cov.wide_errors, cov.solver_windows, cov.solver_starts,
-      cov.solver_discards, cov.recentres,
+      cov.solver_discards, cov.start_span, cov.recentres,
       cov.skew_gear_moves,
       cov.handovers, cov.command_span);
   const bool covered = cov.frz == 0x7F && cov.limits > 0 && cov.gear_moves > 0 && cov.leaks > 0 &&

@@ -300,6 +300,7 @@ module bdl_top
       .egress_stats_beat     (egress_stats_beat),
       .egress_stats_side     (egress_stats_side),
       .egress_stats_deriv    (egress_stats_deriv),
+      .regs_stats_win_log2   (regs_cal_cfg.win_log2),
       .loop_stats_rd_en      (loop_stats_rd_en),
       .loop_stats_rd_lane    (loop_stats_rd_lane),
       .loop_stats_rd_field   (loop_stats_rd_field),

@@ -341,7 +341,6 @@ module bdl_loop_eval
   logic [HALF_W:0] above_min_high;
   logic [HALF_W:0] versus_zero_high;
   logic versus_zero_equal_low;
-  logic [HALF_W-1:0] variance_low;
   logic [LANES-1:1] drift_over;
 
   always_ff @(posedge clk) begin
@@ -353,7 +352,6 @@ module bdl_loop_eval
       versus_zero_high <= {1'b0, power[POWER_W-1:HALF_W]} - {1'b0, power_zero[POWER_W-1:HALF_W]} -
           (HALF_W + 1)'(versus_zero_low[HALF_W]);
       versus_zero_equal_low <= versus_zero_low[HALF_W-1:0] == '0;
-      variance_low <= versus_zero_low[HALF_W-1:0];
       power_total[TOTAL_POWER_W-1:TOTAL_HALF_W] <=
           (lane_first ? '0 : power_total[TOTAL_POWER_W-1:TOTAL_HALF_W]) +
           (TOTAL_POWER_W - TOTAL_HALF_W)'(power[POWER_W-1:TOTAL_HALF_W]) +
@@ -390,7 +388,7 @@ module bdl_loop_eval
       lane_sat[lane_record.lane] <= |lane_record.sat;
       sat_sum[lane_record.lane] <= lane_record.sat[SAT_SUM];
       sat_gain[lane_record.lane] <= lane_record.sat[SAT_POWER];
-      variance[lane_record.lane] <= lane_first ? '0 : {versus_zero_high, variance_low};
+      variance[lane_record.lane] <= lane_first ? '0 : {versus_zero_high, versus_zero_low[HALF_W-1:0]};
     end
   end
 

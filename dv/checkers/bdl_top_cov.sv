@@ -6,18 +6,21 @@ module bdl_top_cov
     input logic rst_n,
     input logic rst_sync_n,
 
-    input logic      [LANES-1:0] dtc_update,
-    input bdl_side_t             tb_front_side_s1,
-    input logic                  tb_fire,
-    input logic                  tb_regs_evt_landed,
-    input logic                  tb_regs_evt_realign,
-    input logic                  tb_regs_commit_armed,
-    input logic                  tb_regs_commit_fired,
-    input logic                  regs_loop_restart_next,
-    input logic                  snap_regs_busy,
-    input logic                  pready,
-    input logic                  psel,
-    input logic                  penable
+    input logic         [   LANES-1:0] dtc_update,
+    input bdl_side_t                   tb_front_side_s1,
+    input logic                        tb_fire,
+    input logic                        tb_regs_evt_landed,
+    input logic                        tb_regs_evt_realign,
+    input logic                        tb_regs_commit_armed,
+    input logic                        tb_regs_commit_fired,
+    input logic                        regs_loop_restart_next,
+    input bdl_cal_cfg_t                regs_cal_cfg,
+    input logic         [CFG_REGS-1:0] regs_dirty_cfg,
+    input logic                        stats_loop_window_done,
+    input logic                        snap_regs_busy,
+    input logic                        pready,
+    input logic                        psel,
+    input logic                        penable
 );
 
   import "DPI-C" context function void bdl_coverage_write();
@@ -95,6 +98,19 @@ module bdl_top_cov
   c_realign_alone :
   cover property (@(posedge clk)
       tb_regs_evt_realign && !tb_regs_commit_armed && !tb_regs_commit_fired && !snap_regs_busy);
+
+  // CALIBRATION MODES
+  // A commit that lands CAL_CTRL clears the solver's averages, whatever the
+  // mode it carries.
+  localparam int CFG_CAL_CTRL = 0;
+
+  c_commit_cal_ctrl :
+  cover property (@(posedge clk) tb_fire && regs_dirty_cfg[CFG_CAL_CTRL]);
+
+  for (genvar m = 0; m < 4; m++) begin : g_mode
+    c_window_in_mode :
+    cover property (@(posedge clk) stats_loop_window_done && regs_cal_cfg.mode == bdl_cal_mode_e'(m));
+  end
 
 endmodule
 

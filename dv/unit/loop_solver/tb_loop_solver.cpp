@@ -1,0 +1,551 @@
+#include <algorithm>
+#include <cmath>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <memory>
+#include <random>
+#include <string>
+
+#include "Vtb_loop_solver.h"
+#include "solver_ref.h"
+#include "verilated.h"
+
+using namespace solver_ref;
+using u64 = uint64_t;
+
+namespace {
+
+#ifndef UNIT_TRIM_ONLY
+#define UNIT_TRIM_ONLY 0
+#endif
+constexpr bool kTrimOnly = UNIT_TRIM_ONLY != 0;
+constexpr int kTrimLatency = 5;  // cycles from a load to the applied total
+constexpr int kTimeout = 2000;
+constexpr i64 kQStep = 1510;
+
+// PACKED ARRAYS
+template <size_t N>
+void put(VlWide<N>& word, int lsb, int width, u64 value) {
+  for (int i = 0; i < width; i++) {
+    const int bit = lsb + i;
+    const uint32_t mask = 1u << (bit % 32);
+    if ((value >> std::min(i, 63)) & 1)
+      word[bit / 32] |= mask;
+    else
+      word[bit / 32] &= ~mask;
+  }
+}
+
+template <size_t N>
+u64 get(const VlWide<N>& word, int lsb, int width) {
+  u64 value = 0;
+  for (int i = 0; i < width; i++) {
+    const int bit = lsb + i;
+    value |= u64((word[bit / 32] >> (bit % 32)) & 1) << i;
+  }
+  return value;
+}
+
+// A variance difference may need 57 bits, one more than put takes at once
+template <size_t N>
+void put_signed(VlWide<N>& word, int lsb, int width, i64 value) {
+  for (int i = 0; i < width; i++) {
+    const int bit = lsb + i;
+    const int source = std::min(i, 63);
+    const uint32_t mask = 1u << (bit % 32);
+    if ((static_cast<u64>(value) >> source) & 1)
+      word[bit / 32] |= mask;
+    else
+      word[bit / 32] &= ~mask;
+  }
+}
+
+// STIMULUS
+class Stimulus {
+ public:
+  explicit Stimulus(u64 seed) : rng_(seed) {}
+
+  int uniform(int low, int high) { return std::uniform_int_distribution<int>(low, high)(rng_); }
+  double real() { return std::uniform_real_distribution<double>(0.0, 1.0)(rng_); }
+  bool chance(double p) { return real() < p; }
+
+  // Signed value of up to bits bits, with a magnitude drawn on a log scale
+  i64 value(int bits) {
+    const int used = uniform(1, bits);
+    const i64 span = used >= 63 ? INT64_MAX : (i64{1} << (used - 1));
+    std::uniform_int_distribution<i64> pick(-span, span - 1);
+    return pick(rng_);
+  }
+
+  Config config() {
+    Config c;
+    const double pick = real();
+    c.mode = pick < 0.65 ? kHybrid : pick < 0.85 ? kOutOfBand : pick < 0.96 ? kReserved : kStatistics;
+    c.trim_only = kTrimOnly;
+    c.gain_en = chance(0.92);
+    c.skew_en = chance(0.92);
+    c.trim_en = chance(0.8);
+    c.gain_leak = chance(0.6) ? 0 : uniform(1, 31);
+    c.skew_leak = chance(0.6) ? 0 : uniform(1, 31);
+    c.det_shift = chance(0.7) ? 14 : uniform(0, 63);
+    c.p2_shift = chance(0.7) ? 12 : uniform(0, 63);
+    c.moment_leak = chance(0.7) ? 6 : uniform(0, 7);
+    c.warm_up = chance(0.6) ? 8 : chance(0.8) ? uniform(0, 20) : 255;
+    return c;
+  }
+
+  // Moments of one pattern, positive definite unless asked otherwise
+  void moments(std::array<i64, kAddrs>& bank, int m, double singular, double blind) {
+    const int base = kAddrMoment + 4 * (m - 1);
+    const double p0 = std::ldexp(0.5 + real(), uniform(16, 53));
+    double p2 = std::ldexp(0.5 + real(), uniform(16, 53));
+    if (chance(blind)) p2 = std::ldexp(real(), uniform(0, 12));
+    double rho = std::sqrt(real());
+    if (chance(singular)) rho = chance(0.5) ? 1.0 : 1.0 - std::ldexp(1.0, -uniform(8, 20));
+    const double theta = 2.0 * M_PI * real();
+    const double p1 = rho * std::sqrt(p0 * p2);
+    auto clip = [](double v) {
+      const double limit = std::ldexp(1.0, 55) - 1024.0;
+      return static_cast<i64>(std::max(-limit, std::min(limit, v)));
+    };
+    bank[base + 0] = clip(p0);
+    bank[base + 1] = clip(p1 * std::cos(theta));
+    bank[base + 2] = clip(p1 * std::sin(theta));
+    bank[base + 3] = clip(p2);
+    if (chance(0.02)) bank[base + uniform(0, 3)] = chance(0.5) ? (i64{1} << 55) - 1 : -(i64{1} << 55);
+    if (chance(0.02)) bank[base + 0] = -bank[base + 0];
+  }
+
+  Window window() {
+    Window w;
+    const int log2 = uniform(12, 24);
+    const i64 instants = ((i64{1} << (log2 + 1)) - 36) / 256 * 256;
+    w.bank[kAddrCount] = instants;
+    w.bank[kAddrAltU] = value(46);
+    // Keep most gradients inside 70 bits, a few past
+    const int b_bits = chance(0.05) ? 56 : std::min(56, 68 - log2);
+    for (int k = 0; k < kLanes; ++k) {
+      w.bank[kAddrB + k] = value(b_bits);
+      w.bank[kAddrC + k] = value(b_bits);
+      w.bank[kAddrAltB + k] = value(43);
+      w.bank[kAddrAltC + k] = value(45);
+    }
+    const double singular = chance(0.3) ? 0.5 : 0.05;
+    const double blind = chance(0.2) ? 0.4 : 0.02;
+    for (int m = 1; m <= kPatterns; ++m) moments(w.bank, m, singular, blind);
+    // A moment sum saturates at 56 bits, a bank word carries the rest as its sign
+    for (i64& word : w.bank) word = sign_extend(word, kAccWidth);
+
+    w.valid = chance(0.95);
+    w.sat = chance(0.05) ? static_cast<unsigned>(uniform(1, 3)) : 0;
+    w.overrange = chance(0.05);
+    w.gain_frozen = chance(0.08);
+    w.skew_frozen = chance(0.08);
+    w.gain_final = chance(0.5);
+    const int variance_bits = uniform(2, 57);
+    const int msd_bits = uniform(2, 60);
+    for (int k = 0; k < kLanes; ++k) {
+      w.variance[k] = k == 0 && chance(0.9) ? 0 : value(variance_bits);
+      w.msd[k] = k == 0 ? 0 : value(msd_bits);
+    }
+    if (chance(0.03)) w.variance.fill(0);
+    w.gain_exp = chance(0.85) ? uniform(8, 22) : uniform(0, 31);
+    w.skew_exp = chance(0.85) ? uniform(10, 24) : uniform(0, 31);
+    return w;
+  }
+
+ private:
+  std::mt19937_64 rng_;
+};
+
+// HARNESS
+struct Counts {
+  int windows = 0, solved = 0, fallback = 0, gain_writes = 0, skew_loads = 0, limits = 0;
+  int frozen = 0, overflow = 0, discards = 0, cancels = 0, clears = 0, held = 0, statistics = 0;
+  int commits = 0;
+};
+
+class Harness {
+ public:
+  Harness(u64 seed, int windows) : stimulus_(seed), windows_(windows) {
+    dut_ = std::make_unique<Vtb_loop_solver>();
+    code_part_.fill(0);
+    for (int k = 0; k < kLanes; ++k) code_part_[k] = i64{stimulus_.uniform(-64, 63)} * kQStep * 4096;
+    for (int k = 0; k < kLanes; ++k) {
+      applied_gain_[k] = stimulus_.value(20);
+      applied_total_[k] = trim_clamp(code_part_[k] + stimulus_.value(24), code_part_[k]);
+    }
+  }
+
+  int run() {
+    reset();
+    for (int n = 0; n < windows_; ++n) {
+      Config cfg = n == 0 || stimulus_.chance(0.2) ? stimulus_.config() : config_;
+      config_ = cfg;
+      Window w = stimulus_.window();
+
+      if (stimulus_.chance(0.04)) {
+        pulse_clear();
+        reference_.clear();
+        ++counts_.clears;
+      }
+      if (stimulus_.chance(0.05)) commit();
+
+      const double pick = stimulus_.real();
+      if (cfg.mode == kStatistics) {
+        solve_ignored(w, cfg, false);
+        ++counts_.statistics;
+      } else if (pick < 0.03) {
+        solve_ignored(w, cfg, true);
+        ++counts_.discards;
+      } else if (pick < 0.06) {
+        solve_cancelled(w, cfg);
+        ++counts_.cancels;
+      } else {
+        solve(w, cfg);
+      }
+      ++counts_.windows;
+      idle(stimulus_.uniform(1, 20));
+    }
+    report();
+    return errors_;
+  }
+
+ private:
+  // CYCLES
+  void tick() {
+    dut_->clk = 0;
+    dut_->eval();
+    const bool read = dut_->loop_stats_sol_rd_en;
+    const int addr = dut_->loop_stats_sol_rd_addr;
+    dut_->clk = 1;
+    dut_->eval();
+    ++cycle_;
+
+    if (read) {
+      if (addr >= kAddrs) fail("read of unmapped address %d", addr);
+      dut_->stats_loop_sol_rd_data = static_cast<u64>(bank_[addr < kAddrs ? addr : 0]) & ((u64{1} << 56) - 1);
+    } else {
+      dut_->stats_loop_sol_rd_data = 0x5A5A5A5A5A5A5Aull;  // never taken
+    }
+
+    // Integrators and trim
+    if (dut_->solver_int_gain_wr) {
+      ++gain_writes_;
+      for (int k = 0; k < kLanes; ++k) {
+        written_gain_[k] = sign_extend(static_cast<i64>(get(dut_->solver_int_gain_val, 28 * k, 28)), 28);
+      }
+      applied_gain_ = written_gain_;
+      drive_applied();
+    }
+    if (dut_->solver_trim_cmd_valid) {
+      const int lane = dut_->cmd_lane;
+      const i64 total = sign_extend(static_cast<i64>(dut_->cmd_delta), 33);
+      if (!dut_->cmd_load || dut_->cmd_recentre) fail("command without load or with recentre");
+      loads_.push_back({lane, total});
+      pending_.push_back({cycle_ + kTrimLatency, lane, trim_clamp(total, code_part_[lane])});
+      last_command_ = cycle_;
+    }
+    while (!pending_.empty() && pending_.front().due <= cycle_) {
+      applied_total_[pending_.front().lane] = pending_.front().total;
+      pending_.pop_front();
+      drive_applied();
+    }
+    gain_advanced_ += dut_->solver_gain_advanced;
+    skew_advanced_ += dut_->solver_skew_advanced;
+    limit_pulses_ += dut_->solver_int_limit;
+    if (dut_->solver_int_gain_wr) gain_write_cycle_ = cycle_;
+  }
+
+  void idle(int cycles) {
+    for (int i = 0; i < cycles; ++i) tick();
+  }
+
+  void reset() {
+    dut_->rst_n = 0;
+    dut_->eval_solver_start = 0;
+    dut_->eval_solver_discard = 0;
+    dut_->solver_clear = 0;
+    drive_applied();
+    idle(3);
+    dut_->rst_n = 1;
+    idle(2);
+    if (dut_->solver_busy || dut_->loop_regs_fallback != 0 || dut_->loop_regs_held != 0) {
+      fail("outputs not cleared by reset");
+    }
+  }
+
+  void drive_applied() {
+    for (int k = 0; k < kLanes; ++k) {
+      put(dut_->int_solver_gain, 28 * k, 28, static_cast<u64>(applied_gain_[k]));
+      put(dut_->trim_loop_total, 32 * k, 32, static_cast<u64>(applied_total_[k]));
+    }
+  }
+
+  void drive(const Window& w, const Config& c) {
+    dut_->cfg_mode = c.mode;
+    dut_->cfg_gain_en = c.gain_en;
+    dut_->cfg_skew_en = c.skew_en;
+    dut_->cfg_trim_en = c.trim_en;
+    dut_->cfg_gain_leak = c.gain_leak;
+    dut_->cfg_skew_leak = c.skew_leak;
+    dut_->cfg_det_shift = c.det_shift;
+    dut_->cfg_p2_shift = c.p2_shift;
+    dut_->cfg_moment_leak = c.moment_leak;
+    dut_->cfg_gear_slack = 6;
+    dut_->cfg_warm_up = c.warm_up;
+    dut_->eval_solver_gain_frozen = w.gain_frozen;
+    dut_->eval_solver_skew_frozen = w.skew_frozen;
+    dut_->eval_solver_overrange = w.overrange;
+    dut_->eval_solver_gain_final = w.gain_final;
+    dut_->int_solver_gain_exp = w.gain_exp;
+    dut_->skew_solver_exp = w.skew_exp;
+    dut_->stats_loop_sol_valid = w.valid;
+    dut_->stats_loop_sol_sat = w.sat;
+    for (int k = 0; k < kLanes; ++k) {
+      put_signed(dut_->eval_solver_variance, 57 * k, 57, w.variance[k]);
+      put_signed(dut_->skew_solver_msd, 60 * k, 60, w.msd[k]);
+    }
+    bank_ = w.bank;
+  }
+
+  void pulse_clear() {
+    dut_->solver_clear = 1;
+    tick();
+    dut_->solver_clear = 0;
+  }
+
+  // Applied values moved by a commit between windows
+  void commit() {
+    ++counts_.commits;
+    for (int k = 0; k < kLanes; ++k) {
+      if (stimulus_.chance(0.3)) applied_gain_[k] = stimulus_.value(27);
+      if (stimulus_.chance(0.3)) applied_total_[k] = trim_clamp(applied_total_[k] + stimulus_.value(20), code_part_[k]);
+    }
+    drive_applied();
+  }
+
+  void start(bool discard) {
+    dut_->eval_solver_start = 1;
+    dut_->eval_solver_discard = discard;
+    tick();
+    dut_->eval_solver_start = 0;
+    dut_->eval_solver_discard = 0;
+    start_cycle_ = cycle_;
+  }
+
+  void clear_observed() {
+    loads_.clear();
+    gain_writes_ = 0;
+    gain_advanced_ = skew_advanced_ = limit_pulses_ = 0;
+    last_command_ = gain_write_cycle_ = 0;
+  }
+
+  bool wait_idle() {
+    for (int i = 0; i < kTimeout; ++i) {
+      tick();
+      if (!dut_->solver_busy) {
+        idle(kTrimLatency + 2);
+        return true;
+      }
+    }
+    fail("solve did not finish in %d cycles", kTimeout);
+    return false;
+  }
+
+  void check_unchanged(const char* what) {
+    if (gain_writes_ != 0 || !loads_.empty() || gain_advanced_ != 0 || skew_advanced_ != 0 || limit_pulses_ != 0) {
+      fail("%s: outputs moved (writes %d, loads %zu, advanced %d/%d, limit %d)", what, gain_writes_,
+           loads_.size(), gain_advanced_, skew_advanced_, limit_pulses_);
+    }
+    check_held(what);
+  }
+
+  // A start in statistics mode, or with the discard flag, changes nothing
+  void solve_ignored(const Window& w, const Config& c, bool discard) {
+    drive(w, c);
+    clear_observed();
+    start(discard);
+    for (int i = 0; i < 400; ++i) {
+      if (dut_->solver_busy) {
+        fail("solver started %s", discard ? "on a discarded window" : "in statistics mode");
+        break;
+      }
+      tick();
+    }
+    check_unchanged(discard ? "discard" : "statistics mode");
+  }
+
+  // A restart during the solve discards it and clears the moment average
+  void solve_cancelled(const Window& w, const Config& c) {
+    drive(w, c);
+    clear_observed();
+    const std::array<i64, kLanes> gain = applied_gain_, total = applied_total_;
+    start(false);
+    idle(stimulus_.uniform(0, 180));
+    dut_->eval_solver_discard = 1;
+    dut_->solver_clear = 1;
+    tick();
+    dut_->eval_solver_discard = 0;
+    dut_->solver_clear = 0;
+    wait_idle();
+    reference_.reload_only(gain, total);
+    reference_.clear();
+    check_unchanged("cancelled solve");
+  }
+
+  void solve(const Window& w, const Config& c) {
+    drive(w, c);
+    clear_observed();
+    const std::array<i64, kLanes> gain_before = applied_gain_, total_before = applied_total_;
+    const Outcome expect = reference_.run(w, c, gain_before, total_before);
+    start(false);
+    if (!wait_idle()) return;
+    const u64 busy_cycles = cycle_ - start_cycle_ - kTrimLatency - 2;
+
+    char what[64];
+    std::snprintf(what, sizeof what, "window %d", counts_.windows);
+    if (expect.gain_write != (gain_writes_ == 1) || gain_writes_ > 1) {
+      fail("%s: %d gain writes, expected %d", what, gain_writes_, expect.gain_write);
+    } else if (expect.gain_write) {
+      for (int k = 0; k < kLanes; ++k) {
+        if (written_gain_[k] != expect.gain[k]) {
+          fail("%s: gain of lane %d is %lld, expected %lld", what, k, (long long)written_gain_[k],
+               (long long)expect.gain[k]);
+        }
+      }
+    }
+    if (expect.skew_load) {
+      if (loads_.size() != kLanes) fail("%s: %zu trim loads, expected 16", what, loads_.size());
+      for (size_t i = 0; i < loads_.size() && i < kLanes; ++i) {
+        if (loads_[i].lane != static_cast<int>(i) || loads_[i].total != expect.total[i]) {
+          fail("%s: load %zu is lane %d total %lld, expected lane %zu total %lld", what, i, loads_[i].lane,
+               (long long)loads_[i].total, i, (long long)expect.total[i]);
+        }
+      }
+    } else if (!loads_.empty()) {
+      fail("%s: %zu trim loads, expected none", what, loads_.size());
+    }
+    if (gain_advanced_ != (expect.gain_write ? 1 : 0) || skew_advanced_ != (expect.skew_load ? 1 : 0)) {
+      fail("%s: advanced %d/%d, expected %d/%d", what, gain_advanced_, skew_advanced_, expect.gain_write,
+           expect.skew_load);
+    }
+    if (limit_pulses_ != (expect.limit ? 1 : 0)) {
+      fail("%s: limit %d, expected %d", what, limit_pulses_, expect.limit);
+    }
+    if (dut_->loop_regs_fallback != expect.fallback) {
+      fail("%s: fallback 0x%02x, expected 0x%02x", what, dut_->loop_regs_fallback, expect.fallback);
+    }
+
+    reference_.settle(applied_gain_, applied_total_);
+    check_held(what);
+
+    // Figures
+    if (expect.gain_write) {
+      ++counts_.gain_writes;
+      max_gain_write_ = std::max(max_gain_write_, gain_write_cycle_ - start_cycle_);
+    }
+    if (expect.skew_load) {
+      ++counts_.skew_loads;
+      max_last_command_ = std::max(max_last_command_, last_command_ - start_cycle_);
+    }
+    max_busy_ = std::max(max_busy_, busy_cycles);
+    counts_.solved += __builtin_popcount(~expect.fallback & 0xFF);
+    counts_.fallback += __builtin_popcount(expect.fallback);
+    counts_.limits += expect.limit;
+    counts_.frozen += !expect.gain_write && !expect.skew_load;
+    counts_.held += reference_.held_lanes != 0;
+  }
+
+  void check_held(const char* what) {
+    for (int k = 0; k < kLanes; ++k) {
+      const i64 gain = sign_extend(static_cast<i64>(get(dut_->loop_stats_held_gain, 16 * k, 16)), 16);
+      const i64 skew = sign_extend(static_cast<i64>(get(dut_->loop_stats_held_skew, 16 * k, 16)), 16);
+      if (gain != reference_.held_gain[k] || skew != reference_.held_skew[k]) {
+        fail("%s: held lane %d is %lld/%lld, expected %lld/%lld", what, k, (long long)gain, (long long)skew,
+             (long long)reference_.held_gain[k], (long long)reference_.held_skew[k]);
+      }
+    }
+    if (dut_->loop_regs_held != reference_.held_lanes) {
+      fail("%s: held lanes 0x%04x, expected 0x%04x", what, dut_->loop_regs_held, reference_.held_lanes);
+    }
+    if (dut_->loop_regs_fallback != reference_.fallback) {
+      fail("%s: fallback 0x%02x, expected 0x%02x", what, dut_->loop_regs_fallback, reference_.fallback);
+    }
+  }
+
+  void fail(const char* format, ...) __attribute__((format(printf, 2, 3))) {
+    if (errors_ < 20) {
+      va_list args;
+      va_start(args, format);
+      std::printf("ERROR cycle %llu: ", (unsigned long long)cycle_);
+      std::vprintf(format, args);
+      std::printf("\n");
+      va_end(args);
+    }
+    ++errors_;
+  }
+
+  void report() {
+    const Counts& n = counts_;
+    std::printf("windows %d: %d gain writes, %d trim load sets, %d frozen, %d with a limit, %d with held lanes\n",
+                n.windows, n.gain_writes, n.skew_loads, n.frozen, n.limits, n.held);
+    std::printf("patterns solved %d, fallen back %d; discards %d, cancels %d, clears %d, commits %d, "
+                "statistics-mode starts %d\n",
+                n.solved, n.fallback, n.discards, n.cancels, n.clears, n.commits, n.statistics);
+    std::printf("cycles from start: gain write %llu, last trim load %llu, idle %llu\n",
+                (unsigned long long)max_gain_write_, (unsigned long long)max_last_command_,
+                (unsigned long long)max_busy_);
+    // Every kind of window must have come up, or the run proves little
+    if (n.gain_writes == 0 || n.skew_loads == 0 || n.frozen == 0 || n.limits == 0 || n.held == 0 ||
+        n.solved == 0 || n.fallback == 0 || n.discards == 0 || n.cancels == 0 || n.clears == 0) {
+      fail("a kind of window never came up");
+    }
+  }
+
+  struct Pending {
+    u64 due;
+    int lane;
+    i64 total;
+  };
+  struct Load {
+    int lane;
+    i64 total;
+  };
+
+  Stimulus stimulus_;
+  int windows_;
+  std::unique_ptr<Vtb_loop_solver> dut_;
+  Solver reference_;
+  Config config_;
+  Counts counts_;
+  std::array<i64, kAddrs> bank_{};
+  std::array<i64, kLanes> applied_gain_{}, applied_total_{}, written_gain_{}, code_part_{};
+  std::deque<Pending> pending_;
+  std::vector<Load> loads_;
+  int gain_writes_ = 0, gain_advanced_ = 0, skew_advanced_ = 0, limit_pulses_ = 0;
+  u64 cycle_ = 0, start_cycle_ = 0, last_command_ = 0, gain_write_cycle_ = 0;
+  u64 max_gain_write_ = 0, max_last_command_ = 0, max_busy_ = 0;
+  int errors_ = 0;
+};
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  u64 seed = 1;
+  int windows = 400;
+  for (int i = 1; i < argc; ++i) {
+    if (std::strncmp(argv[i], "--seed=", 7) == 0) seed = std::strtoull(argv[i] + 7, nullptr, 0);
+    if (std::strncmp(argv[i], "--windows=", 10) == 0) windows = std::atoi(argv[i] + 10);
+  }
+  std::printf("loop solver unit test, %s, seed %llu\n", kTrimOnly ? "trim-only" : "corrector",
+              (unsigned long long)seed);
+  Harness harness(seed, windows);
+  const int errors = harness.run();
+  std::printf("%s: %d errors\n", errors == 0 ? "PASS" : "FAIL", errors);
+  return errors == 0 ? 0 : 1;
+}

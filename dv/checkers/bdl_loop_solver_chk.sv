@@ -9,12 +9,46 @@ module bdl_loop_solver_chk
     input logic                           solver_busy,
     input logic                           loop_stats_sol_rd_en,
     input logic          [SOL_ADDR_W-1:0] loop_stats_sol_rd_addr,
+    input logic          [     ACC_W-1:0] stats_loop_sol_rd_data,
+    input logic                           stats_loop_sol_valid,
     input logic                           solver_int_gain_wr,
+    input logic                           solver_gain_advanced,
+    input logic                           solver_skew_advanced,
+    input logic                           solver_int_limit,
     input logic                           solver_trim_cmd_valid,
     input bdl_skew_cmd_t                  solver_trim_cmd
 );
 
-  // A new window never completes while the last one is solved
+  // BANK WORDS
+  // The engines take N as 32 bits unsigned and the Nyquist sums as 48 bits
+  // signed, which the statistics of any window of up to 2^24 beats keep.
+  logic returned;
+  logic [SOL_ADDR_W-1:0] returned_addr;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      returned <= 1'b0;
+    end else begin
+      returned <= loop_stats_sol_rd_en;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (loop_stats_sol_rd_en) returned_addr <= loop_stats_sol_rd_addr;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   returned && stats_loop_sol_valid && returned_addr == SOL_ADDR_W'(SOL_ADDR_COUNT)
+                   |-> stats_loop_sol_rd_data[ACC_W-1:32] == '0)
+  else $error("instant count past 32 bits");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   returned && stats_loop_sol_valid && returned_addr >= SOL_ADDR_W'(SOL_ADDR_ALT_B) &&
+                   returned_addr <= SOL_ADDR_W'(SOL_ADDR_ALT_U)
+                   |-> stats_loop_sol_rd_data[ACC_W-1:47] == '0 || stats_loop_sol_rd_data[ACC_W-1:47] == '1)
+  else $error("Nyquist sum past 48 bits");
+
+  // HANDSHAKE
   assert property (@(posedge clk) disable iff (!rst_n) eval_solver_start |-> !solver_busy)
   else $error("solver started while busy");
 
@@ -23,12 +57,47 @@ module bdl_loop_solver_chk
   else $error("solver read outside the bank");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   (loop_stats_sol_rd_en || solver_int_gain_wr || solver_trim_cmd_valid) |-> solver_busy)
+                   (loop_stats_sol_rd_en || solver_int_gain_wr || solver_trim_cmd_valid ||
+                    solver_gain_advanced || solver_skew_advanced || solver_int_limit) |-> solver_busy)
   else $error("solver output while idle");
+
+  assert property (@(posedge clk) disable iff (!rst_n) solver_gain_advanced == solver_int_gain_wr)
+  else $error("gain gear advanced without a write, or the other way round");
+
+  // TRIM LOADS
+  // Every load set is sixteen commands on consecutive cycles, lane 0 first.
+  logic [LANE_W-1:0] next_lane;
+  logic loading;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_lane <= '0;
+      loading   <= 1'b0;
+    end else if (solver_trim_cmd_valid) begin
+      next_lane <= solver_trim_cmd.lane + 1'b1;
+      loading   <= solver_trim_cmd.lane != LANE_W'(LANES - 1);
+    end else begin
+      loading <= 1'b0;
+    end
+  end
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    solver_trim_cmd_valid |-> solver_trim_cmd.load && !solver_trim_cmd.recentre)
   else $error("solver command without load");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   solver_trim_cmd_valid |-> solver_trim_cmd.lane == (loading ? next_lane : '0))
+  else $error("solver loads out of lane order");
+
+  assert property (@(posedge clk) disable iff (!rst_n) loading |-> solver_trim_cmd_valid)
+  else $error("solver load set interrupted");
+
+  logic last_load;
+
+  assign last_load = solver_trim_cmd_valid && solver_trim_cmd.lane == LANE_W'(LANES - 1);
+
+  assert property (@(posedge clk) disable iff (!rst_n) solver_skew_advanced |-> last_load)
+  else $error("skew gear advanced without a load set");
 
 endmodule
 

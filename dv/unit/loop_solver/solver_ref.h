@@ -69,6 +69,11 @@ struct Outcome {
   std::array<i64, kLanes> total{};
   bool limit = false;
   unsigned fallback = 0;  // bit m - 1
+  // Reasons, for the testbench's tally only
+  bool overflow = false;
+  bool warming = false;
+  unsigned singular = 0;
+  unsigned blind = 0;
 };
 
 inline i64 saturate(i64 value, int width, bool* clamped) {
@@ -210,8 +215,12 @@ class Solver {
       const bool singular = product <= 0 || det < (product >> cfg.det_shift);
       const bool blind = average.p2[m] < (p2_total >> cfg.p2_shift);
       solved[m] = loaded && averaged >= cfg.warm_up && !singular && !blind;
+      out.singular |= singular ? 1u << (m - 1) : 0u;
+      out.blind |= blind ? 1u << (m - 1) : 0u;
       if (!solved[m]) out.fallback |= 1u << (m - 1);
     }
+
+    out.warming = !loaded || averaged < cfg.warm_up;
 
     // Gradient less its Nyquist component, times N
     const i64 instants = w.bank[kAddrCount];
@@ -228,6 +237,7 @@ class Solver {
       if (b >= limit || b < -limit || c >= limit || c < -limit) {
         gain_frozen = true;
         skew_frozen = true;
+        out.overflow = true;
       }
       joint[k] = static_cast<i64>(b >> stat_pre);
       joint[kLanes + k] = static_cast<i64>(c >> stat_pre);

@@ -124,14 +124,17 @@ class Stimulus {
     const int log2 = uniform(12, 24);
     const i64 instants = ((i64{1} << (log2 + 1)) - 36) / 256 * 256;
     w.bank[kAddrCount] = instants;
-    w.bank[kAddrAltU] = value(46);
-    // Keep most gradients inside 70 bits, a few past
-    const int b_bits = chance(0.05) ? 56 : std::min(56, 68 - log2);
+    // Nyquist sums grow about as the root of N, and a few windows take the
+    // widest values, whose gradients pass 70 bits
+    const bool widest = chance(0.05);
+    const int walk = log2 / 2 + 6;
+    w.bank[kAddrAltU] = value(widest ? 46 : std::min(46, 21 + walk));
+    const int b_bits = widest ? 56 : std::min(56, 68 - log2);
     for (int k = 0; k < kLanes; ++k) {
       w.bank[kAddrB + k] = value(b_bits);
       w.bank[kAddrC + k] = value(b_bits);
-      w.bank[kAddrAltB + k] = value(43);
-      w.bank[kAddrAltC + k] = value(45);
+      w.bank[kAddrAltB + k] = value(widest ? 43 : std::min(43, 18 + walk));
+      w.bank[kAddrAltC + k] = value(widest ? 45 : std::min(45, 20 + walk));
     }
     const double singular = chance(0.3) ? 0.5 : 0.05;
     const double blind = chance(0.2) ? 0.4 : 0.02;
@@ -164,8 +167,8 @@ class Stimulus {
 // HARNESS
 struct Counts {
   int windows = 0, solved = 0, fallback = 0, gain_writes = 0, skew_loads = 0, limits = 0;
-  int frozen = 0, overflow = 0, discards = 0, cancels = 0, clears = 0, held = 0, statistics = 0;
-  int commits = 0;
+  int frozen = 0, discards = 0, cancels = 0, clears = 0, held = 0, statistics = 0;
+  int commits = 0, overflow = 0, warming = 0, singular = 0, blind = 0;
 };
 
 class Harness {
@@ -458,6 +461,10 @@ class Harness {
     counts_.limits += expect.limit;
     counts_.frozen += !expect.gain_write && !expect.skew_load;
     counts_.held += reference_.held_lanes != 0;
+    counts_.overflow += expect.overflow;
+    counts_.warming += expect.warming;
+    counts_.singular += __builtin_popcount(expect.singular);
+    counts_.blind += __builtin_popcount(expect.blind);
   }
 
   void check_held(const char* what) {
@@ -496,12 +503,15 @@ class Harness {
     std::printf("patterns solved %d, fallen back %d; discards %d, cancels %d, clears %d, commits %d, "
                 "statistics-mode starts %d\n",
                 n.solved, n.fallback, n.discards, n.cancels, n.clears, n.commits, n.statistics);
+    std::printf("gradients past 70 bits %d, windows warming up %d, singular patterns %d, blind patterns %d\n",
+                n.overflow, n.warming, n.singular, n.blind);
     std::printf("cycles from start: gain write %llu, last trim load %llu, idle %llu\n",
                 (unsigned long long)max_gain_write_, (unsigned long long)max_last_command_,
                 (unsigned long long)max_busy_);
     // Every kind of window must have come up, or the run proves little
     if (n.gain_writes == 0 || n.skew_loads == 0 || n.frozen == 0 || n.limits == 0 || n.held == 0 ||
-        n.solved == 0 || n.fallback == 0 || n.discards == 0 || n.cancels == 0 || n.clears == 0) {
+        n.solved == 0 || n.fallback == 0 || n.discards == 0 || n.cancels == 0 || n.clears == 0 ||
+        n.overflow == 0 || n.warming == 0 || n.singular == 0 || n.blind == 0 || n.commits == 0) {
       fail("a kind of window never came up");
     }
   }

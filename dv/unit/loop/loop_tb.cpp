@@ -388,6 +388,9 @@ struct Coverage {
   unsigned wide_errors = 0, solver_windows = 0, solver_starts = 0, solver_discards = 0;
   unsigned command_span = 0;  // most cycles from the bank copy to a command
   unsigned start_span = 0;  // most cycles from the bank copy to the solver start
+  unsigned solver_span = 0;  // most cycles from the bank copy to the solver's end
+  i64 solver_slack = 1 << 30;  // fewest cycles from the solver's end to the decision
+  unsigned solver_run = 0;
 };
 
 int errors = 0;
@@ -547,6 +550,8 @@ void run_phase(Vbdl_loop& dut, u64 seed, Coverage& cov) {
   std::vector<Command> seen_commands;
   std::vector<i64> decisions;
   bool solver_owed = false;
+  i64 solver_last = -1;  // last cycle the solver was busy
+  i64 solver_first = -1;
   auto& root = *dut.rootp;
 
   for (i64 c = -1; evaluated < windows && c < 3 * span; c++) {
@@ -725,6 +730,17 @@ void run_phase(Vbdl_loop& dut, u64 seed, Coverage& cov) {
              "solver sums read on the lane port");
     }
 
+    // Solver run, from the bank copy to its last output
+    if (root.bdl_loop__DOT__solver_busy) {
+      if (solver_last != c - 1) solver_first = c;
+      solver_last = c;
+      cov.solver_run = std::max(cov.solver_run, unsigned(c + 1 - solver_first));
+    }
+    if (want_decide && now_cfg.mode != 0 && solver_last > done_at) {
+      cov.solver_span = std::max(cov.solver_span, unsigned(solver_last + 1 - done_at));
+      cov.solver_slack = std::min(cov.solver_slack, c - solver_last - 1);
+    }
+
     // Solver start and what it is handed, seen inside the loop
     if (root.bdl_loop__DOT__eval_solver_start) {
       const SolverInputs& in = ref.solver_inputs;
@@ -825,11 +841,14 @@ int main(int argc, char** argv) {
   std::printf(
       "skew commands %u (%u with sign 0, %u past 57 bits), solver windows %u, starts %u (%u "
       "discarded, the last %u cycles after the copy), re-centerings %u, skew gear moves %u, "
-      "handover strobes %u, last command %u cycles after the copy\n",
+      "handover strobes %u, last command %u cycles after the copy\n"
+      "solver done %u cycles after the copy at most, %lld cycles before the decision at least, "
+      "busy for %u cycles\n",
       cov.skew_commands, cov.skew_zero, cov.wide_errors, cov.solver_windows, cov.solver_starts,
       cov.solver_discards, cov.start_span, cov.recentres,
       cov.skew_gear_moves,
-      cov.handovers, cov.command_span);
+      cov.handovers, cov.command_span, cov.solver_span, (long long)cov.solver_slack,
+      cov.solver_run);
   const bool covered = cov.frz == 0x7F && cov.limits > 0 && cov.gear_moves > 0 && cov.leaks > 0 &&
                        cov.restarts > 0 && cov.commits > 0 && cov.drops > 0 && cov.aborts > 0 &&
                        cov.kept > 0 && cov.start_aborts > 0 && cov.skew_commands > 0 &&

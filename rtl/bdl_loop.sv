@@ -321,7 +321,6 @@ module bdl_loop
   // window completed discards everything the solver would still write.
   localparam int CFG_CAL_CTRL = 0;
 
-
   assign eval_solver_start = skew_pass_done && eval_solver_mode;
   assign eval_solver_discard = skew_discard || seq_restart;
   assign solver_clear = seq_restart || (tb_loop_resume_next && cal_ctrl_landing);
@@ -425,7 +424,6 @@ module bdl_loop
   assign loop_regs_frz = eval_int_done ? eval_int_frz : '0;
 
   // INT_LIMIT
-  // The solver's flag comes at the end of its run, well before the decision.
   assign loop_regs_int_limit = int_regs_int_limit || (solver_int_limit && solver_issue);
 
   // UNUSED INPUTS

@@ -82,7 +82,7 @@ module bdl_loop_solver
   localparam int TEST_AT = TRANSFORM_AT + DFT_CYCLES;
   localparam int TEST_CYCLES = 4 * SOL_PATTERNS / 2;
   localparam int ERROR_AT = TEST_AT + TEST_CYCLES;
-  localparam int ERROR_CYCLES = 6 * SOL_PATTERNS;
+  localparam int ERROR_CYCLES = 6 * SOL_PATTERNS - 3;  // no e_G, e_T im at m = 8
   localparam int SIGNS_AT = ERROR_AT + ERROR_CYCLES + LATENCY;
 
   typedef logic signed [LIMB_W-1:0] limb_t;
@@ -290,7 +290,6 @@ module bdl_loop_solver
   logic run_loaded;
   logic [7:0] run_averaged;
   logic run_cancel;
-  logic run_cleared;
   logic [2:0] run_average_shift;
   logic [5:0] run_det_shift;
   logic [5:0] run_p2_shift;
@@ -318,7 +317,6 @@ module bdl_loop_solver
       loaded <= 1'b0;
       averaged <= '0;
       run_cancel <= 1'b0;
-      run_cleared <= 1'b0;
     end else begin
       if (solver_clear) begin
         loaded   <= 1'b0;
@@ -328,11 +326,9 @@ module bdl_loop_solver
         if (averaged != '1) averaged <= averaged + 1'b1;
       end
       if (start) begin
-        run_cancel  <= 1'b0;
-        run_cleared <= solver_clear;
+        run_cancel <= 1'b0;
       end else if (running) begin
         if (eval_solver_discard) run_cancel <= 1'b1;
-        if (solver_clear) run_cleared <= 1'b1;
       end
     end
   end
@@ -471,7 +467,7 @@ module bdl_loop_solver
       .word_valid     (moment_valid),
       .word_index     (moment_index),
       .word_value     (stats_loop_sol_rd_data),
-      .average_write  (run_update && !run_cleared && !solver_clear),
+      .average_write  (run_update),
       .average_loaded (loaded_before),
       .average_shift  (run_average_shift),
       .normalize_start(running && step == STEP_W'(MOMENTS_AT)),

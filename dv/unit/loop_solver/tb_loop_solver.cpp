@@ -400,12 +400,20 @@ class Harness {
     check_unchanged("cancelled solve");
   }
 
+  // A clear during the solve acts after it, as a commit landing CAL_CTRL does
   void solve(const Window& w, const Config& c) {
     drive(w, c);
     clear_observed();
     const std::array<i64, kLanes> gain_before = applied_gain_, total_before = applied_total_;
     const Outcome expect = reference_.run(w, c, gain_before, total_before);
+    const bool clear = stimulus_.chance(0.04);
     start(false);
+    if (clear) {
+      idle(stimulus_.uniform(0, 250));
+      pulse_clear();
+      reference_.clear();
+      ++counts_.clears;
+    }
     if (!wait_idle()) return;
     const u64 busy_cycles = cycle_ - start_cycle_ - kTrimLatency - 2;
 

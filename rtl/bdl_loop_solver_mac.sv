@@ -39,8 +39,8 @@ module bdl_loop_solver_mac #(
   // OPERANDS
   logic operand_valid;
   control_t operand_control;
-  logic signed [PIECES-1:0][LIMB_W-1:0] operand_x;
-  logic signed [PIECES-1:0][LIMB_W-1:0] operand_y;
+  logic [PIECES-1:0][LIMB_W-1:0] operand_x;
+  logic [PIECES-1:0][LIMB_W-1:0] operand_y;
   logic [PIECES-1:0][2:0] operand_shift;
 
   always_ff @(posedge clk or negedge rst_n) begin

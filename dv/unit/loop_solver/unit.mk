@@ -10,6 +10,7 @@ UNIT_LOOP_SOLVER_RTL := \
 	$(UNIT_LOOP_SOLVER_ROOT)/rtl/bdl_loop_solver_mac.sv \
 	$(UNIT_LOOP_SOLVER_ROOT)/rtl/bdl_loop_solver_vector.sv \
 	$(UNIT_LOOP_SOLVER_ROOT)/rtl/bdl_loop_solver_moments.sv \
+	$(UNIT_LOOP_SOLVER_ROOT)/rtl/bdl_loop_solver_engines.sv \
 	$(UNIT_LOOP_SOLVER_ROOT)/rtl/bdl_loop_solver_steps.sv \
 	$(UNIT_LOOP_SOLVER_ROOT)/rtl/bdl_loop_solver.sv \
 	$(UNIT_LOOP_SOLVER_ROOT)/dv/checkers/bdl_loop_solver_chk.sv \

@@ -2,7 +2,7 @@ UNIT_LOOP_SOLVER_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
 UNIT_LOOP_SOLVER_ROOT := $(abspath $(UNIT_LOOP_SOLVER_DIR)/../../..)
 UNIT_LOOP_SOLVER_BUILD ?= $(UNIT_LOOP_SOLVER_ROOT)/build/unit-loop-solver
 UNIT_LOOP_SOLVER_SEEDS ?= 1 2 3
-UNIT_LOOP_SOLVER_WINDOWS ?= 400
+UNIT_LOOP_SOLVER_WINDOWS ?= 2000
 
 UNIT_LOOP_SOLVER_RTL := \
 	$(UNIT_LOOP_SOLVER_ROOT)/rtl/bdl_pkg.sv \
@@ -10,6 +10,7 @@ UNIT_LOOP_SOLVER_RTL := \
 	$(UNIT_LOOP_SOLVER_ROOT)/rtl/bdl_loop_solver_mac.sv \
 	$(UNIT_LOOP_SOLVER_ROOT)/rtl/bdl_loop_solver_vector.sv \
 	$(UNIT_LOOP_SOLVER_ROOT)/rtl/bdl_loop_solver_moments.sv \
+	$(UNIT_LOOP_SOLVER_ROOT)/rtl/bdl_loop_solver_engines.sv \
 	$(UNIT_LOOP_SOLVER_ROOT)/rtl/bdl_loop_solver_steps.sv \
 	$(UNIT_LOOP_SOLVER_ROOT)/rtl/bdl_loop_solver.sv \
 	$(UNIT_LOOP_SOLVER_ROOT)/dv/checkers/bdl_loop_solver_chk.sv \

@@ -1,0 +1,733 @@
+// Out-of-band solver of the gain and skew loops, run once per window on two multiply engines.
+module bdl_loop_solver
+  import bdl_pkg::*;
+  import bdl_solver_pkg::*;
+#(
+    parameter bit TRIM_ONLY   = 1'b0,
+    parameter int TRIM_SETTLE = 12
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input bdl_cal_cfg_t regs_cal_cfg,
+
+    input logic                                    eval_solver_start,
+    input logic                                    eval_solver_discard,
+    input logic                                    eval_solver_gain_frozen,
+    input logic                                    eval_solver_skew_frozen,
+    input logic                                    eval_solver_overrange,
+    input logic                                    eval_solver_gain_final,
+    input logic signed [LANES-1:0][       ACC_W:0] eval_solver_variance,
+    input logic signed [LANES-1:0][SKEW_ERR_W-1:0] skew_solver_msd,
+    input logic        [EXP_W-1:0]                 int_solver_gain_exp,
+    input logic        [EXP_W-1:0]                 skew_solver_exp,
+    input logic        [LANES-1:0][GAIN_INT_W-1:0] int_solver_gain,
+    input logic        [LANES-1:0][SKEW_INT_W-1:0] trim_loop_total,
+    input logic                                    solver_clear,
+
+    output logic                  loop_stats_sol_rd_en,
+    output logic [SOL_ADDR_W-1:0] loop_stats_sol_rd_addr,
+    input  logic [     ACC_W-1:0] stats_loop_sol_rd_data,
+    input  logic                  stats_loop_sol_valid,
+    input  logic [           1:0] stats_loop_sol_sat,
+
+    output logic                                           solver_int_gain_wr,
+    output logic          [     LANES-1:0][GAIN_INT_W-1:0] solver_int_gain_val,
+    output logic                                           solver_gain_advanced,
+    output logic                                           solver_skew_advanced,
+    output logic                                           solver_trim_cmd_valid,
+    output bdl_skew_cmd_t                                  solver_trim_cmd,
+    output logic          [     LANES-1:0][SOL_HELD_W-1:0] loop_stats_held_gain,
+    output logic          [     LANES-1:0][SOL_HELD_W-1:0] loop_stats_held_skew,
+    output logic          [SOL_PATTERNS:1]                 loop_regs_fallback,
+    output logic          [     LANES-1:0]                 loop_regs_held,
+    output logic                                           solver_int_limit,
+    output logic                                           solver_busy
+);
+
+  localparam int STEP_W = 9;
+  localparam int TAG_W = 8;
+  localparam int MAC_W = 96;
+  localparam int LENGTH_W = 7;
+  localparam int WIDE_W = 72;  // operand of the magnitude length
+  localparam int JOINT_W = SOL_GRADIENT_W - 2;  // N B - (Nyquist sums), shifted by at least 2
+  localparam int FOLD_W = SOL_STAT_W + 2;
+  localparam int PRODUCT_W = 2 * SOL_MOMENT_W + 2;
+  localparam int PRODUCT_HALF_W = PRODUCT_W / 2;
+  localparam int MOMENT_WORDS = 4 * SOL_PATTERNS;
+  localparam int OUTPUTS = 2 * SOL_PATTERNS;  // re and im of m = 1 to 8, im of 8 is zero
+
+  // SCHEDULE
+  // Every step of a solve sits on a fixed cycle after the start. The bank is
+  // read once, five words a lane (B, its Nyquist sum, C, its Nyquist sum and
+  // one moment word), while engine A forms N B_k - (Nyquist product) and
+  // engine B the same for C_k two cycles later.
+  localparam int READ_LANES_AT = 2;
+  localparam int READ_MOMENTS_AT = READ_LANES_AT + 5 * LANES;
+  localparam int READ_STEPS = READ_MOMENTS_AT + MOMENT_WORDS - LANES;
+  localparam int GRADIENT_AT = READ_LANES_AT + 2;
+  localparam int GRADIENT_LAG = 2;  // engine B behind engine A
+  localparam int GRADIENT_CYCLES = 5 * LANES;
+  localparam int INBAND_LOAD_AT = LANES + 1;
+  localparam int INBAND_FOLD_AT = INBAND_LOAD_AT + LANES;
+  localparam int LATENCY = 6;  // issue to result of an engine
+  localparam int LANES_LOAD_AT = GRADIENT_AT + GRADIENT_LAG + GRADIENT_CYCLES + LATENCY + 2;
+  localparam int LANES_FOLD_AT = LANES_LOAD_AT + LANES;
+  localparam int MOMENTS_AT = READ_STEPS + 8;
+  localparam int DFT_CYCLES = 30;  // checked by the engines against their program
+  localparam int INBAND_AT = GRADIENT_AT + GRADIENT_LAG + GRADIENT_CYCLES;
+  localparam int TRANSFORM_AT = INBAND_AT + DFT_CYCLES;
+  localparam int TEST_AT = TRANSFORM_AT + DFT_CYCLES;
+  localparam int TEST_CYCLES = 4 * SOL_PATTERNS / 2;
+  localparam int ERROR_AT = TEST_AT + TEST_CYCLES;
+  localparam int ERROR_CYCLES = 6 * SOL_PATTERNS - 3;  // no e_G, e_T im at m = 8
+  localparam int SIGNS_AT = ERROR_AT + ERROR_CYCLES + LATENCY;
+
+  // Each value must be ready before its first reader on the fixed schedule
+  if (INBAND_FOLD_AT + 2 > INBAND_AT) begin : g_inband_late
+    $error("in-band vectors folded too late");
+  end
+  if (LANES_FOLD_AT + 2 > TRANSFORM_AT) begin : g_lanes_late
+    $error("B and C vectors folded too late");
+  end
+  if (MOMENTS_AT + MOMENT_WORDS + 2 > TEST_AT) begin : g_moments_late
+    $error("moments normalized too late");
+  end
+  if (TRANSFORM_AT + DFT_CYCLES + LATENCY > ERROR_AT) begin : g_transform_late
+    $error("transforms resolved too late");
+  end
+  if (TEST_AT + TEST_CYCLES + LATENCY + 1 > SIGNS_AT) begin : g_test_late
+    $error("pattern tests resolved too late");
+  end
+
+  typedef logic signed [FOLD_W-1:0] fold_t;
+  typedef logic signed [SOL_MOMENT_W-1:0] moment_t;
+  typedef logic signed [SOL_DFT_W-1:0] dft_t;
+  typedef logic signed [1:0] sign_t;
+  typedef logic signed [WIDE_W-1:0] wide_t;
+
+  typedef enum logic [2:0] {
+    TAG_GRADIENT,
+    TAG_INBAND,
+    TAG_TRANSFORM,
+    TAG_PRODUCT,
+    TAG_DET,
+    TAG_ERROR
+  } tag_kind_e;
+
+  typedef struct packed {
+    tag_kind_e kind;
+    logic [TAG_W-4:0] index;
+  } tag_t;
+
+  function automatic logic [LENGTH_W-1:0] magnitude_length(wide_t value);
+    wide_t folded;
+    logic [LENGTH_W-1:0] length;
+    logic low_clear;
+    folded = value[WIDE_W-1] ? ~value : value;
+    length = '0;
+    for (int i = 0; i < WIDE_W; i++) begin
+      if (folded[i]) length = LENGTH_W'(i + 1);
+    end
+    low_clear = 1'b1;
+    for (int i = 0; i < WIDE_W; i++) begin
+      if (i < int'(length) && value[i]) low_clear = 1'b0;
+    end
+    return length + LENGTH_W'(value[WIDE_W-1] && low_clear);
+  endfunction
+
+  function automatic logic [LENGTH_W-1:0] excess_length(logic [LENGTH_W-1:0] length);
+    return length > LENGTH_W'(SOL_STAT_W - 1) ? length - LENGTH_W'(SOL_STAT_W - 1) : '0;
+  endfunction
+
+  function automatic logic signed [1:0] sign_of(logic negative, logic zero);
+    return negative ? -2'sd1 : zero ? 2'sd0 : 2'sd1;
+  endfunction
+
+  // CONTROL
+  logic running;
+  logic [STEP_W-1:0] step;
+  logic start;
+  logic steps_done;
+  logic mode_active;
+
+  assign mode_active = regs_cal_cfg.mode != MODE_STATISTICS;
+  assign start = eval_solver_start && !running && mode_active && !eval_solver_discard;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running <= 1'b0;
+      step <= '0;
+    end else begin
+      if (start) begin
+        running <= 1'b1;
+        step <= '0;
+      end else if (running) begin
+        if (step != '1) step <= step + 1'b1;
+        if (steps_done) running <= 1'b0;
+      end
+    end
+  end
+
+  assign solver_busy = running;
+
+  // RUN SETTINGS
+  // Taken at the start, so a commit during the solve does not change it.
+  logic run_hybrid;
+  logic run_gain_frozen;
+  logic run_skew_frozen;
+  logic run_skew_enable;
+  logic run_gain_final;
+  logic run_update;
+  logic run_loaded;
+  logic [7:0] run_averaged;
+  logic run_cancel;
+  logic [2:0] run_average_shift;
+  logic [5:0] run_det_shift;
+  logic [5:0] run_p2_shift;
+  logic [7:0] run_warm_up;
+  logic [EXP_W-1:0] run_gain_exp;
+  logic [EXP_W-1:0] run_skew_exp;
+  logic [EXP_W-1:0] run_gain_leak;
+  logic [EXP_W-1:0] run_skew_leak;
+  logic loaded;
+  logic [7:0] averaged;  // windows in the moment average, saturating
+  logic update;
+  logic [3:0] averaged_length;
+
+  assign update = stats_loop_sol_valid && stats_loop_sol_sat == '0 && !eval_solver_overrange;
+
+  always_comb begin
+    averaged_length = '0;
+    for (int i = 0; i < 8; i++) begin
+      if (averaged[i]) averaged_length = 4'(i + 1);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loaded <= 1'b0;
+      averaged <= '0;
+      run_cancel <= 1'b0;
+    end else begin
+      if (solver_clear) begin
+        loaded   <= 1'b0;
+        averaged <= '0;
+      end else if (start && update) begin
+        loaded <= 1'b1;
+        if (averaged != '1) averaged <= averaged + 1'b1;
+      end
+      if (start) begin
+        run_cancel <= 1'b0;
+      end else if (running) begin
+        if (eval_solver_discard) run_cancel <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      run_hybrid <= regs_cal_cfg.mode != MODE_OUT_OF_BAND;
+      run_gain_frozen <= eval_solver_gain_frozen || !regs_cal_cfg.gain_en ||
+          !stats_loop_sol_valid || stats_loop_sol_sat != '0;
+      run_skew_frozen <= eval_solver_skew_frozen || !stats_loop_sol_valid ||
+          stats_loop_sol_sat != '0;
+      run_skew_enable <= regs_cal_cfg.skew_en && (regs_cal_cfg.trim_en || !TRIM_ONLY);
+      run_gain_final <= eval_solver_gain_final;
+      run_update <= update;
+      run_loaded <= loaded || update;
+      run_averaged <= update && averaged != '1 ? averaged + 1'b1 : averaged;
+      run_average_shift <= averaged_length > 4'(regs_cal_cfg.solver.moment_leak) ?
+          regs_cal_cfg.solver.moment_leak : 3'(averaged_length);
+      run_det_shift <= regs_cal_cfg.solver.det_shift;
+      run_p2_shift <= regs_cal_cfg.solver.p2_shift;
+      run_warm_up <= regs_cal_cfg.solver.warm_up;
+      run_gain_exp <= int_solver_gain_exp;
+      run_skew_exp <= skew_solver_exp;
+      run_gain_leak <= regs_cal_cfg.gain_step.leak_shift;
+      run_skew_leak <= regs_cal_cfg.skew_step.leak_shift;
+    end
+  end
+
+  // BANK READS
+  logic [LANE_W-1:0] read_lane;
+  logic [2:0] read_slot;
+  logic read_valid;
+  logic [SOL_ADDR_W-1:0] read_addr;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_lane <= '0;
+      read_slot <= '0;
+    end else if (start) begin
+      read_lane <= '0;
+      read_slot <= '0;
+    end else if (running && step >= STEP_W'(READ_LANES_AT) && step < STEP_W'(READ_MOMENTS_AT)) begin
+      read_slot <= read_slot == 3'd4 ? '0 : read_slot + 1'b1;
+      if (read_slot == 3'd4) read_lane <= read_lane + 1'b1;
+    end
+  end
+
+  assign loop_stats_sol_rd_en = running && step < STEP_W'(READ_STEPS);
+
+  always_comb begin
+    if (step == STEP_W'(0)) begin
+      loop_stats_sol_rd_addr = SOL_ADDR_W'(SOL_ADDR_COUNT);
+    end else if (step == STEP_W'(1)) begin
+      loop_stats_sol_rd_addr = SOL_ADDR_W'(SOL_ADDR_ALT_U);
+    end else if (step < STEP_W'(READ_MOMENTS_AT)) begin
+      case (read_slot)
+        3'd0: loop_stats_sol_rd_addr = SOL_ADDR_W'(SOL_ADDR_B) + SOL_ADDR_W'(read_lane);
+        3'd1: loop_stats_sol_rd_addr = SOL_ADDR_W'(SOL_ADDR_ALT_B) + SOL_ADDR_W'(read_lane);
+        3'd2: loop_stats_sol_rd_addr = SOL_ADDR_W'(SOL_ADDR_C) + SOL_ADDR_W'(read_lane);
+        3'd3: loop_stats_sol_rd_addr = SOL_ADDR_W'(SOL_ADDR_ALT_C) + SOL_ADDR_W'(read_lane);
+        default: loop_stats_sol_rd_addr = SOL_ADDR_W'(SOL_ADDR_MOMENT) + SOL_ADDR_W'(read_lane);
+      endcase
+    end else begin
+      loop_stats_sol_rd_addr = SOL_ADDR_W'(SOL_ADDR_MOMENT + LANES) +
+          SOL_ADDR_W'(step - STEP_W'(READ_MOMENTS_AT));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid <= 1'b0;
+    end else begin
+      read_valid <= loop_stats_sol_rd_en;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (loop_stats_sol_rd_en) read_addr <= loop_stats_sol_rd_addr;
+  end
+
+  // Words held for the engines: each is replaced after its last use
+  logic [31:0] count_word;
+  logic [47:0] alt_u_word;
+  logic [ACC_W-1:0] b_word;
+  logic [47:0] alt_b_word;
+  logic [ACC_W-1:0] c_word;
+  logic [47:0] alt_c_word;
+  logic moment_valid;
+  logic [4:0] moment_index;
+
+  always_ff @(posedge clk) begin
+    if (read_valid) begin
+      if (read_addr == SOL_ADDR_W'(SOL_ADDR_COUNT)) count_word <= stats_loop_sol_rd_data[31:0];
+      if (read_addr == SOL_ADDR_W'(SOL_ADDR_ALT_U)) alt_u_word <= stats_loop_sol_rd_data[47:0];
+      if (read_addr < SOL_ADDR_W'(SOL_ADDR_C)) b_word <= stats_loop_sol_rd_data;
+      if (read_addr >= SOL_ADDR_W'(SOL_ADDR_C) && read_addr < SOL_ADDR_W'(SOL_ADDR_ALT_B)) begin
+        c_word <= stats_loop_sol_rd_data;
+      end
+      if (read_addr >= SOL_ADDR_W'(SOL_ADDR_ALT_B) && read_addr < SOL_ADDR_W'(SOL_ADDR_ALT_C)) begin
+        alt_b_word <= stats_loop_sol_rd_data[47:0];
+      end
+      if (read_addr >= SOL_ADDR_W'(SOL_ADDR_ALT_C) && read_addr < SOL_ADDR_W'(SOL_ADDR_ALT_U)) begin
+        alt_c_word <= stats_loop_sol_rd_data[47:0];
+      end
+    end
+  end
+
+  assign moment_valid = read_valid && read_addr >= SOL_ADDR_W'(SOL_ADDR_MOMENT);
+  assign moment_index = 5'(read_addr - SOL_ADDR_W'(SOL_ADDR_MOMENT));
+
+  // Shift that drops N B - (Nyquist product) to B's scale, the bit length of N plus one
+  logic [5:0] stat_pre;
+
+  always_ff @(posedge clk) begin
+    if (running && step == STEP_W'(READ_LANES_AT)) begin
+      stat_pre <= '0;
+      for (int i = 0; i < 32; i++) begin
+        if (count_word[i]) stat_pre <= 6'(i + 2);
+      end
+    end
+  end
+
+  // MOMENTS
+  logic loaded_before;
+
+  always_ff @(posedge clk) begin
+    if (start) loaded_before <= loaded;
+  end
+
+  moment_t [MOMENT_WORDS-1:0] moment;
+  logic [SOL_PATTERNS:1] blind;
+
+  bdl_loop_solver_moments u_moments (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .word_valid     (moment_valid),
+      .word_index     (moment_index),
+      .word_value     (stats_loop_sol_rd_data),
+      .average_write  (run_update),
+      .average_loaded (loaded_before),
+      .average_shift  (run_average_shift),
+      .normalize_start(running && step == STEP_W'(MOMENTS_AT)),
+      .p2_shift       (run_p2_shift),
+      .moment         (moment),
+      .blind          (blind)
+  );
+
+  // IN-BAND VECTORS
+  // The variance differences and MSD errors are brought to 24 bits by one
+  // shift each: lengths in the first pass, shifted loads in the second.
+  logic [LENGTH_W-1:0] variance_length;
+  logic [LENGTH_W-1:0] msd_length;
+  logic [LENGTH_W-1:0] variance_shift;
+  logic [LENGTH_W-1:0] msd_shift;
+  logic inband_measure;
+  logic inband_load;
+  logic [LANE_W-1:0] inband_lane;
+  logic [LENGTH_W-1:0] variance_lane_length;
+  logic [LENGTH_W-1:0] msd_lane_length;
+
+  assign inband_measure = running && step < STEP_W'(LANES);
+  assign inband_load = running && step >= STEP_W'(INBAND_LOAD_AT) && step < STEP_W'(INBAND_FOLD_AT);
+  assign inband_lane = inband_measure ? LANE_W'(step) : LANE_W'(step - STEP_W'(INBAND_LOAD_AT));
+  assign variance_lane_length = magnitude_length(
+      WIDE_W'($signed(eval_solver_variance[inband_lane]))
+  );
+  assign msd_lane_length = magnitude_length(WIDE_W'($signed(skew_solver_msd[inband_lane])));
+
+  always_ff @(posedge clk) begin
+    if (inband_measure) begin
+      if (step == '0 || variance_lane_length > variance_length)
+        variance_length <= variance_lane_length;
+      if (step == '0 || msd_lane_length > msd_length) msd_length <= msd_lane_length;
+    end
+    if (running && step == STEP_W'(LANES)) begin
+      variance_shift <= excess_length(variance_length);
+      msd_shift <= excess_length(msd_length);
+    end
+  end
+
+  // GRADIENT RESULTS
+  // N B - (Nyquist product) past 70 bits freezes both loops. The rest is
+  // shifted by stat_pre and kept whole until the common shift is known.
+  logic signed [JOINT_W-1:0] joint_b[LANES];
+  logic signed [JOINT_W-1:0] joint_c[LANES];
+  logic joint_valid;
+  logic joint_is_c;
+  logic [LANE_W-1:0] joint_lane;
+  logic signed [JOINT_W-1:0] joint;
+  logic gradient_overflow;
+  logic [LENGTH_W-1:0] joint_length;
+  logic [LENGTH_W-1:0] stat_shift;
+  logic mac_a_valid;
+  tag_t mac_a_tag;
+  logic signed [MAC_W-1:0] mac_a_value;
+  logic mac_b_valid;
+  tag_t mac_b_tag;
+  logic signed [MAC_W-1:0] mac_b_value;
+  logic gradient_result;
+  logic signed [MAC_W-1:0] gradient_value;
+
+  assign gradient_result = (mac_a_valid && mac_a_tag.kind == TAG_GRADIENT) ||
+      (mac_b_valid && mac_b_tag.kind == TAG_GRADIENT);
+  assign gradient_value = mac_a_valid && mac_a_tag.kind == TAG_GRADIENT ? mac_a_value : mac_b_value;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      joint_valid <= 1'b0;
+    end else begin
+      joint_valid <= gradient_result;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) gradient_overflow <= 1'b0;
+    if (gradient_result) begin
+      joint_is_c <= !(mac_a_valid && mac_a_tag.kind == TAG_GRADIENT);
+      joint_lane <= mac_a_valid && mac_a_tag.kind == TAG_GRADIENT ? LANE_W'(mac_a_tag.index) :
+          LANE_W'(mac_b_tag.index);
+      joint <= JOINT_W'($signed(gradient_value[SOL_GRADIENT_W-1:0]) >>> stat_pre);
+      if (gradient_value[MAC_W-1:SOL_GRADIENT_W-1] != '0 &&
+          gradient_value[MAC_W-1:SOL_GRADIENT_W-1] != '1) begin
+        gradient_overflow <= 1'b1;
+      end
+    end
+    if (joint_valid) begin
+      if (joint_is_c) joint_c[joint_lane] <= joint;
+      else joint_b[joint_lane] <= joint;
+      if ((!joint_is_c && joint_lane == '0) || magnitude_length(
+              WIDE_W'(joint)
+          ) > joint_length) begin
+        joint_length <= magnitude_length(WIDE_W'(joint));
+      end
+    end
+  end
+
+  assign stat_shift = excess_length(joint_length);
+
+  // LANE VECTORS
+  logic lanes_load;
+  logic [LANE_W-1:0] lanes_lane;
+  logic [1:0][LANE_W-1:0] vector_slot;
+  fold_t [1:0] variance_term;
+  fold_t [1:0] msd_term;
+  fold_t [1:0] b_term;
+  fold_t [1:0] c_term;
+
+  assign lanes_load = running && step >= STEP_W'(LANES_LOAD_AT) && step < STEP_W'(LANES_FOLD_AT);
+  assign lanes_lane = LANE_W'(step - STEP_W'(LANES_LOAD_AT));
+
+  bdl_loop_solver_vector u_variance (
+      .clk        (clk),
+      .load_valid (inband_load),
+      .load_lane  (inband_lane),
+      .load_value (SOL_STAT_W'($signed(eval_solver_variance[inband_lane]) >>> variance_shift)),
+      .fold_first (running && step == STEP_W'(INBAND_FOLD_AT)),
+      .fold_second(running && step == STEP_W'(INBAND_FOLD_AT + 1)),
+      .read_slot  (vector_slot),
+      .read_value (variance_term)
+  );
+
+  bdl_loop_solver_vector u_msd (
+      .clk        (clk),
+      .load_valid (inband_load),
+      .load_lane  (inband_lane),
+      .load_value (SOL_STAT_W'($signed(skew_solver_msd[inband_lane]) >>> msd_shift)),
+      .fold_first (running && step == STEP_W'(INBAND_FOLD_AT)),
+      .fold_second(running && step == STEP_W'(INBAND_FOLD_AT + 1)),
+      .read_slot  (vector_slot),
+      .read_value (msd_term)
+  );
+
+  bdl_loop_solver_vector u_b (
+      .clk        (clk),
+      .load_valid (lanes_load),
+      .load_lane  (lanes_lane),
+      .load_value (SOL_STAT_W'(joint_b[lanes_lane] >>> stat_shift)),
+      .fold_first (running && step == STEP_W'(LANES_FOLD_AT)),
+      .fold_second(running && step == STEP_W'(LANES_FOLD_AT + 1)),
+      .read_slot  (vector_slot),
+      .read_value (b_term)
+  );
+
+  bdl_loop_solver_vector u_c (
+      .clk        (clk),
+      .load_valid (lanes_load),
+      .load_lane  (lanes_lane),
+      .load_value (SOL_STAT_W'(joint_c[lanes_lane] >>> stat_shift)),
+      .fold_first (running && step == STEP_W'(LANES_FOLD_AT)),
+      .fold_second(running && step == STEP_W'(LANES_FOLD_AT + 1)),
+      .read_slot  (vector_slot),
+      .read_value (c_term)
+  );
+
+  // TRANSFORMS
+  dft_t  [OUTPUTS-1:0] b_out;
+  dft_t  [OUTPUTS-1:0] c_out;
+  sign_t [OUTPUTS-1:0] variance_sign;
+  sign_t [OUTPUTS-1:0] msd_sign;
+  sign_t [OUTPUTS-1:0] gain_error_sign;
+  sign_t [OUTPUTS-1:0] skew_error_sign;
+
+  // ENGINES
+  bdl_loop_solver_engines #(
+      .STEP_W         (STEP_W),
+      .GRADIENT_AT    (GRADIENT_AT),
+      .GRADIENT_LAG   (GRADIENT_LAG),
+      .GRADIENT_CYCLES(GRADIENT_CYCLES),
+      .INBAND_AT      (INBAND_AT),
+      .TRANSFORM_AT   (TRANSFORM_AT),
+      .TEST_AT        (TEST_AT),
+      .ERROR_AT       (ERROR_AT),
+      .ERROR_CYCLES   (ERROR_CYCLES),
+      .DFT_CYCLES     (DFT_CYCLES)
+  ) u_engines (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (start),
+      .running      (running),
+      .step         (step),
+      .count_word   (count_word),
+      .alt_u_word   (alt_u_word),
+      .b_word       (b_word),
+      .alt_b_word   (alt_b_word),
+      .c_word       (c_word),
+      .alt_c_word   (alt_c_word),
+      .moment       (moment),
+      .b_out        (b_out),
+      .c_out        (c_out),
+      .vector_slot  (vector_slot),
+      .variance_term(variance_term),
+      .msd_term     (msd_term),
+      .b_term       (b_term),
+      .c_term       (c_term),
+      .mac_a_valid  (mac_a_valid),
+      .mac_a_tag    (mac_a_tag),
+      .mac_a_value  (mac_a_value),
+      .mac_b_valid  (mac_b_valid),
+      .mac_b_tag    (mac_b_tag),
+      .mac_b_value  (mac_b_value)
+  );
+
+  // ENGINE RESULTS
+  // Transform sums carry 2^13 from the start, so bits 14 up are the rounded
+  // value.
+  function automatic logic [SOL_DFT_W-1:0] rounded_saturated(logic signed [MAC_W-1:0] value);
+    logic [MAC_W-SOL_DFT_W-TWIDDLE_SHIFT:0] top;
+    top = value[MAC_W-1:SOL_DFT_W+TWIDDLE_SHIFT-1];
+    if (top != '0 && top != '1) begin
+      return value[MAC_W-1] ? {1'b1, {(SOL_DFT_W - 1) {1'b0}}} : {1'b0, {(SOL_DFT_W - 1) {1'b1}}};
+    end
+    return value[SOL_DFT_W+TWIDDLE_SHIFT-1:TWIDDLE_SHIFT];
+  endfunction
+
+  function automatic logic signed [1:0] rounded_sign(logic signed [MAC_W-1:0] value);
+    return sign_of(value[MAC_W-1], value[MAC_W-1:TWIDDLE_SHIFT] == '0);
+  endfunction
+
+  function automatic logic signed [1:0] value_sign(logic signed [MAC_W-1:0] value);
+    return sign_of(value[MAC_W-1], value == '0);
+  endfunction
+
+  // Pattern tests, P0 P2 <= 0 or det(M) < (P0 P2) >>> det_shift
+  typedef logic signed [PRODUCT_W-1:0] product_t;
+  logic [1:0] product_positive;
+  product_t [1:0] product_shifted;
+  logic [SOL_PATTERNS:1] singular;
+
+  function automatic logic product_less(logic signed [PRODUCT_W-1:0] a,
+                                        logic signed [PRODUCT_W-1:0] b);
+    logic high_less;
+    logic high_equal;
+    high_less  = $signed(a[PRODUCT_W-1:PRODUCT_HALF_W]) < $signed(b[PRODUCT_W-1:PRODUCT_HALF_W]);
+    high_equal = a[PRODUCT_W-1:PRODUCT_HALF_W] == b[PRODUCT_W-1:PRODUCT_HALF_W];
+    return high_less || (high_equal && a[PRODUCT_HALF_W-1:0] < b[PRODUCT_HALF_W-1:0]);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (mac_a_valid) begin
+      case (mac_a_tag.kind)
+        TAG_INBAND: variance_sign[mac_a_tag.index[3:0]] <= rounded_sign(mac_a_value);
+        TAG_TRANSFORM: b_out[mac_a_tag.index[3:0]] <= rounded_saturated(mac_a_value);
+        TAG_ERROR: gain_error_sign[mac_a_tag.index[3:0]] <= value_sign(mac_a_value);
+        default: ;
+      endcase
+    end
+    if (mac_b_valid) begin
+      case (mac_b_tag.kind)
+        TAG_INBAND: msd_sign[mac_b_tag.index[3:0]] <= rounded_sign(mac_b_value);
+        TAG_TRANSFORM: c_out[mac_b_tag.index[3:0]] <= rounded_saturated(mac_b_value);
+        TAG_ERROR: skew_error_sign[mac_b_tag.index[3:0]] <= value_sign(mac_b_value);
+        default: ;
+      endcase
+    end
+    if (start) begin
+      b_out[OUTPUTS-1] <= '0;
+      c_out[OUTPUTS-1] <= '0;
+    end
+
+    for (int e = 0; e < 2; e++) begin
+      logic valid;
+      tag_t tag;
+      logic signed [MAC_W-1:0] value;
+      valid = e == 0 ? mac_a_valid : mac_b_valid;
+      tag   = e == 0 ? mac_a_tag : mac_b_tag;
+      value = e == 0 ? mac_a_value : mac_b_value;
+      if (valid && tag.kind == TAG_PRODUCT) begin
+        product_positive[e] <= !value[MAC_W-1] && value != '0;
+        product_shifted[e]  <= $signed(value[PRODUCT_W-1:0]) >>> run_det_shift;
+      end
+      if (valid && tag.kind == TAG_DET) begin
+        singular[tag.index[3:0]] <= !product_positive[e] ||
+            product_less(value[PRODUCT_W-1:0], product_shifted[e]);
+      end
+    end
+  end
+
+  // SIGNS
+  // A solved pattern takes the signs of e_G and e_T. In hybrid mode the
+  // others take the in-band signs, skew only once the gain gear is near
+  // final.
+  logic [SOL_PATTERNS:1] solved;
+  sign_t [SOL_PATTERNS:1] gain_re;
+  sign_t [SOL_PATTERNS:1] gain_im;
+  sign_t [SOL_PATTERNS:1] skew_re;
+  sign_t [SOL_PATTERNS:1] skew_im;
+  logic gain_go;
+  logic skew_go;
+  logic signs_ready;
+
+  always_comb begin
+    for (int m = 1; m <= SOL_PATTERNS; m++) begin
+      solved[m] = run_loaded && run_averaged >= run_warm_up && !singular[m] && !blind[m];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      signs_ready <= 1'b0;
+      loop_regs_fallback <= '0;
+    end else begin
+      signs_ready <= running && step == STEP_W'(SIGNS_AT);
+      if (signs_ready && !run_cancel) loop_regs_fallback <= ~solved;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (running && step == STEP_W'(SIGNS_AT)) begin
+      for (int m = 1; m <= SOL_PATTERNS; m++) begin
+        if (solved[m]) begin
+          gain_re[m] <= gain_error_sign[2*(m-1)];
+          gain_im[m] <= m == SOL_PATTERNS ? 2'sd0 : gain_error_sign[2*(m-1)+1];
+          skew_re[m] <= skew_error_sign[2*(m-1)];
+          skew_im[m] <= m == SOL_PATTERNS ? 2'sd0 : skew_error_sign[2*(m-1)+1];
+        end else begin
+          gain_re[m] <= run_hybrid ? variance_sign[2*(m-1)] : 2'sd0;
+          gain_im[m] <= run_hybrid && m != SOL_PATTERNS ? variance_sign[2*(m-1)+1] : 2'sd0;
+          skew_re[m] <= run_hybrid && run_gain_final ? msd_sign[2*(m-1)] : 2'sd0;
+          skew_im[m] <= run_hybrid && run_gain_final && m != SOL_PATTERNS ?
+              msd_sign[2*(m-1)+1] : 2'sd0;
+        end
+      end
+      gain_go <= (solved != '0 || run_hybrid) && !run_gain_frozen && !gradient_overflow;
+      skew_go <= (solved != '0 || (run_hybrid && run_gain_final)) && run_skew_enable &&
+          !run_skew_frozen && !gradient_overflow;
+    end
+  end
+
+  // STEPS
+  bdl_loop_solver_steps #(
+      .TRIM_SETTLE(TRIM_SETTLE)
+  ) u_steps (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .reload               (start),
+      .int_solver_gain      (int_solver_gain),
+      .trim_loop_total      (trim_loop_total),
+      .start                (signs_ready),
+      .cancel               (run_cancel),
+      .gain_go              (gain_go),
+      .skew_go              (skew_go),
+      .gain_re              (gain_re),
+      .gain_im              (gain_im),
+      .skew_re              (skew_re),
+      .skew_im              (skew_im),
+      .gain_exp             (run_gain_exp),
+      .skew_exp             (run_skew_exp),
+      .gain_leak            (run_gain_leak),
+      .skew_leak            (run_skew_leak),
+      .solver_int_gain_wr   (solver_int_gain_wr),
+      .solver_int_gain_val  (solver_int_gain_val),
+      .solver_gain_advanced (solver_gain_advanced),
+      .solver_skew_advanced (solver_skew_advanced),
+      .solver_trim_cmd_valid(solver_trim_cmd_valid),
+      .solver_trim_cmd      (solver_trim_cmd),
+      .solver_int_limit     (solver_int_limit),
+      .loop_stats_held_gain (loop_stats_held_gain),
+      .loop_stats_held_skew (loop_stats_held_skew),
+      .loop_regs_held       (loop_regs_held),
+      .done                 (steps_done)
+  );
+
+  // UNUSED INPUTS
+  // The other fields of the configuration belong to the lane loops and the trim.
+  /* verilator lint_off UNUSEDSIGNAL */
+  bdl_cal_cfg_t unused_cfg;
+  assign unused_cfg = regs_cal_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

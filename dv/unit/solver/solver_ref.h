@@ -1,0 +1,455 @@
+#pragma once
+
+#include <algorithm>
+#include <array>
+#include <cmath>
+#include <complex>
+#include <cstdint>
+#include <vector>
+
+namespace solver {
+
+using i64 = int64_t;
+using i128 = __int128;
+using Complex = std::complex<double>;
+
+constexpr int kLanes = 16;
+constexpr int kPatterns = 8;
+constexpr int kWantedWidth = 36;
+constexpr int kGainWidth = 28;
+constexpr int kTotalWidth = 32;
+constexpr int kStatWidth = 24;
+constexpr int kMomentWidth = 24;
+constexpr int kGradientWidth = 70;
+constexpr int kHeldWidth = 16;
+constexpr double kPi = 3.14159265358979323846;
+
+// Twiddles at 2^14, as the RTL package holds them
+constexpr std::array<i64, 16> kCos = {16384, 15137, 11585, 6270,   0,      -6270,  -11585, -15137,
+                                      -16384, -15137, -11585, -6270, 0,     6270,   11585,  15137};
+constexpr std::array<i64, 16> kSin = {0,      6270,  11585,  15137,  16384,  15137,  11585,  6270,
+                                      0,      -6270, -11585, -15137, -16384, -15137, -11585, -6270};
+
+enum Mode { kStatistics = 0, kHybrid = 1, kOutOfBand = 2, kHybridAlias = 3 };
+
+inline int sign_of(double value) { return (value > 0) - (value < 0); }
+
+inline i64 saturate(i128 value, int width, bool* clamped) {
+  const i128 high = (i128{1} << (width - 1)) - 1;
+  const i128 low = -high - 1;
+  if (value > high) {
+    *clamped = true;
+    return static_cast<i64>(high);
+  }
+  if (value < low) {
+    *clamped = true;
+    return static_cast<i64>(low);
+  }
+  return static_cast<i64>(value);
+}
+
+inline int bit_length(i128 value) {
+  if (value < 0) value = -value;
+  int length = 0;
+  while (value != 0) {
+    ++length;
+    value >>= 1;
+  }
+  return length;
+}
+
+// Shift that brings the largest magnitude within width signed bits
+inline int normalizing_shift(const i128* values, int count, int width) {
+  int length = 0;
+  for (int i = 0; i < count; ++i) length = std::max(length, bit_length(values[i]));
+  return std::max(0, length - (width - 1));
+}
+
+// DOUBLE-PRECISION TRANSFORM
+
+inline Complex dft(const std::array<double, kLanes>& x, int m) {
+  Complex sum = 0.0;
+  for (int k = 0; k < kLanes; ++k) sum += x[k] * std::polar(1.0, -2.0 * kPi * m * k / kLanes);
+  return sum;
+}
+
+// Worst error of the fixed-point transform of x against dft(x), when x is
+// first shifted right by shift (floor) and the transform rounds its
+// 2^14 twiddle sum by 14 bits. Holds for the real and the imaginary part.
+inline double dft_error(const std::array<double, kLanes>& x, int shift) {
+  const double unit = std::ldexp(1.0, shift);
+  double sum = 0.0;
+  for (double value : x) sum += std::fabs(value) / unit;
+  if (sum == 0.0) return 0.0;
+  return unit * (0.5 + (shift > 0 ? kLanes : 0) + sum * std::ldexp(1.0, -15));
+}
+
+// WINDOW INPUTS
+
+struct Bank {
+  std::array<i64, kLanes> b{}, c{}, alt_b{}, alt_c{};
+  i64 alt_u = 0;
+  i64 count = 0;
+  std::array<i64, kPatterns + 1> p0{}, p1_re{}, p1_im{}, p2{};
+};
+
+struct Settings {
+  int mode = kHybrid;
+  bool gain_enable = true;
+  bool skew_enable = true;
+  bool trim_enable = true;
+  bool trim_only = false;
+  int gain_leak = 0;
+  int skew_leak = 0;
+  int det_shift = 14;
+  int p2_shift = 12;
+  int moment_leak = 6;
+  int gear_slack = 6;
+  int warm_up = 8;
+};
+
+struct Window {
+  Bank bank;
+  bool valid = true;
+  int sat = 0;  // {moment, B or C}
+  bool discard = false;
+  bool gain_frozen = false;
+  bool skew_frozen = false;
+  bool overrange = false;
+  bool gain_final = true;
+  std::array<i64, kLanes> variance{};
+  std::array<i64, kLanes> msd{};
+  int gain_exp = 21;
+  int skew_exp = 22;
+};
+
+// One degree of freedom: a sign the RTL must take, or one that the double
+// precision cannot decide
+struct Sign {
+  int value = 0;
+  bool decided = true;
+};
+
+using Signs = std::array<std::array<Sign, 2>, kPatterns + 1>;  // [m][re, im]
+
+struct Expectation {
+  bool active = false;  // the solver acts in this mode
+  bool gain_update = false;
+  bool skew_update = false;
+  bool gain_update_known = true;  // false when it hangs on an undecided pattern test
+  bool skew_update_known = true;
+  uint32_t fallback = 0;       // bits 1 to 8
+  uint32_t fallback_known = 0;  // bits whose test the double precision decides
+  Signs gain{}, skew{};
+  int compared_gain = 0;  // signs of solved patterns that the double precision decides
+  int compared_skew = 0;
+  int undecided = 0;
+  bool frozen_by_gradient = false;
+};
+
+// LOOP STATE
+// The moment average is integer arithmetic in the specification, so it is
+// kept exactly. Everything that decides a sign is computed in double.
+
+struct State {
+  std::array<i64, kPatterns + 1> p0{}, p1_re{}, p1_im{}, p2{};
+  bool loaded = false;
+  int averaged = 0;
+  std::array<i64, kLanes> wanted_gain{}, wanted_skew{};
+  std::array<i64, kLanes> written_gain{}, written_skew{};
+  bool wanted_valid = false;
+
+  void clear() {
+    loaded = false;
+    averaged = 0;
+  }
+};
+
+inline bool hybrid(int mode) { return mode == kHybrid || mode == kHybridAlias; }
+
+// Singular test on the averaged moments with the flooring of the 24-bit
+// normalization taken as an interval. Returns +1 singular, 0 not, -1 unknown.
+inline int singular_test(i64 p0, i64 p1_re, i64 p1_im, i64 p2, int det_shift) {
+  const i128 values[4] = {p0, p1_re, p1_im, p2};
+  const int shift = normalizing_shift(values, 4, kMomentWidth);
+  const double unit = std::ldexp(1.0, shift);
+  auto range = [&](i64 value, double* low, double* high) {
+    *high = static_cast<double>(value) / unit;
+    *low = *high - 1.0;
+  };
+  double p0_lo, p0_hi, p2_lo, p2_hi, re_lo, re_hi, im_lo, im_hi;
+  range(p0, &p0_lo, &p0_hi);
+  range(p2, &p2_lo, &p2_hi);
+  range(p1_re, &re_lo, &re_hi);
+  range(p1_im, &im_lo, &im_hi);
+  auto square_range = [](double low, double high, double* square_low, double* square_high) {
+    *square_high = std::max(low * low, high * high);
+    *square_low = (low <= 0.0 && high >= 0.0) ? 0.0 : std::min(low * low, high * high);
+  };
+  if (p0_hi <= 0.0 || p2_hi <= 0.0) return 1;
+  if (p0_lo < 1.0 || p2_lo < 1.0) return -1;
+  const double product_lo = p0_lo * p2_lo;
+  const double product_hi = p0_hi * p2_hi;
+  double re2_lo, re2_hi, im2_lo, im2_hi;
+  square_range(re_lo, re_hi, &re2_lo, &re2_hi);
+  square_range(im_lo, im_hi, &im2_lo, &im2_hi);
+  const double det_lo = product_lo - re2_hi - im2_hi;
+  const double det_hi = product_hi - re2_lo - im2_lo;
+  const double threshold_lo = product_lo / std::ldexp(1.0, det_shift) - 1.0;
+  const double threshold_hi = product_hi / std::ldexp(1.0, det_shift);
+  if (det_hi < threshold_lo) return 1;
+  if (det_lo >= threshold_hi) return 0;
+  return -1;
+}
+
+// Signs of the real and imaginary part of a transform, decided only where
+// the value is clear of the fixed-point error
+inline void transform_signs(const std::array<double, kLanes>& x, int shift, int m, Sign* re,
+                            Sign* im) {
+  const Complex value = dft(x, m);
+  const double error = 1.5 * dft_error(x, shift);
+  auto decide = [error](double part) { return Sign{sign_of(part), error == 0.0 || std::fabs(part) > error}; };
+  *re = decide(value.real());
+  *im = m == kPatterns ? Sign{0, true} : decide(value.imag());
+}
+
+// Runs the solve of one window and fills the expectation. The gradient,
+// the transforms and the 2x2 solve are in double precision.
+inline Expectation solve(State& state, const Settings& settings, const Window& window) {
+  Expectation result;
+  result.active = settings.mode != kStatistics;
+  if (!result.active || window.discard) return result;
+
+  const Bank& bank = window.bank;
+  bool gain_frozen = window.gain_frozen;
+  bool skew_frozen = window.skew_frozen;
+  const bool usable = window.valid && bank.count > 0;
+  if (!usable || window.sat != 0) gain_frozen = skew_frozen = true;
+
+  // Moment average
+  if (usable && window.sat == 0 && !window.overrange) {
+    const int shift = std::min(settings.moment_leak, bit_length(state.averaged));
+    auto blend = [&](i64& average, i64 value) {
+      average = state.loaded ? average + ((value - average) >> shift) : value;
+    };
+    for (int m = 1; m <= kPatterns; ++m) {
+      blend(state.p0[m], bank.p0[m]);
+      blend(state.p1_re[m], bank.p1_re[m]);
+      blend(state.p1_im[m], bank.p1_im[m]);
+      blend(state.p2[m], bank.p2[m]);
+    }
+    state.loaded = true;
+    state.averaged = std::min(state.averaged + 1, 255);
+  }
+
+  // Pattern tests
+  double p2_total = 0.0;
+  for (int m = 1; m <= kPatterns; ++m) p2_total += static_cast<double>(state.p2[m]);
+  const double blind_threshold = std::floor(p2_total / std::ldexp(1.0, settings.p2_shift));
+  std::array<bool, kPatterns + 1> solved{};
+  for (int m = 1; m <= kPatterns; ++m) {
+    const bool warm = state.loaded && state.averaged >= settings.warm_up;
+    const double p2 = static_cast<double>(state.p2[m]);
+    const int blind = p2 < blind_threshold - 1.0 ? 1 : (p2 >= blind_threshold + 1.0 ? 0 : -1);
+    const int singular =
+        singular_test(state.p0[m], state.p1_re[m], state.p1_im[m], state.p2[m], settings.det_shift);
+    const uint32_t bit = 1u << m;
+    if (!warm || blind == 1 || singular == 1) {
+      result.fallback |= bit;
+      result.fallback_known |= bit;
+    } else if (blind == 0 && singular == 0) {
+      solved[m] = true;
+      result.fallback_known |= bit;
+    } else {
+      result.fallback |= bit;  // either way, see fallback_known
+    }
+  }
+
+  // Gradient without the Nyquist component, N B - (sum (-1)^j u)(sum (-1)^j u_k)
+  std::array<double, kLanes> b{}, c{};
+  std::array<i128, 2 * kLanes> exact{};
+  for (int k = 0; k < kLanes; ++k) {
+    exact[k] = i128{bank.count} * bank.b[k] - i128{bank.alt_u} * bank.alt_b[k];
+    exact[kLanes + k] = i128{bank.count} * bank.c[k] - i128{bank.alt_u} * bank.alt_c[k];
+    b[k] = static_cast<double>(exact[k]);
+    c[k] = static_cast<double>(exact[kLanes + k]);
+    const i128 limit = i128{1} << (kGradientWidth - 1);
+    for (const i128 value : {exact[k], exact[kLanes + k]}) {
+      if (value >= limit || value < -limit) result.frozen_by_gradient = true;
+    }
+  }
+  if (result.frozen_by_gradient) gain_frozen = skew_frozen = true;
+  const int pre = bank.count > 0 ? bit_length(bank.count) + 1 : 0;
+  std::array<i128, 2 * kLanes> shifted{};
+  for (int i = 0; i < 2 * kLanes; ++i) shifted[i] = exact[i] >> pre;
+  const int gradient_shift = pre + normalizing_shift(shifted.data(), 2 * kLanes, kStatWidth);
+
+  // In-band errors
+  std::array<double, kLanes> variance{}, msd{};
+  std::array<i128, kLanes> variance_wide{}, msd_wide{};
+  for (int k = 0; k < kLanes; ++k) {
+    variance[k] = static_cast<double>(window.variance[k]);
+    msd[k] = static_cast<double>(window.msd[k]);
+    variance_wide[k] = window.variance[k];
+    msd_wide[k] = window.msd[k];
+  }
+  const int variance_shift = normalizing_shift(variance_wide.data(), kLanes, kStatWidth);
+  const int msd_shift = normalizing_shift(msd_wide.data(), kLanes, kStatWidth);
+
+  bool gain_moved = false, skew_moved = false;
+  bool gain_maybe = false, skew_maybe = false;
+  for (int m = 1; m <= kPatterns; ++m) {
+    Sign* gain = result.gain[m].data();
+    Sign* skew = result.skew[m].data();
+    const bool unknown = (result.fallback_known >> m & 1u) == 0;
+    if (solved[m] || unknown) {
+      const Complex bm = dft(b, m), cm = dft(c, m);
+      const double db = 1.5 * dft_error(b, gradient_shift);
+      const double dc = 1.5 * dft_error(c, gradient_shift);
+      const double p0 = static_cast<double>(state.p0[m]);
+      const double p2 = static_cast<double>(state.p2[m]);
+      const Complex p1(static_cast<double>(state.p1_re[m]), static_cast<double>(state.p1_im[m]));
+      const i128 moments[4] = {state.p0[m], state.p1_re[m], state.p1_im[m], state.p2[m]};
+      const double dp = std::ldexp(1.0, normalizing_shift(moments, 4, kMomentWidth));
+      const Complex eg = p2 * bm - p1 * cm;
+      const Complex et = p0 * cm - std::conj(p1) * bm;
+      const double eg_error = (p2 + dp) * db + dp * (std::abs(bm) + db) +
+                              (std::abs(p1) + 2.0 * dp) * dc + 2.0 * dp * (std::abs(cm) + dc);
+      const double et_error = (p0 + dp) * dc + dp * (std::abs(cm) + dc) +
+                              (std::abs(p1) + 2.0 * dp) * db + 2.0 * dp * (std::abs(bm) + db);
+      auto decide = [&](double value, double error, int* compared) {
+        const Sign sign{sign_of(value), std::fabs(value) > 1.5 * error};
+        if (solved[m]) sign.decided ? ++*compared : ++result.undecided;
+        return sign;
+      };
+      gain[0] = decide(eg.real(), eg_error, &result.compared_gain);
+      skew[0] = decide(et.real(), et_error, &result.compared_skew);
+      if (m == kPatterns) {
+        gain[1] = skew[1] = {0, true};
+      } else {
+        gain[1] = decide(eg.imag(), eg_error, &result.compared_gain);
+        skew[1] = decide(et.imag(), et_error, &result.compared_skew);
+      }
+      if (solved[m]) {
+        gain_moved = skew_moved = true;
+        continue;
+      }
+    }
+    if (!hybrid(settings.mode)) {
+      if (unknown) {
+        // Solved or no step at all
+        for (int part = 0; part < 2; ++part) {
+          if (gain[part].value != 0) gain[part].decided = false;
+          if (skew[part].value != 0) skew[part].decided = false;
+        }
+        gain_maybe = skew_maybe = true;
+      }
+      continue;
+    }
+    if (unknown) {
+      // Either the solve or the in-band step; only agreement is checked
+      Sign fallback_re, fallback_im;
+      transform_signs(variance, variance_shift, m, &fallback_re, &fallback_im);
+      if (!(fallback_re.decided && gain[0].decided && fallback_re.value == gain[0].value)) gain[0].decided = false;
+      if (!(fallback_im.decided && gain[1].decided && fallback_im.value == gain[1].value)) gain[1].decided = false;
+      skew[0].decided = skew[1].decided = false;
+      gain_moved = true;
+      if (window.gain_final) {
+        skew_moved = true;
+      } else {
+        skew_maybe = true;
+      }
+      continue;
+    }
+    transform_signs(variance, variance_shift, m, &gain[0], &gain[1]);
+    gain_moved = true;
+    if (window.gain_final) {
+      transform_signs(msd, msd_shift, m, &skew[0], &skew[1]);
+      skew_moved = true;
+    } else {
+      skew[0] = skew[1] = {0, true};
+    }
+  }
+
+  const bool skew_enable = settings.skew_enable && (!settings.trim_only || settings.trim_enable);
+  result.gain_update = !gain_frozen && gain_moved;
+  result.skew_update = skew_enable && !skew_frozen && skew_moved;
+  result.gain_update_known = gain_frozen || gain_moved || !gain_maybe;
+  result.skew_update_known = !skew_enable || skew_frozen || skew_moved || !skew_maybe;
+  return result;
+}
+
+// INVERSE TRANSFORM
+// Integer arithmetic on the signs, exact: (sum of sign x twiddle) 2^e >>> 14,
+// less the increment of lane 0
+
+using SignValues = std::array<std::array<int, 2>, kPatterns + 1>;
+
+inline std::array<i64, kLanes> inverse_steps(const SignValues& signs, int exponent) {
+  std::array<i64, kLanes> step{};
+  for (int k = 0; k < kLanes; ++k) {
+    i128 sum = 0;
+    for (int m = 1; m <= kPatterns; ++m) {
+      sum += signs[m][0] * kCos[(m * k) & 15] - signs[m][1] * kSin[(m * k) & 15];
+    }
+    step[k] = static_cast<i64>((sum * (i128{1} << exponent)) >> 14);
+  }
+  const i64 reference = step[0];
+  for (i64& value : step) value -= reference;
+  return step;
+}
+
+// Wanted and applied values after one update
+struct Update {
+  std::array<i64, kLanes> wanted{};
+  std::array<i64, kLanes> applied{};
+  bool limit = false;
+};
+
+// Gain: g -= step. Skew: T += step. Lane 0 takes neither step nor leak.
+inline Update integrate(const std::array<i64, kLanes>& wanted, const SignValues& signs, int exponent,
+                        int leak_shift, int direction, int applied_width) {
+  const std::array<i64, kLanes> step = inverse_steps(signs, exponent);
+  Update result;
+  result.wanted = wanted;
+  for (int k = 1; k < kLanes; ++k) {
+    const i64 leak = leak_shift == 0 ? 0 : wanted[k] >> leak_shift;
+    result.wanted[k] = saturate(i128{wanted[k]} - leak + direction * i128{step[k]}, kWantedWidth,
+                                &result.limit);
+  }
+  const auto [low, high] = std::minmax_element(result.wanted.begin(), result.wanted.end());
+  const i64 midrange = (*low + *high) >> 1;
+  for (int k = 0; k < kLanes; ++k) {
+    result.wanted[k] = saturate(i128{result.wanted[k]} - midrange, kWantedWidth, &result.limit);
+    result.applied[k] = saturate(result.wanted[k], applied_width, &result.limit);
+  }
+  return result;
+}
+
+// Every combination of the undecided signs, with the decided ones fixed
+inline std::vector<SignValues> sign_choices(const Signs& signs, int limit) {
+  std::vector<std::pair<int, int>> open;
+  SignValues base{};
+  for (int m = 1; m <= kPatterns; ++m) {
+    for (int part = 0; part < 2; ++part) {
+      base[m][part] = signs[m][part].value;
+      if (!signs[m][part].decided) open.emplace_back(m, part);
+    }
+  }
+  std::vector<SignValues> choices;
+  if (static_cast<int>(open.size()) > limit) return choices;
+  int total = 1;
+  for (size_t i = 0; i < open.size(); ++i) total *= 3;
+  for (int index = 0; index < total; ++index) {
+    SignValues choice = base;
+    int rest = index;
+    for (const auto& [m, part] : open) {
+      choice[m][part] = rest % 3 - 1;
+      rest /= 3;
+    }
+    choices.push_back(choice);
+  }
+  return choices;
+}
+
+}  // namespace solver

@@ -1,0 +1,963 @@
+#include <algorithm>
+#include <cmath>
+#include <cstdarg>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <functional>
+#include <map>
+#include <memory>
+#include <stdexcept>
+#include <string>
+#include <vector>
+
+#include "solver_ref.h"
+#include "solver_scene.h"
+
+#ifdef SOLVER_RTL
+#include "Vbdl_loop_solver_tb.h"
+#include "verilated.h"
+#endif
+
+#ifndef UNIT_TRIM_ONLY
+#define UNIT_TRIM_ONLY 0
+#endif
+
+namespace solver {
+
+namespace {
+
+constexpr bool kTrimOnly = UNIT_TRIM_ONLY != 0;
+constexpr int kWindowCycles = 700;  // cycles run for each window
+constexpr int kBusyBudget = 256;    // cycles from the start pulse to the last output
+constexpr int kInstants = 7936;     // N of a window of 2^12 beats
+constexpr int kChoiceLimit = 10;    // undecided signs enumerated per loop
+
+struct Failure : std::runtime_error {
+  using std::runtime_error::runtime_error;
+};
+
+[[noreturn]] void fail(const std::string& text) { throw Failure(text); }
+
+std::string format(const char* pattern, ...) __attribute__((format(printf, 1, 2)));
+std::string format(const char* pattern, ...) {
+  char text[512];
+  va_list args;
+  va_start(args, pattern);
+  std::vsnprintf(text, sizeof text, pattern, args);
+  va_end(args);
+  return text;
+}
+
+// DEVICE PORTS
+
+struct Command {
+  bool load = false;
+  bool recentre = false;
+  int lane = 0;
+  i64 delta = 0;
+};
+
+struct Outputs {
+  int gain_writes = 0;
+  std::array<i64, kLanes> gain_value{};
+  int gain_advanced = 0;
+  int skew_advanced = 0;
+  std::vector<Command> commands;
+  std::array<i64, kLanes> held_gain{};
+  std::array<i64, kLanes> held_skew{};
+  uint32_t fallback = 0;  // bits 1 to 8
+  uint32_t held = 0;
+  int limit = 0;
+  int busy_cycles = 0;
+};
+
+// Range that the trim leaves a lane's total in
+struct Limits {
+  std::array<i64, kLanes> low{}, high{};
+  Limits() {
+    low.fill(-(i64{1} << 31));
+    high.fill((i64{1} << 31) - 1);
+  }
+};
+
+// The solver and its neighbours: the gain integrators take a written value,
+// the trim loads a total and clamps it
+class Device {
+ public:
+  virtual ~Device() = default;
+  virtual void reset() = 0;
+  virtual void configure(const Settings& settings) = 0;
+  virtual void clear() = 0;
+  virtual Outputs window(const Window& window, std::array<i64, kLanes>& gain,
+                         std::array<i64, kLanes>& total, const Limits& limits) = 0;
+};
+
+// REFERENCE DEVICE
+// Takes every sign from the double precision, for a run of the scenarios
+// without the RTL
+
+class ReferenceDevice : public Device {
+ public:
+  void reset() override {
+    state_ = State{};
+    last_ = Outputs{};
+  }
+  void configure(const Settings& settings) override { settings_ = settings; }
+  void clear() override { state_.clear(); }
+
+  Outputs window(const Window& window, std::array<i64, kLanes>& gain, std::array<i64, kLanes>& total,
+                 const Limits& limits) override {
+    Outputs out = last_;
+    out.gain_writes = out.gain_advanced = out.skew_advanced = out.limit = 0;
+    out.commands.clear();
+    out.busy_cycles = 0;
+    if (settings_.mode == kStatistics || window.discard) return out;
+
+    for (int k = 0; k < kLanes; ++k) {
+      if (!state_.wanted_valid || state_.written_gain[k] != gain[k]) state_.wanted_gain[k] = gain[k];
+      if (!state_.wanted_valid || state_.written_skew[k] != total[k]) state_.wanted_skew[k] = total[k];
+    }
+    state_.wanted_valid = true;
+    const Expectation expected = solve(state_, settings_, window);
+    out.fallback = expected.fallback;
+    auto values = [](const Signs& signs) {
+      SignValues result{};
+      for (int m = 1; m <= kPatterns; ++m) result[m] = {signs[m][0].value, signs[m][1].value};
+      return result;
+    };
+    if (expected.gain_update) {
+      const Update update = integrate(state_.wanted_gain, values(expected.gain), window.gain_exp,
+                                      settings_.gain_leak, -1, kGainWidth);
+      state_.wanted_gain = update.wanted;
+      gain = update.applied;
+      out.gain_value = update.applied;
+      out.gain_writes = out.gain_advanced = 1;
+      out.limit |= update.limit;
+    }
+    if (expected.skew_update) {
+      const Update update = integrate(state_.wanted_skew, values(expected.skew), window.skew_exp,
+                                      settings_.skew_leak, 1, kTotalWidth);
+      state_.wanted_skew = update.wanted;
+      for (int k = 0; k < kLanes; ++k) {
+        out.commands.push_back({true, false, k, update.applied[k]});
+        total[k] = std::clamp(update.applied[k], limits.low[k], limits.high[k]);
+      }
+      out.skew_advanced = 1;
+      out.limit |= update.limit;
+    }
+    out.held = 0;
+    for (int k = 0; k < kLanes; ++k) {
+      bool ignored = false;
+      out.held_gain[k] = saturate((state_.wanted_gain[k] - gain[k]) >> 12, kHeldWidth, &ignored);
+      out.held_skew[k] = saturate((state_.wanted_skew[k] - total[k]) >> 12, kHeldWidth, &ignored);
+      if (state_.wanted_gain[k] != gain[k] || state_.wanted_skew[k] != total[k]) out.held |= 1u << k;
+    }
+    state_.written_gain = gain;
+    state_.written_skew = total;
+    last_ = out;
+    return out;
+  }
+
+ private:
+  Settings settings_;
+  State state_;
+  Outputs last_;
+};
+
+#ifdef SOLVER_RTL
+
+// RTL DEVICE
+
+i64 sign_extend(uint64_t value, int width) {
+  return static_cast<i64>(value << (64 - width)) >> (64 - width);
+}
+
+uint64_t field(i64 value, int width) {
+  return width >= 64 ? static_cast<uint64_t>(value) : static_cast<uint64_t>(value) & ((uint64_t{1} << width) - 1);
+}
+
+class RtlDevice : public Device {
+ public:
+  RtlDevice(int argc, char** argv) {
+    context_ = std::make_unique<VerilatedContext>();
+    context_->commandArgs(argc, argv);
+    context_->fatalOnError(false);
+    top_ = std::make_unique<Vbdl_loop_solver_tb>(context_.get(), "top");
+  }
+  ~RtlDevice() override { top_->final(); }
+
+  void reset() override {
+    Vbdl_loop_solver_tb& top = *top_;
+    top.start = top.discard = top.clear = 0;
+    top.clk = 0;
+    top.rst_n = 0;
+    top.eval();
+    for (int i = 0; i < 4; ++i) tick();
+    top.rst_n = 1;
+    for (int i = 0; i < 4; ++i) tick();
+  }
+
+  void configure(const Settings& settings) override {
+    Vbdl_loop_solver_tb& top = *top_;
+    top.mode = static_cast<uint8_t>(settings.mode);
+    top.gain_en = settings.gain_enable;
+    top.skew_en = settings.skew_enable;
+    top.trim_en = settings.trim_enable;
+    top.gain_start_exp = 21;
+    top.gain_final_exp = 12;
+    top.gain_leak = static_cast<uint8_t>(settings.gain_leak);
+    top.skew_start_exp = 22;
+    top.skew_final_exp = 15;
+    top.skew_leak = static_cast<uint8_t>(settings.skew_leak);
+    top.det_shift = static_cast<uint8_t>(settings.det_shift);
+    top.p2_shift = static_cast<uint8_t>(settings.p2_shift);
+    top.moment_leak = static_cast<uint8_t>(settings.moment_leak);
+    top.gear_slack = static_cast<uint8_t>(settings.gear_slack);
+    top.warm_up = static_cast<uint8_t>(settings.warm_up);
+  }
+
+  void clear() override {
+    top_->clear = 1;
+    tick();
+    top_->clear = 0;
+    tick();
+  }
+
+  Outputs window(const Window& window, std::array<i64, kLanes>& gain, std::array<i64, kLanes>& total,
+                 const Limits& limits) override {
+    Vbdl_loop_solver_tb& top = *top_;
+    const Bank& bank = window.bank;
+    auto put = [&](int address, i64 value) { top.bank[address] = field(value, 56); };
+    for (int k = 0; k < kLanes; ++k) {
+      put(0 + k, bank.b[k]);
+      put(16 + k, bank.c[k]);
+      put(32 + k, bank.alt_b[k]);
+      put(48 + k, bank.alt_c[k]);
+    }
+    put(64, bank.alt_u);
+    put(65, bank.count);
+    for (int m = 1; m <= kPatterns; ++m) {
+      put(72 + 4 * (m - 1) + 0, bank.p0[m]);
+      put(72 + 4 * (m - 1) + 1, bank.p1_re[m]);
+      put(72 + 4 * (m - 1) + 2, bank.p1_im[m]);
+      put(72 + 4 * (m - 1) + 3, bank.p2[m]);
+    }
+    top.bank_valid = window.valid;
+    top.bank_sat = static_cast<uint8_t>(window.sat);
+    top.discard = window.discard;
+    top.gain_frozen = window.gain_frozen;
+    top.skew_frozen = window.skew_frozen;
+    top.overrange = window.overrange;
+    top.gain_final = window.gain_final;
+    for (int k = 0; k < kLanes; ++k) {
+      top.variance[k] = field(window.variance[k], 57);
+      top.msd[k] = field(window.msd[k], 60);
+    }
+    top.gain_exp = static_cast<uint8_t>(window.gain_exp);
+    top.skew_exp = static_cast<uint8_t>(window.skew_exp);
+    drive_applied(gain, total);
+
+    Outputs out;
+    top.start = 1;
+    tick();
+    top.start = 0;
+    int last_activity = 0;
+
+    // The gain integrators take a write on the next edge, and the trim
+    // applies a loaded total two edges after its command
+    std::vector<std::pair<int, Command>> trim_queue;
+    for (int cycle = 1; cycle <= kWindowCycles; ++cycle) {
+      const bool busy = top.busy;
+      if (top.gain_wr) {
+        ++out.gain_writes;
+        for (int k = 0; k < kLanes; ++k) {
+          out.gain_value[k] = sign_extend(top.gain_value[k], kGainWidth);
+          gain[k] = out.gain_value[k];
+        }
+      }
+      if (top.cmd_valid) {
+        const Command command{top.cmd_load != 0, top.cmd_recentre != 0, top.cmd_lane,
+                              sign_extend(top.cmd_delta, 33)};
+        out.commands.push_back(command);
+        trim_queue.emplace_back(cycle + 1, command);
+      }
+      out.gain_advanced += top.gain_advanced;
+      out.skew_advanced += top.skew_advanced;
+      out.limit += top.int_limit;
+      if (busy || top.gain_wr || top.cmd_valid || top.gain_advanced || top.skew_advanced) {
+        last_activity = cycle;
+      }
+      for (auto& [due, command] : trim_queue) {
+        if (due != cycle || !command.load) continue;
+        const int k = command.lane;
+        total[k] = std::clamp(command.delta, limits.low[k], limits.high[k]);
+      }
+      drive_applied(gain, total);
+      tick();
+      if (context_->gotError()) fail(format("assertion failed in the solver at window cycle %d", cycle));
+    }
+    out.busy_cycles = last_activity;
+    for (int k = 0; k < kLanes; ++k) {
+      out.held_gain[k] = sign_extend(top.held_gain[k], kHeldWidth);
+      out.held_skew[k] = sign_extend(top.held_skew[k], kHeldWidth);
+    }
+    out.fallback = static_cast<uint32_t>(top.fallback) << 1;
+    out.held = top.held;
+    return out;
+  }
+
+ private:
+  void tick() {
+    top_->clk = 0;
+    top_->eval();
+    context_->timeInc(1);
+    top_->clk = 1;
+    top_->eval();
+    context_->timeInc(1);
+  }
+
+  void drive_applied(const std::array<i64, kLanes>& gain, const std::array<i64, kLanes>& total) {
+    for (int k = 0; k < kLanes; ++k) {
+      top_->gain_applied[k] = static_cast<uint32_t>(field(gain[k], kGainWidth));
+      top_->total_applied[k] = static_cast<uint32_t>(field(total[k], kTotalWidth));
+    }
+  }
+
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vbdl_loop_solver_tb> top_;
+};
+
+#endif
+
+// HARNESS
+// Keeps its own reference state, runs one window on the device and checks
+// every output against the reference
+
+struct Totals {
+  int windows = 0;
+  int solved_signs_compared = 0;
+  int undecided = 0;
+  int fallback_compared = 0;
+  int worst_busy = 0;
+  std::array<int, kPatterns + 1> fell_back{};  // windows in which pattern m fell back
+  std::array<int, kPatterns + 1> solved{};
+  std::array<std::array<int, 4>, kPatterns + 1> seen{};  // gain -, gain +, skew -, skew + taken
+  int held_windows = 0;
+};
+
+struct Taken {
+  SignValues gain{}, skew{};
+  bool gain_update = false;
+  bool skew_update = false;
+  uint32_t fallback = 0;
+  Outputs out;
+};
+
+// Signs from a step vector, for the report of a mismatch
+std::string decode(const std::array<i64, kLanes>& step, int exponent) {
+  std::array<double, kLanes> raw{};
+  double mean = 0.0;
+  for (int k = 0; k < kLanes; ++k) mean += static_cast<double>(step[k]) / kLanes;
+  for (int k = 0; k < kLanes; ++k) raw[k] = (static_cast<double>(step[k]) - mean) / std::ldexp(1.0, exponent);
+  std::string text;
+  for (int m = 1; m <= kPatterns; ++m) {
+    const Complex value = dft(raw, m) / (m == kPatterns ? 16.0 : 8.0);
+    text += format(" m%d(%+.2f%+.2fi)", m, value.real(), -value.imag());
+  }
+  return text;
+}
+
+std::string describe(const Signs& signs) {
+  std::string text;
+  for (int m = 1; m <= kPatterns; ++m) {
+    text += format(" m%d(", m);
+    for (int part = 0; part < 2; ++part) {
+      const Sign& sign = signs[m][part];
+      text += sign.decided ? format("%+d", sign.value) : std::string("?");
+      if (part == 0) text += ",";
+    }
+    text += ")";
+  }
+  return text;
+}
+
+class Harness {
+ public:
+  Harness(Device& device, uint64_t seed) : generator(seed), device_(device) {}
+
+  Generator generator;
+  Settings settings;
+  Limits limits;
+  std::array<i64, kLanes> gain{}, total{};
+  Totals totals;
+  int gain_exp = 21, skew_exp = 22;
+
+  void reset() {
+    device_.reset();
+    device_.configure(settings);
+    state_ = State{};
+    gain.fill(0);
+    total.fill(0);
+    limits = Limits{};
+    last_fallback_ = 0;
+    last_held_gain_.fill(0);
+    last_held_skew_.fill(0);
+    gain_exp = 21;
+    skew_exp = 22;
+  }
+
+  void configure() { device_.configure(settings); }
+
+  void clear() {
+    device_.clear();
+    state_.clear();
+  }
+
+  // A change of the applied values from outside the solver, as a commit or
+  // restart makes
+  void load(int lane, i64 gain_value, i64 total_value) {
+    gain[lane] = gain_value;
+    total[lane] = total_value;
+  }
+
+  // The in-band errors follow the scene's errors against lane 0, with noise
+  Window window(const Scene& scene) {
+    Window result;
+    result.bank = generator.window(scene, kInstants);
+    for (int k = 0; k < kLanes; ++k) {
+      const double noise_gain = 2e7 * generator.gauss(), noise_skew = 2e7 * generator.gauss();
+      result.variance[k] = k == 0 ? 0 : std::llround(1e12 * (scene.gain_error[k] - scene.gain_error[0]) + noise_gain);
+      result.msd[k] = k == 0 ? 0 : std::llround(1e12 * (scene.skew_error[k] - scene.skew_error[0]) + noise_skew);
+    }
+    result.gain_exp = gain_exp;
+    result.skew_exp = skew_exp;
+    result.gain_final = gain_exp <= 12 + settings.gear_slack;
+    return result;
+  }
+
+  // Effective errors of a scene after the corrections the statistics see,
+  // applied plus held
+  Scene corrected(const Scene& scene, double skew_scale) const {
+    Scene result = scene;
+    for (int k = 0; k < kLanes; ++k) {
+      const double wanted_gain = static_cast<double>(gain[k]) + 4096.0 * last_held_gain_[k];
+      const double wanted_total = static_cast<double>(total[k]) + 4096.0 * last_held_skew_[k];
+      result.gain_error[k] = scene.gain_error[k] + wanted_gain * std::ldexp(1.0, -32);
+      result.skew_error[k] = scene.skew_error[k] - wanted_total * skew_scale;
+    }
+    return result;
+  }
+
+  Taken run(const Window& window, const std::string& tag) {
+    Taken taken;
+    const std::array<i64, kLanes> gain_before = gain, total_before = total;
+    const bool active = settings.mode != kStatistics && !window.discard;
+
+    State reference = state_;
+    if (active) {
+      for (int k = 0; k < kLanes; ++k) {
+        if (!reference.wanted_valid || reference.written_gain[k] != gain[k]) reference.wanted_gain[k] = gain[k];
+        if (!reference.wanted_valid || reference.written_skew[k] != total[k]) reference.wanted_skew[k] = total[k];
+      }
+      reference.wanted_valid = true;
+    }
+    const Expectation expected = solve(reference, settings, window);
+
+    const Outputs out = device_.window(window, gain, total, limits);
+    taken.out = out;
+    const std::string where = format("%s window %d", tag.c_str(), totals.windows);
+    ++totals.windows;
+    if (out.busy_cycles > kBusyBudget) {
+      fail(format("%s: solver busy for %d cycles, budget %d", where.c_str(), out.busy_cycles, kBusyBudget));
+    }
+    totals.worst_busy = std::max(totals.worst_busy, out.busy_cycles);
+
+    if (!active) {
+      if (out.gain_writes != 0 || !out.commands.empty() || out.gain_advanced != 0 || out.skew_advanced != 0) {
+        fail(where + ": the solver acted in statistics-only mode or on a discarded window");
+      }
+      if (window.discard && out.fallback != last_fallback_) {
+        fail(format("%s: discarded window changed the fallback mask to 0x%03x", where.c_str(), out.fallback));
+      }
+      state_ = reference;
+      return taken;
+    }
+
+    // Fallback mask
+    if (((out.fallback ^ expected.fallback) & expected.fallback_known) != 0) {
+      fail(format("%s: fallback mask 0x%03x, expected 0x%03x on bits 0x%03x", where.c_str(), out.fallback,
+                  expected.fallback, expected.fallback_known));
+    }
+    totals.fallback_compared += __builtin_popcount(expected.fallback_known);
+    taken.fallback = out.fallback;
+    last_fallback_ = out.fallback;
+    for (int m = 1; m <= kPatterns; ++m) {
+      if (out.fallback >> m & 1u) {
+        ++totals.fell_back[m];
+      } else {
+        ++totals.solved[m];
+      }
+    }
+
+    // Gain update
+    bool limit = false;
+    check_count(where + " gain writes", out.gain_writes, expected.gain_update, expected.gain_update_known);
+    check_count(where + " gain_advanced", out.gain_advanced, expected.gain_update, expected.gain_update_known);
+    if (out.gain_writes == 1) {
+      const std::vector<SignValues> choices = sign_choices(expected.gain, kChoiceLimit);
+      if (choices.empty()) fail(where + ": too many undecided gain signs:" + describe(expected.gain));
+      bool found = false;
+      for (const SignValues& choice : choices) {
+        const Update update = integrate(reference.wanted_gain, choice, window.gain_exp, settings.gain_leak, -1,
+                                        kGainWidth);
+        if (update.applied != out.gain_value) continue;
+        reference.wanted_gain = update.wanted;
+        limit |= update.limit;
+        taken.gain = choice;
+        found = true;
+        break;
+      }
+      if (!found) {
+        std::array<i64, kLanes> step{};
+        for (int k = 0; k < kLanes; ++k) {
+          step[k] = -((out.gain_value[k] - out.gain_value[0]) - (reference.wanted_gain[k] - reference.wanted_gain[0]));
+        }
+        fail(where + ": gain integrators match no allowed sign set. Expected" + describe(expected.gain) +
+             ", RTL step decodes to" + decode(step, window.gain_exp));
+      }
+      taken.gain_update = true;
+      totals.solved_signs_compared += expected.compared_gain;
+      note_signs(taken.gain, 0);
+    }
+
+    // Skew update, one load command per lane
+    check_count(where + " skew_advanced", out.skew_advanced, expected.skew_update, expected.skew_update_known);
+    if (!out.commands.empty() && !(expected.skew_update || !expected.skew_update_known)) {
+      fail(format("%s: %zu trim commands without a skew update", where.c_str(), out.commands.size()));
+    }
+    if (out.skew_advanced == 1) {
+      std::array<bool, kLanes> commanded{};
+      std::array<i64, kLanes> loaded = total_before;
+      for (const Command& command : out.commands) {
+        if (!command.load || command.recentre) fail(where + ": trim command without load or with recentre");
+        if (commanded[command.lane]) fail(format("%s: lane %d commanded twice", where.c_str(), command.lane));
+        commanded[command.lane] = true;
+        loaded[command.lane] = command.delta;
+      }
+      const std::vector<SignValues> choices = sign_choices(expected.skew, kChoiceLimit);
+      if (choices.empty()) fail(where + ": too many undecided skew signs:" + describe(expected.skew));
+      bool found = false;
+      for (const SignValues& choice : choices) {
+        const Update update = integrate(reference.wanted_skew, choice, window.skew_exp, settings.skew_leak, 1,
+                                        kTotalWidth);
+        bool match = true;
+        for (int k = 0; k < kLanes && match; ++k) {
+          match = commanded[k] ? loaded[k] == update.applied[k]
+                               : (update.applied[k] == total_before[k] || update.applied[k] == last_loaded_[k]);
+        }
+        if (!match) continue;
+        reference.wanted_skew = update.wanted;
+        limit |= update.limit;
+        taken.skew = choice;
+        found = true;
+        break;
+      }
+      if (!found) {
+        std::array<i64, kLanes> step{};
+        for (int k = 0; k < kLanes; ++k) {
+          step[k] = (loaded[k] - loaded[0]) - (reference.wanted_skew[k] - reference.wanted_skew[0]);
+        }
+        fail(where + ": loaded totals match no allowed sign set. Expected" + describe(expected.skew) +
+             ", RTL step decodes to" + decode(step, window.skew_exp));
+      }
+      for (int k = 0; k < kLanes; ++k) last_loaded_[k] = loaded[k];
+      taken.skew_update = true;
+      totals.solved_signs_compared += expected.compared_skew;
+      note_signs(taken.skew, 2);
+    }
+    totals.undecided += expected.undecided;
+    if ((out.limit != 0) != limit) {
+      fail(format("%s: solver_int_limit %s, expected %s", where.c_str(), out.limit ? "pulsed" : "quiet",
+                  limit ? "a pulse" : "none"));
+    }
+
+    // Held corrections against the values applied after the update
+    uint32_t held = 0;
+    for (int k = 0; k < kLanes; ++k) {
+      bool ignored = false;
+      const i64 held_gain = saturate((reference.wanted_gain[k] - gain[k]) >> 12, kHeldWidth, &ignored);
+      const i64 held_skew = saturate((reference.wanted_skew[k] - total[k]) >> 12, kHeldWidth, &ignored);
+      if (out.held_gain[k] != held_gain || out.held_skew[k] != held_skew) {
+        fail(format("%s: lane %d held gain %lld skew %lld, expected %lld and %lld", where.c_str(), k,
+                    static_cast<long long>(out.held_gain[k]), static_cast<long long>(out.held_skew[k]),
+                    static_cast<long long>(held_gain), static_cast<long long>(held_skew)));
+      }
+      if (reference.wanted_gain[k] != gain[k] || reference.wanted_skew[k] != total[k]) held |= 1u << k;
+    }
+    if (out.held != held) fail(format("%s: held lanes 0x%04x, expected 0x%04x", where.c_str(), out.held, held));
+    if (held != 0) ++totals.held_windows;
+    last_held_gain_ = out.held_gain;
+    last_held_skew_ = out.held_skew;
+
+    reference.written_gain = gain;
+    reference.written_skew = total;
+    state_ = reference;
+    (void)gain_before;
+    return taken;
+  }
+
+  // Emulated gears: one step finer every gear_windows windows that moved
+  void advance_gears(const Taken& taken, int gear_windows) {
+    gain_count_ += taken.gain_update;
+    skew_count_ += taken.skew_update;
+    if (gain_count_ >= gear_windows) {
+      gain_count_ = 0;
+      gain_exp = std::max(12, gain_exp - 1);
+    }
+    if (skew_count_ >= gear_windows) {
+      skew_count_ = 0;
+      skew_exp = std::max(15, skew_exp - 1);
+    }
+  }
+
+ private:
+  void check_count(const std::string& what, int count, bool expected, bool known) {
+    if (count > 1) fail(format("%s: %d pulses in one window", what.c_str(), count));
+    if (known && (count == 1) != expected) fail(format("%s: %d, expected %d", what.c_str(), count, expected ? 1 : 0));
+  }
+
+  void note_signs(const SignValues& signs, int base) {
+    for (int m = 1; m <= kPatterns; ++m) {
+      for (int part = 0; part < 2; ++part) {
+        if (signs[m][part] < 0) ++totals.seen[m][base];
+        if (signs[m][part] > 0) ++totals.seen[m][base + 1];
+      }
+    }
+  }
+
+  Device& device_;
+  State state_;
+  uint32_t last_fallback_ = 0;
+  std::array<i64, kLanes> last_held_gain_{}, last_held_skew_{};
+  std::array<i64, kLanes> last_loaded_{};
+  int gain_count_ = 0, skew_count_ = 0;
+};
+
+// SCENARIOS
+
+using Scenario = std::function<void(Harness&)>;
+
+double rms_without_mean(const std::array<double, kLanes>& values) {
+  double mean = 0.0;
+  for (double value : values) mean += value / kLanes;
+  double sum = 0.0;
+  for (double value : values) sum += (value - mean) * (value - mean);
+  return std::sqrt(sum / kLanes);
+}
+
+constexpr double kSkewScale = 0x1.0p-32;  // t_k per total-skew integrator unit
+
+void warm(Harness& harness, const Scene& scene, int windows) {
+  for (int w = 0; w < windows; ++w) harness.run(harness.window(scene), "warm-up");
+}
+
+// Every pattern falls back for the first WARM_UP windows after a clear,
+// and not after them on broadband statistics
+void scenario_warm_up(Harness& harness) {
+  harness.reset();
+  const Scene scene = Scene::broadband();
+  for (int clear = 0; clear < 2; ++clear) {
+    for (int w = 0; w < 12; ++w) {
+      const Taken taken = harness.run(harness.window(scene), "warm-up");
+      // The window that brings the count to WARM_UP is solved
+      const uint32_t want = w < harness.settings.warm_up - 1 ? 0x1FEu : 0u;
+      if (taken.fallback != want) {
+        fail(format("warm-up window %d after clear %d: fallback 0x%03x, expected 0x%03x", w, clear,
+                    taken.fallback, want));
+      }
+    }
+    harness.clear();
+  }
+}
+
+// A pure gain or skew error on one pattern, real and imaginary, both signs.
+// The solved sign of that degree of freedom must oppose the error.
+void scenario_pure_patterns(Harness& harness) {
+  harness.reset();
+  Scene scene = Scene::broadband();
+  warm(harness, scene, harness.settings.warm_up);
+  for (int m = 1; m <= kPatterns; ++m) {
+    for (int skew = 0; skew < 2; ++skew) {
+      for (int sine = 0; sine < (m == kPatterns ? 1 : 2); ++sine) {
+        for (const double sign : {1.0, -1.0}) {
+          Scene error = scene;
+          error.gain_error.fill(0.0);
+          error.skew_error.fill(0.0);
+          const auto profile = pattern(m, sine != 0, sign * 2e-3);
+          (skew ? error.skew_error : error.gain_error) = profile;
+          const std::string tag = format("pure %s m=%d %s %+.0f", skew ? "skew" : "gain", m, sine ? "sin" : "cos", sign);
+          const Taken taken = harness.run(harness.window(error), tag);
+          if (taken.fallback >> m & 1u) fail(tag + ": the pattern fell back");
+          // A cos error is the real part of the pattern and a sin error minus
+          // its imaginary part
+          const int part = sine ? 1 : 0;
+          const int want = static_cast<int>(sign) * (sine ? -1 : 1);
+          const int got = skew ? taken.skew[m][part] : taken.gain[m][part];
+          if (!(skew ? taken.skew_update : taken.gain_update)) fail(tag + ": no update");
+          if (got != want) fail(format("%s: took sign %+d, expected %+d", tag.c_str(), got, want));
+        }
+      }
+    }
+  }
+}
+
+// A pattern whose moments are singular (W_m = Z_m) or that sees no skew
+// (W_m = 0) falls back, in every mode that uses the solver
+void scenario_singular_blind(Harness& harness) {
+  for (const int mode : {kHybrid, kOutOfBand, kHybridAlias}) {
+    harness.settings.mode = mode;
+    for (int m = 1; m <= kPatterns; ++m) {
+      for (int blind = 0; blind < 2; ++blind) {
+        harness.reset();
+        Scene scene = Scene::broadband();
+        scene.coupling[m] = blind ? 0.0 : 1.0;
+        scene.independent[m] = 0.0;
+        if (!blind) scene.z_scale[m] = 2000.0;
+        scene.gain_error = pattern(m, false, 1e-3);
+        const std::string tag = format("%s m=%d mode %d", blind ? "blind" : "singular", m, mode);
+        Taken taken;
+        for (int w = 0; w < harness.settings.warm_up + 2; ++w) {
+          Window window = harness.window(scene);
+          auto crafted = [m](int k, double amplitude, double phase) {
+            return std::llround(amplitude * (std::cos(2.0 * kPi * m * k / kLanes + phase) - std::cos(phase)));
+          };
+          for (int k = 1; k < kLanes; ++k) {
+            window.variance[k] += crafted(k, 1e9, 0.4);
+            window.msd[k] += crafted(k, -3e9, 1.2);
+          }
+          taken = harness.run(window, tag);
+        }
+        if ((taken.fallback >> m & 1u) == 0) fail(tag + ": pattern did not fall back");
+        if ((taken.fallback & 0x1FEu) != (1u << m)) {
+          fail(format("%s: fallback 0x%03x, only pattern %d should fall back", tag.c_str(), taken.fallback, m));
+        }
+        const bool stepped = taken.gain[m][0] != 0 || taken.gain[m][1] != 0;
+        if (hybrid(mode) && !stepped) fail(tag + ": hybrid mode took no in-band step");
+        if (!hybrid(mode) && (stepped || taken.skew[m][0] != 0 || taken.skew[m][1] != 0)) {
+          fail(tag + ": out-of-band-only mode stepped a pattern that fell back");
+        }
+      }
+    }
+  }
+  harness.settings.mode = kHybrid;
+}
+
+// Broadband statistics in a closed loop with random errors, gears running,
+// and now and then a frozen, overrange, invalid, saturated or discarded window
+void scenario_closed_loop(Harness& harness) {
+  harness.reset();
+  Scene scene = Scene::broadband();
+  for (int k = 0; k < kLanes; ++k) {
+    scene.gain_error[k] = harness.generator.uniform(-5e-3, 5e-3);
+    scene.skew_error[k] = harness.generator.uniform(-5e-3, 5e-3);
+  }
+  double initial_gain = 0.0, initial_skew = 0.0;
+  {
+    const Scene start = harness.corrected(scene, kSkewScale);
+    initial_gain = rms_without_mean(start.gain_error);
+    initial_skew = rms_without_mean(start.skew_error);
+  }
+  const int windows = 240;
+  for (int w = 0; w < windows; ++w) {
+    Window window = harness.window(harness.corrected(scene, kSkewScale));
+    const uint64_t draw = harness.generator.bits() % 40;
+    if (w > 20) {
+      switch (draw) {
+        case 0: window.gain_frozen = window.skew_frozen = true; break;
+        case 1: window.overrange = window.gain_frozen = window.skew_frozen = true; break;
+        case 2: window.valid = false; break;
+        case 3: window.sat = 1; break;
+        case 4: window.sat = 2; break;
+        case 5: window.discard = true; break;
+        case 6: window.skew_frozen = true; break;
+        default: break;
+      }
+    }
+    const Taken taken = harness.run(window, "closed loop");
+    harness.advance_gears(taken, 16);
+  }
+  const Scene end = harness.corrected(scene, kSkewScale);
+  const double gain_left = rms_without_mean(end.gain_error);
+  const double skew_left = rms_without_mean(end.skew_error);
+  std::printf("closed loop: gain error %.3g to %.3g rms, skew error %.3g to %.3g rms\n", initial_gain, gain_left,
+              initial_skew, skew_left);
+  // The statistics' own noise, not the final step, sets the floor here, so
+  // the loop must have taken out most of the error
+  if (gain_left > initial_gain / 20.0 || skew_left > initial_skew / 20.0) {
+    fail(format("closed loop left %.3g gain and %.3g skew rms, more than 1/20 of the initial error", gain_left,
+                skew_left));
+  }
+}
+
+// A lane whose total the trim cannot follow holds the difference, the held
+// skew goes to the statistics path, and the other lanes still converge
+void scenario_held_lane(Harness& harness) {
+  harness.reset();
+  Scene scene = Scene::broadband();
+  for (int k = 0; k < kLanes; ++k) scene.skew_error[k] = harness.generator.uniform(-2e-3, 2e-3);
+  scene.skew_error[5] = 6e-3;
+  const double reach = 3e-3 / kSkewScale;
+  harness.limits.high[5] = static_cast<i64>(reach);
+  int held = 0;
+  for (int w = 0; w < 160; ++w) {
+    const Taken taken = harness.run(harness.window(harness.corrected(scene, kSkewScale)), "held lane");
+    if (taken.out.held >> 5 & 1u) ++held;
+    harness.advance_gears(taken, 16);
+  }
+  if (held < 40) fail(format("lane 5 held a correction in only %d windows", held));
+  const Scene end = harness.corrected(scene, kSkewScale);
+  const double left = rms_without_mean(end.skew_error);
+  std::printf("held lane: %d windows held, skew error seen by the statistics %.3g rms\n", held, left);
+  if (left > 2e-4) fail(format("held lane: statistics see %.3g rms", left));
+}
+
+// Saturation of the gain integrators: a gain error beyond the 28-bit range
+// holds the excess, sets the held gain and pulses solver_int_limit
+void scenario_gain_saturation(Harness& harness) {
+  harness.reset();
+  Scene scene = Scene::broadband();
+  scene.gain_error = pattern(1, false, 0.05);
+  harness.gain_exp = 24;
+  int limited = 0;
+  for (int w = 0; w < 60; ++w) {
+    const Taken taken = harness.run(harness.window(harness.corrected(scene, kSkewScale)), "gain saturation");
+    limited += taken.out.limit != 0;
+  }
+  if (limited == 0) fail("gain saturation: solver_int_limit never pulsed");
+  if (harness.totals.held_windows == 0) fail("gain saturation: no lane held a gain");
+}
+
+// Applied values moved from outside (a commit) reload the wanted ones
+void scenario_commit_reload(Harness& harness) {
+  harness.reset();
+  const Scene scene = Scene::broadband();
+  warm(harness, scene, 12);
+  harness.load(3, 1 << 20, -(1 << 24));
+  harness.load(11, -(1 << 21), 1 << 25);
+  for (int w = 0; w < 4; ++w) harness.run(harness.window(scene), "commit reload");
+}
+
+// Statistics-only mode leaves the solver idle, and a change back to hybrid
+// with a clear starts the warm-up again
+void scenario_modes(Harness& harness) {
+  harness.reset();
+  const Scene scene = Scene::broadband();
+  warm(harness, scene, 10);
+  harness.settings.mode = kStatistics;
+  harness.configure();
+  for (int w = 0; w < 4; ++w) harness.run(harness.window(scene), "statistics-only");
+  harness.settings.mode = kHybrid;
+  harness.configure();
+  harness.clear();
+  const Taken taken = harness.run(harness.window(scene), "back to hybrid");
+  if (taken.fallback != 0x1FEu) fail(format("back to hybrid: fallback 0x%03x after a clear", taken.fallback));
+}
+
+// Skew disabled (and, in trim-only, the trim disabled): no command, no gear
+void scenario_skew_disabled(Harness& harness) {
+  harness.reset();
+  if (kTrimOnly) {
+    harness.settings.trim_enable = false;
+  } else {
+    harness.settings.skew_enable = false;
+  }
+  harness.configure();
+  const Scene scene = Scene::broadband();
+  for (int w = 0; w < 12; ++w) {
+    const Taken taken = harness.run(harness.window(scene), "skew disabled");
+    if (!taken.out.commands.empty()) fail("skew disabled: trim command sent");
+  }
+  harness.settings = Settings{};
+  harness.settings.trim_only = kTrimOnly;
+  harness.configure();
+}
+
+}  // namespace
+
+int run(Device& device, uint64_t seed, const std::string& only) {
+  const std::vector<std::pair<std::string, Scenario>> scenarios = {
+      {"warm_up", scenario_warm_up},
+      {"pure_patterns", scenario_pure_patterns},
+      {"singular_blind", scenario_singular_blind},
+      {"closed_loop", scenario_closed_loop},
+      {"held_lane", scenario_held_lane},
+      {"gain_saturation", scenario_gain_saturation},
+      {"commit_reload", scenario_commit_reload},
+      {"modes", scenario_modes},
+      {"skew_disabled", scenario_skew_disabled},
+  };
+  Harness harness(device, seed);
+  harness.settings.trim_only = kTrimOnly;
+  int failures = 0;
+  for (const auto& [name, scenario] : scenarios) {
+    if (!only.empty() && name != only) continue;
+    harness.totals = Totals{};
+    harness.settings = Settings{};
+    harness.settings.trim_only = kTrimOnly;
+    try {
+      scenario(harness);
+      std::printf("PASS %s seed=%llu windows=%d signs_compared=%d undecided=%d fallback_compared=%d busy=%d\n",
+                  name.c_str(), static_cast<unsigned long long>(seed), harness.totals.windows,
+                  harness.totals.solved_signs_compared, harness.totals.undecided, harness.totals.fallback_compared,
+                  harness.totals.worst_busy);
+      const Totals& totals = harness.totals;
+      if (name == "closed_loop") {
+        // Enough signs must be compared for the test to mean anything, and
+        // every sign of every degree of freedom must be taken
+        const int possible = totals.solved_signs_compared + totals.undecided;
+        if (totals.solved_signs_compared < 2000 || totals.solved_signs_compared < 0.9 * possible) {
+          throw Failure(format("only %d of %d solved signs compared", totals.solved_signs_compared, possible));
+        }
+        for (int m = 1; m <= kPatterns; ++m) {
+          for (int i = 0; i < 4; ++i) {
+            if (totals.seen[m][i] == 0) {
+              throw Failure(format("pattern %d never took a %s %s step", m, i < 2 ? "gain" : "skew",
+                                   i % 2 ? "positive" : "negative"));
+            }
+          }
+        }
+      }
+    } catch (const Failure& error) {
+      std::printf("FAIL %s seed=%llu %s\n", name.c_str(), static_cast<unsigned long long>(seed), error.what());
+      ++failures;
+    }
+  }
+  return failures;
+}
+
+}  // namespace solver
+
+int main(int argc, char** argv) {
+  uint64_t seed = 1;
+  std::string only;
+  bool reference = false;
+  for (int i = 1; i < argc; ++i) {
+    if (std::strncmp(argv[i], "+seed=", 6) == 0) seed = std::strtoull(argv[i] + 6, nullptr, 0);
+    if (std::strncmp(argv[i], "+only=", 6) == 0) only = argv[i] + 6;
+    if (std::strcmp(argv[i], "+reference") == 0) reference = true;
+  }
+  std::unique_ptr<solver::Device> device;
+#ifdef SOLVER_RTL
+  if (!reference) device = std::make_unique<solver::RtlDevice>(argc, argv);
+#endif
+  if (!device) {
+    reference = true;
+    device = std::make_unique<solver::ReferenceDevice>();
+  }
+  std::printf("solver unit testbench on the %s, %s\n", reference ? "reference alone" : "RTL",
+              solver::kTrimOnly ? "trim-only" : "corrector");
+  const int failures = solver::run(*device, seed, only);
+  std::printf("%s: %d scenario%s failed\n", failures ? "FAIL" : "PASS", failures, failures == 1 ? "" : "s");
+  return failures ? 1 : 0;
+}

@@ -44,7 +44,11 @@ constexpr uint16_t kOfsDelta = 0x0A8;
 constexpr uint16_t kTrimWin = 0x0AC;
 constexpr uint16_t kTrimQ = 0x0B0;
 constexpr uint16_t kTrimHold = 0x0B4;
-constexpr int kConfigRegs = 14;
+constexpr uint16_t kSolverCfg = 0x0B8;
+constexpr int kConfigRegs = 15;
+
+// Out-of-band solver status, read-only
+constexpr uint16_t kSolverStatus = 0x078;
 
 constexpr uint16_t kCounterBase = 0x0C0;
 constexpr int kCounters = 10;
@@ -97,9 +101,24 @@ constexpr uint32_t kGainEn = 1u << 1;
 constexpr uint32_t kSkewEn = 1u << 2;
 constexpr uint32_t kTrimEn = 1u << 3;
 constexpr uint32_t kDcRemove = 1u << 4;
-constexpr uint32_t kOobMode = 1u << 5;
+constexpr uint32_t kModeMask = 3u << 5;
+constexpr uint32_t kModeStatistics = 0u << 5;
+constexpr uint32_t kModeHybrid = 1u << 5;
+constexpr uint32_t kModeOutOfBand = 2u << 5;
+constexpr uint32_t kModeAlias = 3u << 5;  // acts as hybrid
 constexpr uint32_t win_log2(int w) { return static_cast<uint32_t>(w) << 8; }
-constexpr uint32_t kCalCtrlReset = 0x0C0F;
+constexpr uint32_t kCalCtrlReset = 0x0C2F;
+
+// SOLVER_CFG and SOLVER_STATUS fields
+constexpr uint32_t kSolverCfgReset = 0x08660C0E;
+constexpr uint32_t solver_cfg(int det_shift, int p2_shift, int moment_leak, int gear_slack, int warm_up) {
+  return static_cast<uint32_t>(det_shift) | static_cast<uint32_t>(p2_shift) << 8 |
+         static_cast<uint32_t>(moment_leak) << 16 | static_cast<uint32_t>(gear_slack) << 20 |
+         static_cast<uint32_t>(warm_up) << 24;
+}
+constexpr uint32_t kFallbackAll = 0x1FE;  // patterns 1 to 8 in bits 1 to 8
+constexpr uint32_t fallback_of(uint32_t status) { return status & kFallbackAll; }
+constexpr uint32_t held_of(uint32_t status) { return status >> 16; }
 
 // COMMIT_CTRL
 constexpr uint32_t kArm = 1u << 0;

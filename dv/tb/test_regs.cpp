@@ -13,7 +13,8 @@ std::vector<uint16_t> mapped_addresses() {
   for (uint16_t a = 0x020; a <= 0x040; a += 4) list.push_back(a);
   for (uint16_t a = 0x050; a <= 0x058; a += 4) list.push_back(a);
   for (uint16_t a = 0x060; a <= 0x070; a += 4) list.push_back(a);
-  for (uint16_t a = 0x080; a <= 0x0B4; a += 4) list.push_back(a);
+  list.push_back(reg::kSolverStatus);
+  for (uint16_t a = 0x080; a <= 0x0B8; a += 4) list.push_back(a);
   for (uint16_t a = 0x0C0; a < 0x0C0 + 4 * reg::kCounters; a += 4) list.push_back(a);
   for (uint16_t a = reg::kSnapCtrl; a <= reg::kSnapFirstHi; a += 4) list.push_back(a);
   for (uint16_t a = 0x100; a < 0x300; a += 4) list.push_back(a);
@@ -24,9 +25,8 @@ std::vector<uint16_t> mapped_addresses() {
   return list;
 }
 
-const uint16_t kUnmapped[] = {0x01C, 0x044, 0x048, 0x04C, 0x05C, 0x074, 0x078,
-                              0x07C, 0x0B8, 0x0BC, 0x300, 0x3FC, 0x438, 0x43C,
-                              0x7FC, 0x800, 0x1000, 0x4000, 0x7FFC};
+const uint16_t kUnmapped[] = {0x01C, 0x044, 0x048, 0x04C, 0x05C, 0x074, 0x07C, 0x0BC,
+                              0x300, 0x3FC, 0x438, 0x43C, 0x7FC, 0x800, 0x1000, 0x4000, 0x7FFC};
 
 }  // namespace
 
@@ -93,6 +93,9 @@ TB_TEST(reg_reset_values) {
   bench.check(bench.read(reg::kId) == 0x42444C01u, "ID");
   bench.check(bench.read(reg::kVariant) == (bench.trim_only() ? 1u : 0u), "VARIANT");
   bench.check(bench.read(reg::kCalCtrl) == reg::kCalCtrlReset, "CAL_CTRL reset value");
+  bench.check(bench.read(reg::kSolverCfg) == reg::kSolverCfgReset, "SOLVER_CFG reset value");
+  bench.check(bench.read(reg::kSolverStatus) == 0, "SOLVER_STATUS reset value");
+  bench.check(!bench.write_ok(reg::kSolverStatus, 0xFFFFFFFFu), "write to SOLVER_STATUS taken");
   for (const uint16_t addr : kUnmapped) {
     bench.check(!bench.write_ok(addr, 0xFFFFFFFFu), "write to unmapped " + hex(addr, 4) + " taken");
     bench.check(bench.read(addr) == 0, "unmapped read not zero");

@@ -1,0 +1,531 @@
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <string>
+
+#include "test_skew.h"
+#include "tests.h"
+
+namespace tb {
+
+namespace {
+
+constexpr double kNoiseRms = 350.0;     // LSB, band-limited to 3.2 GHz
+constexpr double kDriftTarget = 15.0;   // fs rms
+constexpr double kTrimOnlyFloor = 14.4;  // fs rms, one DTC step of 50 fs
+constexpr uint64_t kTargetCycles = 1u << 21;
+
+// MISMATCH AND INPUT
+
+// Offsets up to 20 LSB, gains up to 2 % and skews up to 2 ps, with lane 0 at
+// +2 % and +2 ps and lane 6 at -2 % and -2 ps
+void inject_mismatch(Bench& bench) {
+  Random& random = bench.random();
+  for (int k = 0; k < kLanes; ++k) {
+    LaneErrors& lane = bench.adc.lane[k];
+    lane.offset_lsb = random.uniform(-20.0, 20.0);
+    lane.gain = random.uniform(-0.02, 0.02);
+    lane.skew_fs = random.uniform(-2000.0, 2000.0);
+    lane.dtc_step_error = random.uniform(-0.03, 0.03);
+    lane.noise_rms = 0.3;
+  }
+  bench.adc.lane[0].gain = 0.02;
+  bench.adc.lane[0].skew_fs = 2000.0;
+  bench.adc.lane[6].gain = -0.02;
+  bench.adc.lane[6].skew_fs = -2000.0;
+}
+
+void noise_input(Bench& bench, double rms_lsb) {
+  bench.adc.set_noise(rms_lsb, bench.random().next());
+  bench.figure("noise_lsb", rms_lsb, 0);
+}
+
+// Every lane between two DTC codes, 0.3 to 0.4 of a step from the nearer one
+void between_codes(Bench& bench) {
+  for (int k = 0; k < kLanes; ++k) {
+    LaneErrors& lane = bench.adc.lane[k];
+    const double side = (k % 2 != 0) ? 1.0 : -1.0;
+    const double steps = k == 0 ? 0.0 : side * (k / 2 + 0.3 + 0.05 * (k % 3));
+    lane.skew_fs = steps * kDtcStep * 1e15;
+    lane.dtc_step_error = bench.random().uniform(-0.03, 0.03);
+    lane.noise_rms = 0.3;
+  }
+}
+
+void commit_mode(Bench& bench, uint32_t mode) {
+  commit_config(bench, reg::kCalCtrl, (reg::kCalCtrlReset & ~reg::kModeMask) | mode);
+}
+
+// RESIDUAL
+
+double gain_rms(Bench& bench, const ActiveCoefficients& active) {
+  std::array<double, kLanes> gain{};
+  double mean = 0.0;
+  for (int k = 0; k < kLanes; ++k) {
+    gain[k] = (1.0 + bench.adc.lane[k].gain) * (1.0 + active.gain[k] * 0x1.0p-20);
+    mean += gain[k] / kLanes;
+  }
+  double sum = 0.0;
+  for (const double value : gain) sum += (value / mean - 1.0) * (value / mean - 1.0);
+  return std::sqrt(sum / kLanes);
+}
+
+// Residual with one lane left out, against the mean of the others
+double rms_without(const std::array<double, kLanes>& residual, int lane) {
+  double mean = 0.0;
+  for (int k = 0; k < kLanes; ++k) {
+    if (k != lane) mean += residual[k] / (kLanes - 1);
+  }
+  double sum = 0.0;
+  for (int k = 0; k < kLanes; ++k) {
+    if (k != lane) sum += (residual[k] - mean) * (residual[k] - mean);
+  }
+  return std::sqrt(sum / (kLanes - 1));
+}
+
+struct Follow {
+  double rms_fs = 0.0;
+  double worst_fs = 0.0;
+  double gain_ppm = 0.0;
+  int windows = 0;
+  int first_under = -1;  // first window under the target, counted from the start of the run
+  uint32_t solver_status = 0;
+  int code_changes = 0;
+};
+
+// Runs update by update until the given input cycle and measures the
+// residual after every update
+Follow follow(Bench& bench, UpdateWatch& watch, uint64_t until, int exclude = -1) {
+  Follow result;
+  const int report = static_cast<int>(bench.options().integer("report", 32));
+  ActiveCoefficients before = read_trim(bench, kResetQ);
+  while (bench.cycle() < until) {
+    watch.next_update();
+    ++result.windows;
+    const ActiveCoefficients active = read_trim(bench, kResetQ);
+    const auto residual = skew_residual(bench, active);
+    result.rms_fs = exclude < 0 ? rms(residual) : rms_without(residual, exclude);
+    result.worst_fs = std::max(result.worst_fs, result.rms_fs);
+    result.gain_ppm = gain_rms(bench, active) * 1e6;
+    result.solver_status = bench.read(reg::kSolverStatus);
+    for (int k = 0; k < kLanes; ++k) result.code_changes += active.code[k] != before.code[k];
+    before = active;
+    if (result.rms_fs < kSkewTarget) {
+      if (result.first_under < 0) result.first_under = result.windows;
+    } else {
+      result.first_under = -1;
+    }
+    if (report > 0 && result.windows % report == 0) {
+      std::printf("cycle %llu update %d residual %.2f fs rms, gain %.1f ppm rms, SOLVER_STATUS %s\n",
+                  static_cast<unsigned long long>(bench.cycle()), result.windows, result.rms_fs,
+                  result.gain_ppm, hex(result.solver_status).c_str());
+    }
+  }
+  return result;
+}
+
+// Moves every lane's skew by rate fs per 2^16 cycles in its own direction.
+// The noise kernels follow the skew every 256 cycles.
+void start_drift(Bench& bench, double rate) {
+  std::array<double, kLanes> step{};
+  for (auto& value : step) value = (bench.random().chance(0.5) ? rate : -rate) / 65536.0;
+  bench.source = [&bench, step](uint64_t cycle, bdl::InBeat& in) {
+    for (int k = 0; k < kLanes; ++k) bench.adc.lane[k].skew_fs += step[k];
+    if ((cycle & 255) == 0) bench.adc.prepare();
+    bench.adc.sample(cycle, bench.dtc, in);
+  };
+}
+
+void report(Bench& bench, const Follow& run) {
+  bench.figure("residual_rms_fs", run.rms_fs);
+  bench.figure("gain_rms_ppm", run.gain_ppm, 1);
+  bench.figure("first_under_window", std::to_string(run.first_under));
+  bench.figure("windows", std::to_string(run.windows));
+  bench.figure("solver_status", hex(run.solver_status));
+}
+
+// The residual target, with trim-only also reported against its floor
+void check_residual(Bench& bench, const Follow& run, uint64_t cycles) {
+  if (bench.trim_only()) bench.figure("trim_only_floor_fs", kTrimOnlyFloor, 1);
+  bench.check(run.rms_fs < kSkewTarget, "residual skew " + std::to_string(run.rms_fs) + " fs rms after " +
+                                            std::to_string(cycles) + " cycles");
+}
+
+// FREEZE CHECKS
+
+// Steps through the given number of updates and checks that no gain and no
+// total skew moved and that the freeze reason was counted on every window.
+// A handover keeps T, so the DTC is checked only where no handover is due.
+void expect_hold(Bench& bench, UpdateWatch& watch, int updates, int counter, const std::string& phase,
+                 bool codes_held = true) {
+  const ActiveCoefficients held = read_trim(bench, kResetQ);
+  const uint64_t strobes = bench.dtc.strobes();
+  const uint32_t count = read_counter(bench, counter);
+  const uint32_t windows = bench.read(reg::kWindowCount);
+  for (int w = 0; w < updates; ++w) {
+    watch.next_update();
+    const ActiveCoefficients active = read_trim(bench, kResetQ);
+    for (int k = 0; k < kLanes; ++k) {
+      bench.check(active.gain[k] == held.gain[k], "lane " + std::to_string(k) + " gain moved " + phase);
+      bench.check(active.total[k] == held.total[k], "lane " + std::to_string(k) + " total skew moved " + phase);
+    }
+  }
+  if (codes_held) bench.check(bench.dtc.strobes() == strobes, "DTC strobed " + phase);
+  const uint32_t counted = read_counter(bench, counter) - count;
+  const uint32_t completed = bench.read(reg::kWindowCount) - windows;
+  bench.check(counted + 1 >= completed, "freeze counted on " + std::to_string(counted) + " of " +
+                                            std::to_string(completed) + " windows " + phase);
+}
+
+void expect_all_fall_back(Bench& bench, const std::string& phase) {
+  const uint32_t status = bench.read(reg::kSolverStatus);
+  bench.figure("solver_status", hex(status));
+  bench.check(reg::fallback_of(status) == reg::kFallbackAll,
+              "SOLVER_STATUS " + hex(status) + ": not every pattern fell back " + phase);
+}
+
+// Sum over the lanes of OOB_B is the energy of the residual over the instants,
+// so it must be positive whenever there is input
+int64_t check_solver_sums(Bench& bench, const std::string& phase) {
+  int64_t sum = 0;
+  bool any_c = false;
+  for (int k = 0; k < kLanes; ++k) {
+    sum += static_cast<int64_t>(bench.read64(reg::stat(k, 4)));
+    any_c |= bench.read64(reg::stat(k, 5)) != 0;
+    bench.check((bench.read(reg::stat_sat(k)) & 0x30u) == 0, "solver saturation flag on lane " + std::to_string(k));
+  }
+  bench.check(sum > 0, "sum of OOB_B over the lanes is " + std::to_string(sum) + " " + phase);
+  bench.check(any_c, "every OOB_C is zero " + phase);
+  return sum;
+}
+
+}  // namespace
+
+// RESIDUAL SKEW AND DRIFT
+
+// Band-limited noise from the reset configuration (hybrid mode) with no
+// register write. The target run is 2^21 cycles. A shorter run (+cycles)
+// checks that the residual falls.
+TB_TEST(solver_residual) {
+  inject_mismatch(bench);
+  noise_input(bench, kNoiseRms);
+  UpdateWatch watch(bench);
+  bench.hardware_reset();
+  const double initial = rms(skew_residual(bench, read_trim(bench, kResetQ)));
+  const uint64_t cycles = static_cast<uint64_t>(bench.options().integer("cycles", kTargetCycles));
+  const Follow run = follow(bench, watch, cycles);
+  bench.figure("initial_rms_fs", initial);
+  report(bench, run);
+  bench.check(run.rms_fs < initial, "residual skew did not fall");
+  if (cycles >= kTargetCycles) check_residual(bench, run, cycles);
+}
+
+// Acquisition for 2^21 cycles, then every lane drifts by 1 fs per 2^16 cycles
+// for another 2^21, and the worst residual must stay under 15 fs
+TB_TEST(solver_drift) {
+  inject_mismatch(bench);
+  noise_input(bench, kNoiseRms);
+  UpdateWatch watch(bench);
+  bench.hardware_reset();
+  const uint64_t acquire = static_cast<uint64_t>(bench.options().integer("cycles", kTargetCycles));
+  const Follow acquired = follow(bench, watch, acquire);
+  start_drift(bench, bench.options().real("drift", 1.0));
+  const uint64_t drift = static_cast<uint64_t>(bench.options().integer("drift_cycles", kTargetCycles));
+  const Follow drifted = follow(bench, watch, acquire + drift);
+  bench.figure("residual_rms_fs", acquired.rms_fs);
+  bench.figure("drift_rms_fs", drifted.worst_fs);
+  bench.figure("drift_final_rms_fs", drifted.rms_fs);
+  bench.figure("gain_rms_ppm", drifted.gain_ppm, 1);
+  if (bench.trim_only()) bench.figure("trim_only_floor_fs", kTrimOnlyFloor, 1);
+  bench.check(drifted.worst_fs < kDriftTarget,
+              "residual under drift reached " + std::to_string(drifted.worst_fs) + " fs rms");
+}
+
+// A -10 dBFS tone at 1.3 GHz on noise at 300 LSB rms. The noise keeps every
+// pattern solvable, and the tone's images must not bias the solve.
+TB_TEST(solver_mixed) {
+  inject_mismatch(bench);
+  noise_input(bench, 300.0);
+  bench.adc.tones = {{coherent(1.3e9), -10.0, 0.2}};
+  UpdateWatch watch(bench);
+  bench.hardware_reset();
+  const uint64_t cycles = static_cast<uint64_t>(bench.options().integer("cycles", kTargetCycles));
+  const Follow run = follow(bench, watch, cycles);
+  report(bench, run);
+  bench.figure("ovr_freezes", std::to_string(read_counter(bench, reg::kCntFrzOvr)));
+  check_residual(bench, run, cycles);
+}
+
+// Lane 5 at +5.2 ps and lane 6 at -4 ps put lane 5 past the code range after
+// re-centering. Lane 5 must show as held, and the other lanes must still
+// meet the target.
+TB_TEST(solver_held_lane) {
+  inject_mismatch(bench);
+  bench.adc.lane[5].skew_fs = bench.options().real("skew5", 5200.0);
+  bench.adc.lane[6].skew_fs = -4000.0;
+  noise_input(bench, kNoiseRms);
+  UpdateWatch watch(bench);
+  bench.hardware_reset();
+  const uint64_t cycles = static_cast<uint64_t>(bench.options().integer("cycles", kTargetCycles));
+  const Follow run = follow(bench, watch, cycles, 5);
+  report(bench, run);
+  const ActiveCoefficients active = read_trim(bench, kResetQ);
+  bench.figure("lane5_code", std::to_string(active.code[5]));
+  bench.check(reg::held_of(run.solver_status) & (1u << 5),
+              "SOLVER_STATUS " + hex(run.solver_status) + " does not show lane 5 held");
+  bench.check((read_status(bench) >> reg::kStTrimLimit) & 1u, "TRIM_LIMIT not set for lane 5");
+  check_residual(bench, run, cycles);
+}
+
+// MODES
+
+// CAL_CTRL, SOLVER_CFG and SOLVER_STATUS, then the solver sums in every mode.
+// OOB_B and OOB_C read the solver's B_k and C_k, which the model checks read
+// by read. The sum of B_k over the lanes must be positive on noise.
+TB_TEST(solver_readback) {
+  inject_mismatch(bench);
+  noise_input(bench, kNoiseRms);
+  bench.hardware_reset();
+  bench.check(bench.read(reg::kCalCtrl) == reg::kCalCtrlReset, "CAL_CTRL reset value");
+  bench.check(bench.read(reg::kSolverCfg) == reg::kSolverCfgReset, "SOLVER_CFG reset value");
+  bench.check(bench.read(reg::kSolverStatus) == 0, "SOLVER_STATUS reset value");
+
+  // Shadow, dirty bit 14 and commit of SOLVER_CFG, with every field changed
+  const uint32_t config = reg::solver_cfg(13, 11, 5, 4, 6);
+  bench.write(reg::kSolverCfg, config);
+  bench.check(bench.read(reg::kSolverCfg) == config, "SOLVER_CFG shadow read back " + hex(bench.read(reg::kSolverCfg)));
+  bench.check(bench.read(reg::kDirtyCfg) == (1u << 14), "DIRTY_CFG " + hex(bench.read(reg::kDirtyCfg)));
+  const CommitTicket ticket = commit_now(bench);
+  bench.check(ticket.accepted, "SOLVER_CFG commit refused");
+  finish_commit(bench, ticket);
+  bench.check(bench.read(reg::kDirtyCfg) == 0, "DIRTY_CFG not cleared by the commit");
+  bench.write(reg::kSolverCfg, 0xFFFFFFFFu);
+  bench.check(bench.read(reg::kSolverCfg) == 0xFFF73F3Fu, "SOLVER_CFG unused bits " + hex(bench.read(reg::kSolverCfg)));
+  commit_config(bench, reg::kSolverCfg, reg::kSolverCfgReset);
+
+  int windows = 0;
+  for (const uint32_t mode : {reg::kModeStatistics, reg::kModeHybrid, reg::kModeOutOfBand, reg::kModeAlias}) {
+    commit_mode(bench, mode);
+    bench.check((bench.read(reg::kCalCtrl) & reg::kModeMask) == mode, "MODE read back " + hex(bench.read(reg::kCalCtrl)));
+    wait_windows(bench, 2);
+    check_solver_sums(bench, "in mode " + std::to_string(mode >> 5));
+    windows += 2;
+  }
+  bench.figure("windows_checked", std::to_string(windows));
+}
+
+// MODE changed by commits on noise: statistics-only, hybrid, out-of-band-only
+// and the alias 3. A commit that lands CAL_CTRL clears the moment average, so
+// every pattern falls back until WARM_UP windows are averaged, and then none
+// does on noise. During that warm-up out-of-band-only mode moves nothing.
+TB_TEST(solver_mode_commit) {
+  inject_mismatch(bench);
+  noise_input(bench, kNoiseRms);
+  UpdateWatch watch(bench);
+  bench.hardware_reset();
+  const int warm_up = static_cast<int>((reg::kSolverCfgReset >> 24) & 0xFFu);
+
+  commit_mode(bench, reg::kModeStatistics);
+  for (int w = 0; w < 6; ++w) watch.next_update();
+  const uint32_t idle = bench.read(reg::kSolverStatus);
+  bench.figure("statistics_only_status", hex(idle));
+
+  int checked = 0;
+  for (const uint32_t mode : {reg::kModeHybrid, reg::kModeOutOfBand, reg::kModeAlias}) {
+    const std::string name = "mode " + std::to_string(mode >> 5);
+    commit_mode(bench, mode);
+    ActiveCoefficients before = read_trim(bench, kResetQ);
+
+    // The window that brings the average to WARM_UP windows is the first solved
+    for (int w = 1; w < warm_up; ++w) {
+      watch.next_update();
+      const uint32_t status = bench.read(reg::kSolverStatus);
+      bench.check(reg::fallback_of(status) == reg::kFallbackAll,
+                  name + " window " + std::to_string(w) + " after the commit: SOLVER_STATUS " + hex(status));
+      const ActiveCoefficients active = read_trim(bench, kResetQ);
+      if (mode == reg::kModeOutOfBand) {
+        for (int k = 0; k < kLanes; ++k) {
+          bench.check(active.gain[k] == before.gain[k] && active.total[k] == before.total[k],
+                      name + ": lane " + std::to_string(k) + " moved during the warm-up");
+        }
+      }
+      before = active;
+      ++checked;
+    }
+    for (int w = 0; w < 4; ++w) {
+      watch.next_update();
+      const uint32_t status = bench.read(reg::kSolverStatus);
+      bench.check(reg::fallback_of(status) == 0,
+                  name + " after the warm-up: SOLVER_STATUS " + hex(status) + " shows a fallback on noise");
+      ++checked;
+    }
+  }
+  bench.figure("windows_checked", std::to_string(checked));
+}
+
+// FREEZES AND FALLBACK
+
+// Overrange on lane 3 on every beat after an acquisition: gain and total skew
+// hold on every lane, FRZ_OVR is set and counted on every window, and the
+// loops move again once the overrange stops
+TB_TEST(solver_overrange) {
+  inject_mismatch(bench);
+  noise_input(bench, kNoiseRms);
+  UpdateWatch watch(bench);
+  bench.hardware_reset();
+  const int acquire = static_cast<int>(bench.options().integer("acquire", 24));
+  for (int w = 0; w < acquire; ++w) watch.next_update();
+
+  bool overrange = true;
+  bench.source = [&bench, &overrange](uint64_t cycle, bdl::InBeat& in) {
+    bench.adc.sample(cycle, bench.dtc, in);
+    if (overrange) in.ovr = static_cast<uint16_t>(in.ovr | (1u << 3));
+  };
+  watch.next_update();
+  watch.next_update();
+  clear_status(bench);
+  expect_hold(bench, watch, 12, reg::kCntFrzOvr, "with lane 3 in overrange", false);
+  bench.check((read_status(bench) >> reg::kStFrzOvr) & 1u, "FRZ_OVR not set");
+
+  overrange = false;
+  const ActiveCoefficients held = read_trim(bench, kResetQ);
+  bool moved = false;
+  for (int w = 0; w < 6 && !moved; ++w) {
+    watch.next_update();
+    const ActiveCoefficients active = read_trim(bench, kResetQ);
+    for (int k = 0; k < kLanes; ++k) moved |= active.gain[k] != held.gain[k] || active.total[k] != held.total[k];
+  }
+  bench.check(moved, "gain and skew still held six windows after the overrange stopped");
+}
+
+// Zero input: FRZ_POWER on every window, nothing moves, and every pattern
+// falls back because its moments are zero
+TB_TEST(solver_zero) {
+  UpdateWatch watch(bench);
+  bench.hardware_reset();
+  const uint64_t strobes = bench.dtc.strobes();
+  for (int w = 0; w < 10; ++w) watch.next_update();
+  expect_hold(bench, watch, 6, reg::kCntFrzPower, "on zero input");
+  expect_all_fall_back(bench, "on zero input");
+  bench.check(bench.dtc.strobes() == strobes, "DTC strobed on zero input");
+  for (int k = 0; k < kLanes; ++k) {
+    bench.check(bench.read64(reg::stat(k, 4)) == 0 && bench.read64(reg::stat(k, 5)) == 0,
+                "solver sums of lane " + std::to_string(k) + " not zero on zero input");
+  }
+}
+
+// A tone near Nyquist in hybrid mode: a single tone makes every pattern
+// singular, so every pattern falls back, and the in-band skew error is frozen
+// by FRZ_SENS, so no total skew may move
+TB_TEST(solver_nyquist) {
+  inject_mismatch(bench);
+  bench.adc.tones = {{coherent(3.55e9), -1.0, 0.1}};
+  UpdateWatch watch(bench);
+  bench.hardware_reset();
+  for (int w = 0; w < 12; ++w) watch.next_update();
+  clear_status(bench);
+  const ActiveCoefficients held = read_trim(bench, kResetQ);
+  const uint32_t count = read_counter(bench, reg::kCntFrzSens);
+  for (int w = 0; w < 8; ++w) {
+    watch.next_update();
+    const ActiveCoefficients active = read_trim(bench, kResetQ);
+    for (int k = 0; k < kLanes; ++k) {
+      bench.check(active.total[k] == held.total[k], "lane " + std::to_string(k) + " total skew moved");
+    }
+    expect_all_fall_back(bench, "on a tone at 3.55 GHz");
+  }
+  bench.check((read_status(bench) >> reg::kStFrzSens) & 1u, "FRZ_SENS not set");
+  bench.figure("frz_sens_windows", std::to_string(read_counter(bench, reg::kCntFrzSens) - count));
+  bench.check(read_counter(bench, reg::kCntFrzSens) - count >= 7, "FRZ_SENS not counted on every window");
+}
+
+// A tone at 7 fs/32 in hybrid mode folds onto DC or Nyquist in every lane:
+// the spread rules freeze gain and skew, and every pattern falls back
+TB_TEST(solver_fs32) {
+  inject_mismatch(bench);
+  bench.adc.tones = {{7.0 * kSampleRate / 32.0, -1.0, 0.4}};
+  UpdateWatch watch(bench);
+  bench.hardware_reset();
+  for (int w = 0; w < 10; ++w) watch.next_update();
+  clear_status(bench);
+  expect_hold(bench, watch, 8, reg::kCntFrzPwrSpread, "on a tone at 7 fs/32");
+  const uint32_t status = read_status(bench);
+  bench.check((status >> reg::kStFrzPwrSpread) & 1u, "FRZ_PWR_SPREAD not set, STATUS " + hex(status));
+  expect_all_fall_back(bench, "on a tone at 7 fs/32");
+}
+
+// TRIM-ONLY
+
+// Trim-only in hybrid mode with every lane between two codes. Once T has
+// settled the codes follow it by the window rule, so no code may change.
+void trim_between_codes(Bench& bench, bool noise) {
+  bench.check(bench.trim_only(), bench.options().test + " runs on trim-only");
+  between_codes(bench);
+  if (noise) {
+    noise_input(bench, kNoiseRms);
+  } else {
+    bench.adc.tones = {{coherent(1.3e9), -1.0, 0.0}};
+  }
+  UpdateWatch watch(bench);
+  bench.hardware_reset();
+  const uint64_t cycles = static_cast<uint64_t>(bench.options().integer("cycles", kTargetCycles));
+  const Follow settled = follow(bench, watch, cycles);
+  bench.figure("settled_rms_fs", settled.rms_fs);
+  bench.figure("code_changes_acquiring", std::to_string(settled.code_changes));
+
+  const int hold = static_cast<int>(bench.options().integer("hold", 40));
+  const uint64_t strobes = bench.dtc.strobes();
+  const ActiveCoefficients held = read_trim(bench, kResetQ);
+  for (int w = 0; w < hold; ++w) {
+    watch.next_update();
+    const ActiveCoefficients active = read_trim(bench, kResetQ);
+    for (int k = 0; k < kLanes; ++k) {
+      bench.check(active.code[k] == held.code[k], "lane " + std::to_string(k) + " left code " +
+                                                      std::to_string(held.code[k]) + " on update " +
+                                                      std::to_string(w + 1) + " after settling");
+    }
+  }
+  bench.check(bench.dtc.strobes() == strobes, "DTC strobed after settling");
+  bench.figure("held_windows", std::to_string(hold));
+}
+
+TB_TEST(solver_trim_tone) { trim_between_codes(bench, false); }
+
+TB_TEST(solver_trim_noise) { trim_between_codes(bench, true); }
+
+// READINESS
+
+// L_apply of 127 with windows of 2^12 beats on noise, so that the solve, the
+// trim commands and the handovers run in the shortest gap. The readiness
+// assertion of the loop checker fails the test if a value is late. The run
+// goes on until it has passed a gap within 8 beats of the minimum.
+TB_TEST(solver_readiness) {
+  inject_mismatch(bench);
+  noise_input(bench, kNoiseRms);
+  UpdateWatch watch(bench);
+  bench.hardware_reset();
+  set_l_apply(bench, 127);
+
+  uint16_t lfsr = 0xACE1;
+  int shortest_at = -1;
+  for (int j = 0; j < 4096 && shortest_at < 0; ++j) {
+    lfsr = lfsr_step(lfsr);
+    if ((lfsr & 511) < 8 && j > 16) shortest_at = j;
+  }
+  bench.check(shortest_at > 0, "no gap within 8 beats of the minimum in 4096 windows");
+  const int windows = static_cast<int>(bench.options().integer("windows", shortest_at + 2));
+  const ActiveCoefficients start = read_trim(bench, kResetQ);
+  int moved = 0;
+  for (int w = 0; w < windows; ++w) {
+    watch.next_update();
+    const ActiveCoefficients active = read_trim(bench, kResetQ);
+    for (int k = 0; k < kLanes; ++k) moved += active.total[k] != start.total[k];
+  }
+  bench.figure("windows", std::to_string(windows));
+  bench.figure("shortest_gap_window", std::to_string(shortest_at));
+  bench.check(moved > 0, "no total skew moved, so the solve never reached the trim");
+  bench.check(bench.read(reg::kWindowCount) >= static_cast<uint32_t>(shortest_at),
+              "the run ended before the shortest gap");
+}
+
+}  // namespace tb

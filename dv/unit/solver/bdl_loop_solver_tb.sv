@@ -69,6 +69,26 @@ module bdl_loop_solver_tb
   logic [ACC_W-1:0] rd_data;
   bdl_skew_cmd_t cmd;
   logic [SOL_PATTERNS:1] fallback_mask;
+  logic signed [LANES-1:0][ACC_W:0] variance_bus;
+  logic signed [LANES-1:0][SKEW_ERR_W-1:0] msd_bus;
+  logic [LANES-1:0][GAIN_INT_W-1:0] gain_bus;
+  logic [LANES-1:0][SKEW_INT_W-1:0] total_bus;
+  logic [LANES-1:0][GAIN_INT_W-1:0] gain_value_bus;
+  logic [LANES-1:0][SOL_HELD_W-1:0] held_gain_bus;
+  logic [LANES-1:0][SOL_HELD_W-1:0] held_skew_bus;
+
+  // LANE BUSES
+  always_comb begin
+    for (int k = 0; k < LANES; k++) begin
+      variance_bus[k] = variance[k];
+      msd_bus[k] = msd[k];
+      gain_bus[k] = gain_applied[k];
+      total_bus[k] = total_applied[k];
+      gain_value[k] = gain_value_bus[k];
+      held_gain[k] = held_gain_bus[k];
+      held_skew[k] = held_skew_bus[k];
+    end
+  end
 
   // CONFIGURATION
   always_comb begin
@@ -113,12 +133,12 @@ module bdl_loop_solver_tb
       .eval_solver_skew_frozen(skew_frozen),
       .eval_solver_overrange(overrange),
       .eval_solver_gain_final(gain_final),
-      .eval_solver_variance(variance),
-      .skew_solver_msd(msd),
+      .eval_solver_variance(variance_bus),
+      .skew_solver_msd(msd_bus),
       .int_solver_gain_exp(gain_exp),
       .skew_solver_exp(skew_exp),
-      .int_solver_gain(gain_applied),
-      .trim_loop_total(total_applied),
+      .int_solver_gain(gain_bus),
+      .trim_loop_total(total_bus),
       .solver_clear(clear),
       .loop_stats_sol_rd_en(rd_en),
       .loop_stats_sol_rd_addr(rd_addr),
@@ -126,13 +146,13 @@ module bdl_loop_solver_tb
       .stats_loop_sol_valid(bank_valid),
       .stats_loop_sol_sat(bank_sat),
       .solver_int_gain_wr(gain_wr),
-      .solver_int_gain_val(gain_value),
+      .solver_int_gain_val(gain_value_bus),
       .solver_gain_advanced(gain_advanced),
       .solver_skew_advanced(skew_advanced),
       .solver_trim_cmd_valid(cmd_valid),
       .solver_trim_cmd(cmd),
-      .loop_stats_held_gain(held_gain),
-      .loop_stats_held_skew(held_skew),
+      .loop_stats_held_gain(held_gain_bus),
+      .loop_stats_held_skew(held_skew_bus),
       .loop_regs_fallback(fallback_mask),
       .loop_regs_held(held),
       .solver_int_limit(int_limit),

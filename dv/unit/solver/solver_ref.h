@@ -159,9 +159,11 @@ struct State {
   std::array<i64, kLanes> written_gain{}, written_skew{};
   bool wanted_valid = false;
 
+  // The wanted values reload from the applied ones on the next solve
   void clear() {
     loaded = false;
     averaged = 0;
+    wanted_valid = false;
   }
 };
 

@@ -342,7 +342,8 @@ struct Totals {
   int worst_busy = 0;
   std::array<int, kPatterns + 1> fell_back{};  // windows in which pattern m fell back
   std::array<int, kPatterns + 1> solved{};
-  std::array<std::array<int, 4>, kPatterns + 1> seen{};  // gain -, gain +, skew -, skew + taken
+  // Signs taken per pattern and part (Re, Im): gain -, gain +, skew -, skew +
+  std::array<std::array<std::array<int, 4>, 2>, kPatterns + 1> seen{};
   int held_windows = 0;
 };
 
@@ -630,8 +631,8 @@ class Harness {
   void note_signs(const SignValues& signs, int base) {
     for (int m = 1; m <= kPatterns; ++m) {
       for (int part = 0; part < 2; ++part) {
-        if (signs[m][part] < 0) ++totals.seen[m][base];
-        if (signs[m][part] > 0) ++totals.seen[m][base + 1];
+        if (signs[m][part] < 0) ++totals.seen[m][part][base];
+        if (signs[m][part] > 0) ++totals.seen[m][part][base + 1];
       }
     }
   }
@@ -920,10 +921,11 @@ int run(Device& device, uint64_t seed, const std::string& only) {
           throw Failure(format("only %d of %d solved signs compared", totals.solved_signs_compared, possible));
         }
         for (int m = 1; m <= kPatterns; ++m) {
-          for (int i = 0; i < 4; ++i) {
-            if (totals.seen[m][i] == 0) {
-              throw Failure(format("pattern %d never took a %s %s step", m, i < 2 ? "gain" : "skew",
-                                   i % 2 ? "positive" : "negative"));
+          for (int part = 0; part < (m == kPatterns ? 1 : 2); ++part) {
+            for (int i = 0; i < 4; ++i) {
+              if (totals.seen[m][part][i] != 0) continue;
+              throw Failure(format("pattern %d %s never took a %s %s step", m, part ? "Im" : "Re",
+                                   i < 2 ? "gain" : "skew", i % 2 ? "positive" : "negative"));
             }
           }
         }

@@ -76,15 +76,25 @@ Tests in the suite
      - offset and gain acquisition from 20 LSB and 2 %, with lane 0 at +2 %
        and lane 9 at -2 %, from the reset configuration with no register
        write
-   * - ``oob_readback``
-     - OOB_B and OOB_C of whole windows against a calculation from the output
-       beats, in statistics and out-of-band mode (zero in trim-only)
-   * - ``oob_mode_commit``
-     - OOB_MODE switched by commits, with the first gain update after each
-       checked against the sign of the mode's error
-   * - ``oob_residual``, ``oob_drift``
-     - residual skew and drift on noise band-limited to 3.2 GHz, with offsets,
-       gains and skews at their limits
+   * - ``solver_readback``
+     - CAL_CTRL, SOLVER_CFG and SOLVER_STATUS reset values, the SOLVER_CFG
+       shadow, its dirty bit and its unused bits, MODE read back in every
+       mode, and the solver sums OOB_B and OOB_C in every mode
+   * - ``solver_mode_commit``
+     - MODE changed by commits, with the warm-up and the fallback mask in
+       SOLVER_STATUS after each
+   * - ``solver_residual``, ``solver_drift``, ``solver_mixed``,
+       ``solver_held_lane``
+     - residual skew and drift on noise band-limited to 3.2 GHz from the
+       reset configuration, with a tone added, and with one lane past the
+       code range
+   * - ``solver_overrange``, ``solver_zero``, ``solver_nyquist``,
+       ``solver_fs32``
+     - freezes and fallback of the solver on overrange, zero input and tones
+   * - ``solver_trim_tone``, ``solver_trim_noise``
+     - trim-only codes hold once T has settled between two codes
+   * - ``solver_readiness``
+     - the solve and the trim commands in the shortest gap at L_apply = 127
    * - ``spur_sweep``
      - spurs on -1 dBFS tones from 100 MHz to 3.2 GHz against -78 dBFS and
        the analytic bound
@@ -389,59 +399,180 @@ listed in ``dv/known_failures.txt`` with its figure.
 The latency of 6 cycles after every reset and realignment is covered by
 ``passthrough``.
 
-Out-of-band mode and residual skew on noise
--------------------------------------------
+Out-of-band solver
+------------------
 
-The residual-skew target is measured on white noise band-limited to 3.2 GHz
-at 350 LSB rms (the harness's BandNoise), with 0.3 LSB of thermal noise,
-offsets up to 20 LSB, gains up to 2 %, skews up to 2 ps and DTC step errors
-up to 3 %. Lane 0 sits at +2 % and +2 ps and lane 6 at -2 % and -2 ps. The
-residual is computed against the harness after every window as in the skew
-tests, and the gain error as the rms of the lane gains against their mean.
+The solver replaces the lane-wise gain and skew loops in the hybrid and
+out-of-band-only modes. Its arithmetic is checked in a unit testbench of
+``bdl_loop_solver`` against a double-precision reference of our own, and the
+top-level tests check the engine against the transaction model beat by beat
+as every other test does.
 
-``oob_residual`` selects the mode with ``+mode=oob`` (the default of the test,
-committed after reset) or ``+mode=statistics`` (the reset configuration, no
-write), and runs 2^21 cycles unless ``+cycles`` is given. The CI run of 200,000
-cycles checks that the residual falls and that every beat matches the model.
-The full run checks the 10 fs target. ``oob_drift`` acquires for 2^21 cycles
-and then moves every lane by 1 fs per 2^16 cycles, in a direction of its own,
-for another 2^21 cycles, and checks the worst residual against 15 fs.
+Unit testbench
+~~~~~~~~~~~~~~
+
+``make unit-solver`` builds ``dv/unit/solver`` under ``build/unit-solver`` for
+both variants and runs seeds 1 to 3 of the corrector and seed 1 of trim-only.
+A shell module packs the configuration, holds a readout bank that answers one
+cycle after ``loop_stats_sol_rd_en``, and the C++ side plays the gain
+integrators and the trim (a loaded total is clamped to a per-lane range and
+applied two cycles after its command).
+
+The statistics of a window are synthetic. The lane parts u_k and v_k of every
+instant are built from their transforms across lanes, so each pattern gets
+its own power and its own coupling between Z_m and W_m, and the sum of the
+lane parts is converter noise alone, as on a band-limited input. Lane gain and
+skew errors add a_k u_k + t_k v_k to u. B, C, the Nyquist sums and the moment
+sums are then formed exactly as the statistics form them, with the instants
+at lanes p and p + 8 and the moments on every sixteenth instant.
+
+The reference keeps the moment average and the wanted values exactly, because
+they are integer recursions in the specification. The gradient with its
+Nyquist term, the transforms of B, C and the in-band errors, e_G = P2 b - P1 c
+and e_T = P0 c - conj(P1) b, and the pattern tests are computed in double
+precision. A sign is compared only where its double value is further from
+zero than 1.5 times the worst error of the fixed-point path (the 24-bit
+normalization, the 2^14 twiddles and the moment shifts), and a pattern test
+only where the flooring of the moments cannot change its outcome. For every
+window the testbench then forms the integrator update for every combination
+of the signs left open, by the exact integer inverse transform with lane 0
+re-referenced, the leak, the midrange and the saturations, and the RTL's
+gain write and trim loads must equal one of them. Held values, the held lane
+mask, the fallback mask, ``solver_int_limit``, and the advance pulses are
+checked on every window.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 30 40
+   :widths: 25 75
+
+   * - scenario
+     - what it shows
+   * - ``warm_up``
+     - every pattern falls back until the window that brings the average to
+       WARM_UP windows, after reset and after ``solver_clear``
+   * - ``pure_patterns``
+     - a pure gain or skew error on each pattern, as cos and sin and of both
+       signs, is solved with the sign that removes it
+   * - ``singular_blind``
+     - a pattern with W_m = Z_m (singular) or W_m = 0 (blind) falls back alone,
+       takes its in-band step in hybrid mode and in mode 3, and no step in
+       out-of-band-only mode
+   * - ``closed_loop``
+     - 240 windows with random errors, gears, and frozen, overrange, invalid,
+       saturated and discarded windows. The error must fall to 1/20
+   * - ``held_lane``
+     - a lane whose total the trim clamps holds the difference, and the
+       statistics, which see the held skew, still converge
+   * - ``gain_saturation``
+     - a gain beyond the 28-bit integrator is held and pulses
+       ``solver_int_limit``
+   * - ``commit_reload``
+     - applied values moved from outside reload the wanted ones
+   * - ``modes``
+     - statistics-only mode leaves the solver idle
+   * - ``skew_disabled``
+     - no trim command with SKEW_EN clear, or TRIM_EN clear in trim-only
+
+The solve must end, with every output written, within 256 cycles of
+``eval_solver_start``. That is our share of the shortest gap of 512 beats
+at L_apply = 127, after the copy into the readout bank and the evaluation,
+and the top-level test ``solver_readiness`` checks the whole path.
+
+``make unit-solver-reference`` runs the same scenarios with the reference in
+place of the RTL, which checks the testbench itself.
+
+Top-level tests
+~~~~~~~~~~~~~~~
+
+The noise tests use white noise band-limited to 3.2 GHz at 350 LSB rms (the
+harness's BandNoise), 0.3 LSB of thermal noise, offsets up to 20 LSB, gains
+up to 2 %, skews up to 2 ps and DTC step errors up to 3 %, with lane 0 at
++2 % and +2 ps and lane 6 at -2 % and -2 ps. They start from the reset
+configuration (hybrid mode) and write no register. After every update the
+residual is computed against the harness as in the skew tests, and the gain
+error as the rms of the lane gains against their mean. The targets are
+10 fs rms after 2^21 cycles and 15 fs rms under a drift of 1 fs per 2^16
+cycles. Trim-only is held to the same targets and reports its floor of
+14.4 fs rms, one DTC step of 50 fs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
 
    * - test
-     - make target
-     - figures
-   * - ``oob_residual``
-     - ``make test-long``, and ``make test`` for the short run
-     - ``initial_rms_fs``, ``residual_rms_fs``, ``gain_rms_ppm``, ``cycles``,
-       ``cal_mode``
-   * - ``oob_drift``
-     - ``make test-long``
-     - ``residual_rms_fs``, ``drift_rms_fs`` (worst over the drift),
-       ``drift_final_rms_fs``
+     - what it checks
+   * - ``solver_residual``
+     - the residual after 2^21 cycles (CI: 200,000 cycles of the corrector,
+       where the residual must fall)
+   * - ``solver_drift``
+     - the worst residual over 2^21 cycles of drift after 2^21 of acquisition
+   * - ``solver_mixed``
+     - a -10 dBFS tone at 1.3 GHz on noise at 300 LSB rms, against the
+       residual target
+   * - ``solver_held_lane``
+     - lane 5 at +5.2 ps and lane 6 at -4 ps. Lane 5 must show as held in
+       SOLVER_STATUS with TRIM_LIMIT set, and the other lanes must meet the
+       target
+   * - ``solver_readback``
+     - register fields, and the sum of OOB_B over the lanes, which is the
+       energy of the residual and must be positive on noise
+   * - ``solver_mode_commit``
+     - statistics-only, then hybrid, out-of-band-only and mode 3 by commits.
+       After each commit the first WARM_UP - 1 windows must show every
+       pattern in FALLBACK, out-of-band-only must move no gain and no total
+       during them, and no pattern may fall back on the four windows after
+   * - ``solver_overrange``
+     - overrange on lane 3 on every beat: no gain or total moves for 12
+       windows, FRZ_OVR is set and counted on every window, and the loops
+       move again within six windows once it stops
+   * - ``solver_zero``
+     - FRZ_POWER on every window, nothing moves, no strobe after E_1, every
+       pattern falls back and the solver sums read zero
+   * - ``solver_nyquist``
+     - a -1 dBFS tone at 3.55 GHz: FRZ_SENS on every window, no total moves,
+       every pattern falls back, and the gain error never grows past its
+       value at reset
+   * - ``solver_fs32``
+     - a tone at 7 fs/32: FRZ_PWR_SPREAD holds gain and skew, and every
+       pattern falls back
+   * - ``solver_trim_tone``, ``solver_trim_noise``
+     - trim-only with every lane 0.3 to 0.4 of a step from its nearer code,
+       on a 1.3 GHz tone and on noise. After 2^21 cycles no code may move
+       for 40 updates
+   * - ``solver_readiness``
+     - L_APPLY = 127 with windows of 2^12 beats on noise, run past window 48,
+       whose gap is within 24 beats of the minimum. The loop checker's
+       readiness assertion fails the test when a value is late, and the run
+       must end with every pattern solved and a total moved
 
-The model alone misses the target in both modes on this input (about 870 fs
-rms in out-of-band mode and 640 to 770 fs in statistics mode after 2^21
-cycles). The reasons and the figures are in the residual filter note. The
-long runs are therefore listed in ``dv/known_failures.txt`` with their
-figures.
+Cover points
+~~~~~~~~~~~~
 
-``oob_readback`` recomputes r, d, B and C from the output beats of one window
-in each mode, with the residual filter and the counted beats of the interface
-specification, and compares every OOB_B and OOB_C read. ``oob_mode_commit``
-commits CAL_CTRL with OOB_MODE set, cleared and set again, each time together
-with GAIN_STEP so that the gain gear restarts. The first update after each
-commit must move every lane's gain against lane 0 by 4096 coefficient steps
-(within one LSB), in the direction of -sgn(B_k - B_0) in out-of-band mode and
-of -sgn(P_k - P_0) in statistics mode and in trim-only.
+The unit testbench counts the following and fails when one is missed:
 
-``cal_converge`` runs on a 1.3 GHz tone from the reset configuration. Both
-variants start in statistics mode, so the tone needed no change. Out-of-band
-mode could not be used on it, because a single tone puts images above
-3.2 GHz for only one or two lane patterns.
+- every pattern falling back, in ``singular_blind`` (one pattern at a time,
+  in each mode) and ``warm_up`` (all of them)
+- every sign of every degree of freedom: in ``closed_loop`` the real and
+  imaginary part of every pattern (the real part alone for m = 8) must take
+  a negative and a positive step for gain and for skew, and at least 2000
+  solved signs must be compared, 90 % of those the double precision can
+  decide
+- a held lane, in ``held_lane`` (at least 40 windows) and
+  ``gain_saturation``
+
+At the top level ``solver_held_lane`` reads the held lane in SOLVER_STATUS,
+and ``solver_zero``, ``solver_nyquist`` and ``solver_fs32`` expect every
+pattern in FALLBACK.
+
+Runs on the model alone
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/tb/model_top`` puts the transaction model behind the ports of
+``bdl_top``, so the top-level tests can run before the RTL is built
+(``make -f Makefile -f dv/tb/model_top/model_top.mk tb-model``, runs with
+``+compare=0``). Its DTC port is one cycle late and its wait states follow
+the address alone, so it checks the tests and their targets, not the
+timing.
 
 Formal proofs
 -------------
@@ -596,9 +727,8 @@ No pragma in the RTL switches coverage off.
    * - ``c_ovr_one_lane``, ``c_ovr_lane0_only``
      - overrange on one lane other than 0, and on lane 0 alone
      - ``bdl_loop_cov``
-   * - ``c_skew_waits_gain``, ``c_oob_window``
-     - the skew loop held for the gain gear, and a window in out-of-band
-       mode
+   * - ``c_skew_waits_gain``
+     - the skew loop held for the gain gear
      - ``bdl_loop_cov``
    * - ``c_update_dropped``, ``c_restart_discard``, ``c_gear_restart``
      - an update dropped by a stop, a restart that discards a completed

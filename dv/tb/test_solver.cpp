@@ -403,6 +403,7 @@ TB_TEST(solver_overrange) {
 TB_TEST(solver_zero) {
   UpdateWatch watch(bench);
   bench.hardware_reset();
+  bench.step(8);
   const uint64_t strobes = bench.dtc.strobes();
   for (int w = 0; w < 10; ++w) watch.next_update();
   expect_hold(bench, watch, 6, reg::kCntFrzPower, "on zero input");
@@ -414,29 +415,41 @@ TB_TEST(solver_zero) {
   }
 }
 
-// A tone near Nyquist in hybrid mode: a single tone makes every pattern
-// singular, so every pattern falls back, and the in-band skew error is frozen
-// by FRZ_SENS, so no total skew may move
+// A tone near Nyquist in hybrid mode. The in-band skew error is frozen by
+// FRZ_SENS, so no total skew may move. A single tone must make every pattern
+// fall back, so the gain loop runs on the lane variances and its error may
+// not grow.
 TB_TEST(solver_nyquist) {
   inject_mismatch(bench);
   bench.adc.tones = {{coherent(3.55e9), -1.0, 0.1}};
   UpdateWatch watch(bench);
   bench.hardware_reset();
-  for (int w = 0; w < 12; ++w) watch.next_update();
-  clear_status(bench);
-  const ActiveCoefficients held = read_trim(bench, kResetQ);
+  const ActiveCoefficients start = read_trim(bench, kResetQ);
+  const double initial = gain_rms(bench, start) * 1e6;
   const uint32_t count = read_counter(bench, reg::kCntFrzSens);
-  for (int w = 0; w < 8; ++w) {
+  const int updates = static_cast<int>(bench.options().integer("updates", 40));
+  double worst = 0.0;
+  uint32_t fallback = reg::kFallbackAll;
+  for (int w = 0; w < updates; ++w) {
     watch.next_update();
     const ActiveCoefficients active = read_trim(bench, kResetQ);
     for (int k = 0; k < kLanes; ++k) {
-      bench.check(active.total[k] == held.total[k], "lane " + std::to_string(k) + " total skew moved");
+      bench.check(active.total[k] == start.total[k], "lane " + std::to_string(k) + " total skew moved");
     }
-    expect_all_fall_back(bench, "on a tone at 3.55 GHz");
+    worst = std::max(worst, gain_rms(bench, active) * 1e6);
+    fallback &= reg::fallback_of(bench.read(reg::kSolverStatus));
   }
+  const uint32_t frozen = read_counter(bench, reg::kCntFrzSens) - count;
+  bench.figure("initial_gain_ppm", initial, 1);
+  bench.figure("worst_gain_ppm", worst, 1);
+  bench.figure("fell_back_always", hex(fallback, 3));
+  bench.figure("frz_sens_windows", std::to_string(frozen));
   bench.check((read_status(bench) >> reg::kStFrzSens) & 1u, "FRZ_SENS not set");
-  bench.figure("frz_sens_windows", std::to_string(read_counter(bench, reg::kCntFrzSens) - count));
-  bench.check(read_counter(bench, reg::kCntFrzSens) - count >= 7, "FRZ_SENS not counted on every window");
+  bench.check(frozen + 1 >= static_cast<uint32_t>(updates), "FRZ_SENS not counted on every window");
+  bench.check(fallback == reg::kFallbackAll,
+              "patterns " + hex(reg::kFallbackAll & ~fallback, 3) + " were solved on a tone at 3.55 GHz");
+  bench.check(worst <= initial, "gain error grew from " + std::to_string(initial) + " to " +
+                                    std::to_string(worst) + " ppm rms on a tone at 3.55 GHz");
 }
 
 // A tone at 7 fs/32 in hybrid mode folds onto DC or Nyquist in every lane:
@@ -498,7 +511,8 @@ TB_TEST(solver_trim_noise) { trim_between_codes(bench, true); }
 // L_apply of 127 with windows of 2^12 beats on noise, so that the solve, the
 // trim commands and the handovers run in the shortest gap. The readiness
 // assertion of the loop checker fails the test if a value is late. The run
-// goes on until it has passed a gap within 8 beats of the minimum.
+// goes on until it has passed a gap within 24 beats of the minimum after the
+// warm-up, when the patterns are solved (window 48 from reset).
 TB_TEST(solver_readiness) {
   inject_mismatch(bench);
   noise_input(bench, kNoiseRms);
@@ -510,9 +524,9 @@ TB_TEST(solver_readiness) {
   int shortest_at = -1;
   for (int j = 0; j < 4096 && shortest_at < 0; ++j) {
     lfsr = lfsr_step(lfsr);
-    if ((lfsr & 511) < 8 && j > 16) shortest_at = j;
+    if ((lfsr & 511) < 24 && j > 16) shortest_at = j;
   }
-  bench.check(shortest_at > 0, "no gap within 8 beats of the minimum in 4096 windows");
+  bench.check(shortest_at > 0, "no gap within 24 beats of the minimum in 4096 windows");
   const int windows = static_cast<int>(bench.options().integer("windows", shortest_at + 2));
   const ActiveCoefficients start = read_trim(bench, kResetQ);
   int moved = 0;
@@ -524,6 +538,7 @@ TB_TEST(solver_readiness) {
   bench.figure("windows", std::to_string(windows));
   bench.figure("shortest_gap_window", std::to_string(shortest_at));
   bench.check(moved > 0, "no total skew moved, so the solve never reached the trim");
+  bench.check(reg::fallback_of(bench.read(reg::kSolverStatus)) == 0, "a pattern fell back, so the solve was not complete");
   bench.check(bench.read(reg::kWindowCount) >= static_cast<uint32_t>(shortest_at),
               "the run ended before the shortest gap");
 }

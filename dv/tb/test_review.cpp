@@ -355,6 +355,10 @@ TB_TEST(review_stuck_lane) {
     in.ovr = static_cast<uint16_t>(in.ovr | (1u << stuck));
   };
   bench.hardware_reset();
+
+  // Statistics-only mode, because in the solver modes an overrange anywhere
+  // holds gain and skew on every lane
+  bench.write(reg::kCalCtrl, reg::kCalCtrlReset & ~reg::kModeMask);
   bench.write(reg::kOfsStep, (10u << 8) | 18u);
   bench.write(reg::kOfsGear, 2);
   bench.write(reg::kGainStep, (14u << 8) | 24u);
@@ -403,9 +407,12 @@ TB_TEST(review_stuck_lane) {
   }
 }
 
-// THE SKEW LOOP WAITS FOR THE FINAL GAIN GEAR
-// Gain steps 2^14 to 2^12 with a gear of two windows reach the final gear
-// after four windows, so no total skew may move before the fifth window.
+// THE SKEW LOOP WAITS FOR THE GAIN GEAR
+// In statistics-only mode gain steps 2^14 to 2^12 with a gear of two windows
+// reach the final gear after four windows. In hybrid mode (+mode=hybrid) every
+// pattern falls back on the tone, and the fallback skew waits until the gain
+// exponent is within GEAR_SLACK (6) of final, which steps 2^20 to 2^12 reach
+// after four windows too. No total skew may move before the fifth window.
 TB_TEST(review_skew_waits_gain) {
   Random& random = bench.random();
   for (int k = 0; k < kLanes; ++k) {
@@ -416,7 +423,10 @@ TB_TEST(review_skew_waits_gain) {
   }
   bench.adc.tones = {{1.3e9, -1.0, 0.0}};
   bench.hardware_reset();
-  bench.write(reg::kGainStep, (12u << 8) | 14u);
+  const bool hybrid = bench.options().has("mode") && bench.options().args.at("mode") == "hybrid";
+  bench.figure("cal_mode", hybrid ? "hybrid" : "statistics");
+  if (!hybrid) bench.write(reg::kCalCtrl, reg::kCalCtrlReset & ~reg::kModeMask);
+  bench.write(reg::kGainStep, (12u << 8) | (hybrid ? 20u : 14u));
   bench.write(reg::kGainGear, 2);
   const CommitTicket ticket = commit_now(bench);
   bench.check(ticket.accepted, "gear commit refused");

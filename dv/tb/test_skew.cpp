@@ -476,8 +476,9 @@ TB_TEST(skew_converge) {
                                                " windows");
 }
 
-// Spurs after convergence from reset values with offsets, gains and skews at
-// their limits
+// Spurs after convergence in statistics-only mode with the gears of the first
+// release, with offsets, gains and skews at their limits. The reset mode is
+// hybrid, whose solver gears need more windows on a tone.
 TB_TEST(spur_sweep_skew) {
   Mismatch limits;
   limits.at_limits = true;
@@ -485,6 +486,14 @@ TB_TEST(spur_sweep_skew) {
   bench.adc.tones = {{coherent(1.3e9), -1.0, 0.0}};
   UpdateWatch watch(bench);
   bench.hardware_reset();
+  bench.write(reg::kCalCtrl, reg::kCalCtrlReset & ~reg::kModeMask);
+  bench.write(reg::kGainStep, 0x0C18);
+  bench.write(reg::kGainGear, 8);
+  bench.write(reg::kSkewStep, 0x0C18);
+  bench.write(reg::kSkewGear, 16);
+  const CommitTicket ticket = commit_now(bench);
+  bench.check(ticket.accepted, "statistics-only commit refused");
+  finish_commit(bench, ticket);
   const Convergence result =
       converge_skew(bench, watch, static_cast<int>(bench.options().integer("windows", 240)));
   bench.figure("skew_rms_fs", result.rms_fs, 2);

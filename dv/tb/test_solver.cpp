@@ -40,14 +40,15 @@ void noise_input(Bench& bench, double rms_lsb) {
   bench.figure("noise_lsb", rms_lsb, 0);
 }
 
-// Every lane between two DTC codes, 0.3 to 0.4 of a step from the nearer one
+// Every lane between two DTC codes, 0.3 to 0.4 of a step from the nearer one.
+// The DTC steps are exact, because a step error of 3 % moves a lane seven
+// codes out by a fifth of a step, close to the handover window.
 void between_codes(Bench& bench) {
   for (int k = 0; k < kLanes; ++k) {
     LaneErrors& lane = bench.adc.lane[k];
     const double side = (k % 2 != 0) ? 1.0 : -1.0;
     const double steps = k == 0 ? 0.0 : side * (k / 2 + 0.3 + 0.05 * (k % 3));
     lane.skew_fs = steps * kDtcStep * 1e15;
-    lane.dtc_step_error = bench.random().uniform(-0.03, 0.03);
     lane.noise_rms = 0.3;
   }
 }
@@ -119,6 +120,12 @@ Follow follow(Bench& bench, UpdateWatch& watch, uint64_t until, int exclude = -1
       std::printf("cycle %llu update %d residual %.2f fs rms, gain %.1f ppm rms, SOLVER_STATUS %s\n",
                   static_cast<unsigned long long>(bench.cycle()), result.windows, result.rms_fs,
                   result.gain_ppm, hex(result.solver_status).c_str());
+      if (bench.options().has("trace")) {
+        for (int k = 0; k < kLanes; ++k) {
+          std::printf("  lane %2d injected %8.1f fs, q %3d, c %6d, T %7d, residual %7.2f fs\n", k,
+                      bench.adc.lane[k].skew_fs, active.code[k], active.digital[k], active.total[k], residual[k]);
+        }
+      }
     }
   }
   return result;
@@ -488,18 +495,26 @@ void trim_between_codes(Bench& bench, bool noise) {
 
   const int hold = static_cast<int>(bench.options().integer("hold", 40));
   const uint64_t strobes = bench.dtc.strobes();
-  const ActiveCoefficients held = read_trim(bench, kResetQ);
+  ActiveCoefficients before = read_trim(bench, kResetQ);
+  int changes = 0;
+  std::string first;
   for (int w = 0; w < hold; ++w) {
     watch.next_update();
     const ActiveCoefficients active = read_trim(bench, kResetQ);
     for (int k = 0; k < kLanes; ++k) {
-      bench.check(active.code[k] == held.code[k], "lane " + std::to_string(k) + " left code " +
-                                                      std::to_string(held.code[k]) + " on update " +
-                                                      std::to_string(w + 1) + " after settling");
+      if (active.code[k] == before.code[k]) continue;
+      if (changes++ == 0) {
+        first = "lane " + std::to_string(k) + " from code " + std::to_string(before.code[k]) + " to " +
+                std::to_string(active.code[k]) + " on update " + std::to_string(w + 1);
+      }
     }
+    before = active;
   }
-  bench.check(bench.dtc.strobes() == strobes, "DTC strobed after settling");
   bench.figure("held_windows", std::to_string(hold));
+  bench.figure("code_changes_after", std::to_string(changes));
+  bench.check(changes == 0, std::to_string(changes) + " code changes in " + std::to_string(hold) +
+                                " updates after settling, the first " + first);
+  bench.check(bench.dtc.strobes() == strobes, "DTC strobed after settling");
 }
 
 TB_TEST(solver_trim_tone) { trim_between_codes(bench, false); }

@@ -102,7 +102,7 @@ struct Settings {
   int gain_leak = 0;
   int skew_leak = 0;
   int det_shift = 14;
-  int p2_shift = 12;
+  int p2_shift = 10;
   int moment_leak = 6;
   int gear_slack = 6;
   int warm_up = 8;

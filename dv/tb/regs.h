@@ -48,8 +48,6 @@ constexpr uint16_t kTrimHold = 0x0B4;
 constexpr uint16_t kSolverCfg = 0x0B8;
 constexpr int kConfigRegs = 15;
 
-// Out-of-band solver status, read-only
-constexpr uint16_t kSolverStatus = 0x078;
 
 constexpr uint16_t kCounterBase = 0x0C0;
 constexpr int kCounters = 10;

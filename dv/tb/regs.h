@@ -48,6 +48,7 @@ constexpr uint16_t kTrimHold = 0x0B4;
 constexpr uint16_t kSolverCfg = 0x0B8;
 constexpr int kConfigRegs = 15;
 
+
 constexpr uint16_t kCounterBase = 0x0C0;
 constexpr int kCounters = 10;
 constexpr int kCntFrzOvr = 0;
@@ -104,17 +105,26 @@ constexpr uint32_t kSkewEn = 1u << 2;
 constexpr uint32_t kTrimEn = 1u << 3;
 constexpr uint32_t kDcRemove = 1u << 4;
 constexpr uint32_t kModeMask = 3u << 5;
-constexpr int kModeStatistics = 0;
-constexpr int kModeHybrid = 1;
-constexpr int kModeOutOfBand = 2;
+constexpr uint32_t kModeStatistics = 0u << 5;
+constexpr uint32_t kModeHybrid = 1u << 5;
+constexpr uint32_t kModeOutOfBand = 2u << 5;
+constexpr uint32_t kModeAlias = 3u << 5;  // acts as hybrid
 constexpr uint32_t mode(int m) { return static_cast<uint32_t>(m) << 5; }
 constexpr uint32_t win_log2(int w) { return static_cast<uint32_t>(w) << 8; }
 constexpr uint32_t kCalCtrlReset = 0x0C2F;
 
-// SOLVER_CFG and SOLVER_STATUS
+// SOLVER_CFG and SOLVER_STATUS fields
 constexpr uint32_t kSolverCfgReset = 0x08660A0E;
-constexpr uint32_t kFallbackMask = 0x1FEu;  // pattern m in bit m
-constexpr int kHeldShift = 16;              // lane k in bit 16 + k
+constexpr uint32_t solver_cfg(int det_shift, int p2_shift, int moment_leak, int gear_slack, int warm_up) {
+  return static_cast<uint32_t>(det_shift) | static_cast<uint32_t>(p2_shift) << 8 |
+         static_cast<uint32_t>(moment_leak) << 16 | static_cast<uint32_t>(gear_slack) << 20 |
+         static_cast<uint32_t>(warm_up) << 24;
+}
+constexpr uint32_t kFallbackAll = 0x1FE;  // pattern m in bit m
+constexpr uint32_t kFallbackMask = kFallbackAll;
+constexpr int kHeldShift = 16;  // lane k in bit 16 + k
+constexpr uint32_t fallback_of(uint32_t status) { return status & kFallbackAll; }
+constexpr uint32_t held_of(uint32_t status) { return status >> kHeldShift; }
 
 // COMMIT_CTRL
 constexpr uint32_t kArm = 1u << 0;

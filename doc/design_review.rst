@@ -125,8 +125,10 @@ Findings from verification
        its cycle number from a counter that had not started, so the commit
        landed one cycle before N
      - serious
-     - that start cycle is taken as cycle -1
-     - ``make formal`` (``prove_early_start``)
+     - an access starts at E_0 at the earliest, so its start pulse falls on
+       cycle 0 or later
+     - ``apb_first_access`` (NOW as the first access), ``a_start_valid`` in
+       every run
    * - A lane stuck at a rail spread the lane means and powers, so the spread
        rules froze every lane, not only the stuck one
      - minor

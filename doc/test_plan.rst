@@ -573,12 +573,6 @@ No pragma in the RTL switches coverage off.
    * - ``c_commit_arm``, ``c_commit_now``, ``c_commit_lead_minimum``
      - arming at an index, with NOW, and at exactly the minimum lead
      - ``bdl_timebase_cov``
-   * - ``c_refuse_busy_armed``, ``c_refuse_busy_fired``, ``c_refuse_lead``,
-       ``c_refuse_realign_t1`` to ``t3``
-     - each refusal of the timebase: a commit armed or fired, a lead under
-       1024 cycles, and a realignment on each of the three cycles before
-       the access
-     - ``bdl_timebase_cov``
    * - ``c_cancel_armed``, ``c_cancel_after_stop``, ``c_cancel_idle``,
        ``c_cancel_after_fire``
      - CANCEL of an armed commit, after it stopped the schedule, with
@@ -677,10 +671,15 @@ No pragma in the RTL switches coverage off.
      - a snapshot read refused while busy, refused commits (also with more
        than one op bit) and an accepted and a refused restart
      - ``bdl_regs_cov``
-   * - ``c_commit_refused_realign_t4``, ``c_commit_cancelled_on_arming``,
+   * - ``c_commit_refused_armed``, ``c_commit_refused_fired``,
+       ``c_commit_refused_lead``
+     - an arming refused for a commit armed, for a commit fired and not
+       landed, and for a lead under 1024 cycles alone
+     - ``bdl_regs_cov``
+   * - ``c_commit_refused_realign_t2`` to ``t4``, ``c_commit_cancelled_on_arming``,
        ``c_access_without_setup``
-     - an arming refused for a realignment four cycles back, an arming
-       cancelled by a realignment on the cycle before it, and an access
+     - an arming refused for a realignment two, three and four cycles back, an
+       arming cancelled by a realignment on the cycle before it, and an access
        whose first edge is already its access phase
      - ``bdl_regs_cov``
    * - ``c_write_partial_strobe``, ``c_write_no_strobe``,

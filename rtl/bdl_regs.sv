@@ -46,7 +46,7 @@ module bdl_regs
     output bdl_commit_op_t               regs_tb_commit_op,
     output logic           [INDEX_W-1:0] regs_tb_commit_n,
     output logic                         regs_tb_commit_go,
-    input  logic                         tb_regs_commit_refuse,
+    input  logic                         tb_regs_lead_short,
     input  logic           [INDEX_W-1:0] tb_regs_commit_n_now,
     input  logic                         tb_regs_commit_armed,
     input  logic                         tb_regs_commit_fired,
@@ -102,9 +102,6 @@ module bdl_regs
   localparam int MARKER_SHIFT_MIN = LANE_W;
   localparam int SYSREF_ARM_BIT = 4;
   localparam int TRIM_Q_FIELD_W = 16;  // ACT_TRIM holds q in [15:0] and c in [31:16]
-  localparam int LANE_BITS = INDEX_W - CYCLE_W;
-  localparam int MIN_LEAD_W = $clog2(COMMIT_MIN_LEAD);
-  localparam int NOW_FROM_BASE = COMMIT_WAIT + 1;  // now - cyc(t-4)
   localparam int CONTROL_WORDS = 64;
   localparam int SHADOW_WORDS = 4 * LANES;
 
@@ -170,16 +167,12 @@ module bdl_regs
   endfunction
 
   // UNUSED INPUTS
-  // PPROT is ignored, and the byte offset is not decoded. The refusal of the
-  // timebase comes a cycle too late for PSLVERR and is read only by the
-  // register checker.
+  // PPROT is ignored, and the byte offset is not decoded
   /* verilator lint_off UNUSEDSIGNAL */
   logic [2:0] unused_prot;
   logic [1:0] unused_byte;
-  logic unused_refuse;
-  assign unused_prot   = pprot;
-  assign unused_byte   = paddr[1:0];
-  assign unused_refuse = tb_regs_commit_refuse;
+  assign unused_prot = pprot;
+  assign unused_byte = paddr[1:0];
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ACCESS SEQUENCE
@@ -288,7 +281,6 @@ module bdl_regs
   bdl_commit_op_t commit_op;
   logic commit_op_multiple;
   logic commit_realigned;
-  logic commit_lead_short;
   logic commit_refused;
   access_error_t access_error;
 
@@ -312,7 +304,7 @@ module bdl_regs
       (commit_op.arm && commit_op.cancel) || (commit_op.now && commit_op.cancel);
   assign commit_refused = commit_op != '0 && (commit_op_multiple ||
       ((commit_op.arm || commit_op.now) && (commit_busy || commit_realigned)) ||
-      (commit_op.arm && commit_lead_short));
+      (commit_op.arm && tb_regs_lead_short));
 
   assign access_error.apb = apb_error;
   assign access_error.commit = commit_refused;
@@ -324,39 +316,24 @@ module bdl_regs
       (!pwrite && (in_active || in_stats)) ? WAIT_SLOW : snap_data_wait ? WAIT_SNAP : '0;
 
   // COMMIT CHECK
-  // The timebase has its refusal only on the completing cycle, one cycle
-  // after PSLVERR is registered. The lead F - now is therefore formed here as
-  // well, from the count seen on the start pulse (cycle t-4), and the
-  // realignments of cycles t-4 to t-2 refuse the access.
-  logic commit_check;
+  // The start pulse on cycle t-4 lets the timebase form F - now in time for
+  // the response edge. Realignments on t-4 to t-2 refuse the access.
   logic realign_d1;
   logic realign_d2;
-  logic [CYCLE_W-1:0] commit_base;  // cyc(t-4)
-  logic [CYCLE_W-1:0] commit_lead;
   logic commit_arming;
   logic commit_arm_cancelled;  // armed on a cycle after a realignment
 
   assign regs_tb_commit_start = access_open && !pready && wait_left == WAIT_COMMIT && commit_write;
   assign regs_tb_commit_op = commit_op;
-  assign commit_lead = regs_tb_commit_n[INDEX_W-1:LANE_BITS] - commit_base -
-      CYCLE_W'(regs_l_apply) - CYCLE_W'(COMMIT_PREP + NOW_FROM_BASE);
   assign commit_realigned = tb_regs_evt_realign || realign_d1 || realign_d2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      commit_check <= 1'b0;
       realign_d1 <= 1'b0;
       realign_d2 <= 1'b0;
-      commit_base <= '0;
-      commit_lead_short <= 1'b0;
     end else begin
-      commit_check <= regs_tb_commit_start;
-      realign_d1   <= tb_regs_evt_realign;
-      realign_d2   <= realign_d1;
-      if (regs_tb_commit_start) commit_base <= tb_regs_count[INDEX_W-1:LANE_BITS];
-      if (commit_check) begin
-        commit_lead_short <= commit_lead[CYCLE_W-1] || commit_lead[CYCLE_W-1:MIN_LEAD_W] == '0;
-      end
+      realign_d1 <= tb_regs_evt_realign;
+      realign_d2 <= realign_d1;
     end
   end
 

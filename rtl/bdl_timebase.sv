@@ -43,7 +43,7 @@ module bdl_timebase
     input  bdl_commit_op_t               regs_tb_commit_op,
     input  logic           [INDEX_W-1:0] regs_tb_commit_n,
     input  logic                         regs_tb_commit_go,
-    output logic                         tb_regs_commit_refuse,
+    output logic                         tb_regs_lead_short,
     output logic           [INDEX_W-1:0] tb_regs_commit_n_now,
     output logic                         tb_regs_commit_armed,
     output logic                         tb_regs_commit_fired,
@@ -93,8 +93,6 @@ module bdl_timebase
   logic one_shot_armed;
   logic continuous_due;
   logic realign;
-  logic realign_d1;
-  logic realign_d2;
 
   // COUNTER
   low_t count_low;  // cycle number the beat has without realignment
@@ -113,21 +111,17 @@ module bdl_timebase
 
   // ARMING CHECK
   logic check_s2;
-  logic check_s3;
   bdl_commit_op_t op;
-  cycle_t target;  // n of the requested sample index
+  high_t target_high;  // n of the requested sample index, high half
   logic [LANE_BITS-1:0] target_lane;
-  cycle_t base;  // cycle number during the start pulse
+  high_t base_high;  // count during the start pulse
   logic [LOW_W+1:0] lead_low_s2;
   logic [LOW_W:0] now_low_s2;
   high_t lead_high;
+  logic lead_high_zero;
   cycle_t lead;  // F - now
-  logic lead_low_small;
-  logic lead_low_exact;
-  logic lead_short;
   logic lead_exact;
   cycle_t now_target;
-  logic busy;
   logic arm_go;
   logic cancel_go;
 
@@ -203,13 +197,9 @@ module bdl_timebase
     if (!rst_n) begin
       phase_plus <= {1'b1, {PERIOD_W{1'b0}}};
       sysref_previous <= 1'b0;
-      realign_d1 <= 1'b0;
-      realign_d2 <= 1'b0;
     end else if (tb_front_valid_s1) begin
       phase_plus <= realign ? (PERIOD_W + 1)'(1) : {1'b0, phase_next} + 1'b1;
       sysref_previous <= sysref_s1;
-      realign_d1 <= realign;
-      realign_d2 <= realign_d1;
     end
   end
 
@@ -270,68 +260,57 @@ module bdl_timebase
   assign tb_regs_sysref_arm_clear = realign && one_shot_armed;
 
   // ARMING CHECK
-  // The start pulse comes three cycles before the access completes. Now is
-  // taken as the count of that cycle plus four, which is exact whenever no
-  // realignment falls in between, and the access is refused otherwise. A
-  // pulse in the first cycle out of reset comes before cycle 0, whose number
-  // is then taken as -1.
+  // The start pulse falls on cycle t-4 of an access acting on t, and now is
+  // cyc(t-4) + 4. The count is taken without a realignment on t-4, because
+  // any realignment on t-4 to t-2 refuses the access. Low halves are formed
+  // on t-4 and high halves with the borrow on t-3, which puts the lead check
+  // in a flop ahead of the response edge.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       check_s2 <= 1'b0;
-      check_s3 <= 1'b0;
       op <= '0;
-      target <= '0;
+      target_high <= '0;
       target_lane <= '0;
-      base <= '0;
-    end else begin
-      check_s2 <= regs_tb_commit_start;
-      check_s3 <= check_s2;
-      if (regs_tb_commit_start) begin
-        op <= regs_tb_commit_op;
-        target <= regs_tb_commit_n[INDEX_W-1:LANE_BITS];
-        target_lane <= regs_tb_commit_n[LANE_BITS-1:0];
-        base <= tb_front_valid_s1 ? cycle_now : '1;
-      end
-    end
-  end
-
-  // Low halves first, high halves with the registered borrow and carry
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+      base_high <= '0;
       lead_low_s2 <= '0;
       now_low_s2 <= '0;
-      lead <= '0;
-      lead_low_small <= 1'b0;
-      lead_low_exact <= 1'b0;
-      now_target <= '0;
     end else begin
-      if (check_s2) begin
-        lead_low_s2 <= {2'b00, target[LOW_W-1:0]} - {2'b00, base[LOW_W-1:0]} -
-            (LOW_W + 2)'(regs_l_apply) - (LOW_W + 2)'(FIRE_OFFSET);
-        now_low_s2 <= {1'b0, base[LOW_W-1:0]} + (LOW_W + 1)'(regs_l_apply) +
-            (LOW_W + 1)'(NOW_OFFSET);
-      end
-      if (check_s3) begin
-        lead <= {lead_high, lead_low_s2[LOW_W-1:0]};
-        lead_low_small <= lead_low_s2[LOW_W-1:LEAD_SMALL_W] == '0;
-        lead_low_exact <= lead_low_s2[LOW_W-1:0] == LOW_W'(MIN_LEAD);
-        now_target <= {base[CYCLE_W-1:LOW_W] + HIGH_W'(now_low_s2[LOW_W]), now_low_s2[LOW_W-1:0]};
+      check_s2 <= regs_tb_commit_start;
+      if (regs_tb_commit_start) begin
+        op <= regs_tb_commit_op;
+        target_high <= regs_tb_commit_n[INDEX_W-1:LANE_BITS+LOW_W];
+        target_lane <= regs_tb_commit_n[LANE_BITS-1:0];
+        base_high <= count_high;
+        lead_low_s2 <= {2'b00, regs_tb_commit_n[LANE_BITS+LOW_W-1:LANE_BITS]} -
+            {2'b00, count_low} - (LOW_W + 2)'(regs_l_apply) - (LOW_W + 2)'(FIRE_OFFSET);
+        now_low_s2 <= {1'b0, count_low} + (LOW_W + 1)'(regs_l_apply) + (LOW_W + 1)'(NOW_OFFSET);
       end
     end
   end
 
   always_comb begin
-    lead_high = target[CYCLE_W-1:LOW_W] - base[CYCLE_W-1:LOW_W] +
+    lead_high = target_high - base_high +
         {{(HIGH_W - 2) {lead_low_s2[LOW_W+1]}}, lead_low_s2[LOW_W+1:LOW_W]};
+    lead_high_zero = lead_high == '0;
   end
 
-  // Decision during the last access cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lead <= '0;
+      lead_exact <= 1'b0;
+      tb_regs_lead_short <= 1'b0;
+      now_target <= '0;
+    end else if (check_s2) begin
+      lead <= {lead_high, lead_low_s2[LOW_W-1:0]};
+      lead_exact <= lead_high_zero && lead_low_s2[LOW_W-1:0] == LOW_W'(MIN_LEAD);
+      tb_regs_lead_short <= lead_high[HIGH_W-1] ||
+          (lead_high_zero && lead_low_s2[LOW_W-1:LEAD_SMALL_W] == '0);
+      now_target <= {base_high + HIGH_W'(now_low_s2[LOW_W]), now_low_s2[LOW_W-1:0]};
+    end
+  end
+
+  // Taken on the last access cycle
   always_comb begin
-    lead_short = lead[CYCLE_W-1] || (lead[CYCLE_W-1:LOW_W] == '0 && lead_low_small);
-    lead_exact = lead[CYCLE_W-1:LOW_W] == '0 && lead_low_exact;
-    busy = tb_regs_commit_armed || tb_regs_commit_fired;
-    tb_regs_commit_refuse = ((op.arm || op.now) && (busy || realign || realign_d1 || realign_d2))
-        || (op.arm && lead_short);
     tb_regs_commit_n_now = {now_target, LANE_BITS'(0)};
     arm_go = regs_tb_commit_go && (op.arm || op.now);
     cancel_go = regs_tb_commit_go && op.cancel;

@@ -90,7 +90,7 @@ module bdl_top
   bdl_commit_op_t regs_tb_commit_op;
   logic [INDEX_W-1:0] regs_tb_commit_n;
   logic regs_tb_commit_go;
-  logic tb_regs_commit_refuse;
+  logic tb_regs_lead_short;
   logic [INDEX_W-1:0] tb_regs_commit_n_now;
   logic tb_regs_commit_armed;
   logic tb_regs_commit_fired;
@@ -205,7 +205,7 @@ module bdl_top
       .regs_tb_commit_op       (regs_tb_commit_op),
       .regs_tb_commit_n        (regs_tb_commit_n),
       .regs_tb_commit_go       (regs_tb_commit_go),
-      .tb_regs_commit_refuse   (tb_regs_commit_refuse),
+      .tb_regs_lead_short      (tb_regs_lead_short),
       .tb_regs_commit_n_now    (tb_regs_commit_n_now),
       .tb_regs_commit_armed    (tb_regs_commit_armed),
       .tb_regs_commit_fired    (tb_regs_commit_fired),
@@ -413,7 +413,7 @@ module bdl_top
       .regs_tb_commit_op       (regs_tb_commit_op),
       .regs_tb_commit_n        (regs_tb_commit_n),
       .regs_tb_commit_go       (regs_tb_commit_go),
-      .tb_regs_commit_refuse   (tb_regs_commit_refuse),
+      .tb_regs_lead_short      (tb_regs_lead_short),
       .tb_regs_commit_n_now    (tb_regs_commit_n_now),
       .tb_regs_commit_armed    (tb_regs_commit_armed),
       .tb_regs_commit_fired    (tb_regs_commit_fired),

@@ -38,7 +38,6 @@ module bdl_regs_chk
     input bdl_commit_op_t               regs_tb_commit_op,
     input logic           [INDEX_W-1:0] regs_tb_commit_n,
     input logic                         regs_tb_commit_go,
-    input logic                         tb_regs_commit_refuse,
     input logic           [INDEX_W-1:0] tb_regs_commit_n_now,
     input logic                         tb_regs_commit_armed,
     input logic                         tb_regs_commit_fired,
@@ -336,11 +335,6 @@ module bdl_regs_chk
   a_commit_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
       commit_accepted |-> !pslverr && regs_tb_commit_go == !arm_cancel);
-
-  // Both lead computations must agree wherever the timebase is told to arm
-  a_commit_timebase_agrees :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      regs_tb_commit_go |-> !tb_regs_commit_refuse);
 
   a_commit_now_value :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -5,33 +5,40 @@ module bdl_regs_cov
     input logic clk,
     input logic rst_n,
 
-    input logic       access_respond,
-    input logic       access_start,
-    input logic       penable,
-    input logic [3:0] access_error,
-    input logic       pwrite,
-    input logic [3:0] pstrb,
-    input logic       irq,
-    input logic [1:0] access_waits,
-    input logic       addr_mapped,
-    input logic       addr_read_only,
-    input logic       in_active,
-    input logic       in_stats,
-    input logic       win_log2_bad,
-    input logic       marker_bad,
-    input logic       l_apply_locked,
-    input logic       snap_control_refused,
-    input logic       snap_data_hit,
-    input logic       snap_data_refused,
-    input logic       restart_refused,
-    input logic       restart_request,
-    input logic       commit_op_multiple,
-    input logic       commit_refused,
-    input logic       commit_write,
-    input logic       commit_realigned,
-    input logic       realign_d2,
-    input logic       commit_arm_cancelled,
-    input logic       stats_low
+    input logic                 access_respond,
+    input logic                 access_start,
+    input logic                 penable,
+    input logic           [3:0] access_error,
+    input logic                 pwrite,
+    input logic           [3:0] pstrb,
+    input logic                 irq,
+    input logic           [1:0] access_waits,
+    input logic                 addr_mapped,
+    input logic                 addr_read_only,
+    input logic                 in_active,
+    input logic                 in_stats,
+    input logic                 win_log2_bad,
+    input logic                 marker_bad,
+    input logic                 l_apply_locked,
+    input logic                 snap_control_refused,
+    input logic                 snap_data_hit,
+    input logic                 snap_data_refused,
+    input logic                 restart_refused,
+    input logic                 restart_request,
+    input bdl_commit_op_t       commit_op,
+    input logic                 commit_op_multiple,
+    input logic                 commit_refused,
+    input logic                 commit_write,
+    input logic                 commit_realigned,
+    input logic                 commit_busy,
+    input logic                 tb_regs_commit_armed,
+    input logic                 tb_regs_commit_fired,
+    input logic                 tb_regs_lead_short,
+    input logic                 tb_regs_evt_realign,
+    input logic                 realign_d1,
+    input logic                 realign_d2,
+    input logic                 commit_arm_cancelled,
+    input logic                 stats_low
 );
 
   // Every decision is made on the response edge, one edge before the access
@@ -40,8 +47,10 @@ module bdl_regs_cov
   logic write_done;
   logic access_done;
   logic pslverr;
+  logic commit_arming;
 
   assign access_done = access_respond;
+  assign commit_arming = access_done && (commit_op.arm || commit_op.now) && !commit_op_multiple;
   assign pslverr = access_error != '0;
   assign read_done = access_done && !pwrite;
   assign write_done = access_done && pwrite;
@@ -91,6 +100,17 @@ module bdl_regs_cov
   cover property (@(posedge clk) write_done && restart_request && !restart_refused);
   c_restart_refused :
   cover property (@(posedge clk) access_done && restart_refused);
+  c_commit_refused_armed :
+  cover property (@(posedge clk) commit_arming && tb_regs_commit_armed);
+  c_commit_refused_fired :
+  cover property (@(posedge clk) commit_arming && tb_regs_commit_fired);
+  c_commit_refused_lead :
+  cover property (@(posedge clk)
+      commit_arming && commit_op.arm && tb_regs_lead_short && !commit_busy && !commit_realigned);
+  c_commit_refused_realign_t2 :
+  cover property (@(posedge clk) commit_arming && tb_regs_evt_realign && !commit_busy);
+  c_commit_refused_realign_t3 :
+  cover property (@(posedge clk) commit_arming && realign_d1 && !commit_busy);
   c_commit_refused_realign_t4 :
   cover property (@(posedge clk) access_done && commit_refused && realign_d2 && commit_realigned);
   c_commit_cancelled_on_arming :

@@ -36,7 +36,7 @@ module bdl_timebase_chk
     input bdl_commit_op_t               regs_tb_commit_op,
     input logic           [INDEX_W-1:0] regs_tb_commit_n,
     input logic                         regs_tb_commit_go,
-    input logic                         tb_regs_commit_refuse,
+    input logic                         tb_regs_lead_short,
     input logic           [INDEX_W-1:0] tb_regs_commit_n_now,
     input logic                         tb_regs_commit_armed,
     input logic                         tb_regs_commit_fired,
@@ -175,9 +175,11 @@ module bdl_timebase_chk
   cycle_t cycle_now;
   cycle_t next_cycle;
   cycle_t request_fire;
-  cycle_t request_lead;
+  cycle_t request_lead;  // F - now on the response cycle
+  logic [COMMIT_WAIT-2:0] start_history;
+  logic response;
   logic last_access;
-  logic refuse_expected;
+  logic lead_short_expected;
   logic arming;
   cycle_t fire_arming;
   logic cancel_acting;  // a CANCEL that takes effect on the next cycle
@@ -193,7 +195,8 @@ module bdl_timebase_chk
     cycle_now = tb_regs_count[INDEX_W-1:4];
     next_cycle = cycle_now + 1'b1;
     request_fire = request_n[INDEX_W-1:4] - CYCLE_W'(regs_l_apply) - CYCLE_W'(COMMIT_PREP);
-    request_lead = request_fire - next_cycle;
+    request_lead = request_fire - next_cycle - 1'b1;
+    response = start_history[COMMIT_WAIT-2];
     last_access = clock == request_clock + longint'(COMMIT_WAIT);
     arming = regs_tb_commit_go && (request_op.arm || request_op.now);
     fire_arming = request_op.now ? next_cycle + CYCLE_W'(COMMIT_MIN_LEAD) : request_fire;
@@ -213,10 +216,7 @@ module bdl_timebase_chk
       if (since_fire == landing + 1) commit_mask_expected = mask_low;
       landed_expected = since_fire == landing + longint'(model_lane != 0);
     end
-    refuse_expected = ((request_op.arm || request_op.now) &&
-        (model_armed || (model_fired && !landed_expected) || realign_history != '0 ||
-         tb_front_side_s1.realign)) ||
-        (request_op.arm && (request_lead[CYCLE_W-1] || request_lead < CYCLE_W'(COMMIT_MIN_LEAD)));
+    lead_short_expected = request_lead[CYCLE_W-1] || request_lead < CYCLE_W'(COMMIT_MIN_LEAD);
     stop_expected = (arming && fire_arming - next_cycle == CYCLE_W'(COMMIT_MIN_LEAD)) ||
         (model_armed && !tb_front_side_s1.realign && !cancel_acting &&
          model_fire_cycle - next_cycle == CYCLE_W'(COMMIT_MIN_LEAD));
@@ -228,6 +228,7 @@ module bdl_timebase_chk
       request_n <= '0;
       request_clock <= '1;
       realign_history <= '0;
+      start_history <= '0;
       model_armed <= 1'b0;
       model_fired <= 1'b0;
       model_stopped <= 1'b0;
@@ -244,6 +245,7 @@ module bdl_timebase_chk
       if (tb_loop_stop_next) schedule_stopped <= 1'b1;
       else if (tb_front_side_s1.win_start && !stop_now) schedule_stopped <= 1'b0;
       realign_history <= {realign_history[0], tb_front_side_s1.realign};
+      start_history   <= {start_history[COMMIT_WAIT-3:0], regs_tb_commit_start};
       cancel_by_write <= cancel_acting;
       if (regs_tb_commit_start) begin
         request_op <= regs_tb_commit_op;
@@ -278,10 +280,16 @@ module bdl_timebase_chk
     end
   end
 
-  // ARMING AND REFUSAL
-  a_refuse :
+  // ARMING
+  // The count of the start cycle is exact only without a realignment on t-4
+  // to t-2, which refuses the access anyway.
+  a_start_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_tb_commit_start |-> tb_front_valid_s1);
+
+  a_lead_short :
   assert property (@(posedge clk) disable iff (!rst_n)
-    last_access |-> tb_regs_commit_refuse == refuse_expected);
+    response && realign_history == '0 && !tb_front_side_s1.realign |->
+        tb_regs_lead_short == lead_short_expected);
 
   a_now_index :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -289,9 +297,8 @@ module bdl_timebase_chk
         {next_cycle + CYCLE_W'(COMMIT_MIN_LEAD) + CYCLE_W'(regs_l_apply) + CYCLE_W'(COMMIT_PREP),
          4'd0});
 
-  a_go_not_refused :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    regs_tb_commit_go |-> last_access && !tb_regs_commit_refuse);
+  a_go_last_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_tb_commit_go |-> last_access);
 
   a_single_commit :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -1,4 +1,4 @@
-// Cover points of SYSREF, arming, refusal, cancel and firing of commits.
+// Cover points of SYSREF, arming, cancel and firing of commits.
 module bdl_timebase_cov
   import bdl_pkg::*;
 (
@@ -10,12 +10,7 @@ module bdl_timebase_cov
     input logic                           sysref_edge,
     input logic                           one_shot_armed,
     input logic                           realign,
-    input logic                           realign_d1,
-    input logic                           realign_d2,
-    input logic                           check_s3,
     input bdl_commit_op_t                 op,
-    input logic                           busy,
-    input logic                           lead_short,
     input logic                           lead_exact,
     input logic                           arm_go,
     input logic                           cancel_go,
@@ -27,16 +22,6 @@ module bdl_timebase_cov
     input logic                           tb_fire,
     input logic           [L_APPLY_W-1:0] regs_l_apply
 );
-
-  logic decide;  // the cycle a COMMIT_CTRL write completes
-  logic arming;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) decide <= 1'b0;
-    else decide <= check_s3;
-  end
-
-  assign arming = decide && (op.arm || op.now);
 
   // SYSREF
   c_sysref_off :
@@ -55,25 +40,13 @@ module bdl_timebase_cov
   cover property (@(posedge clk)
       sysref_edge && regs_tb_sysref_mode == 2'(SYSREF_CONTINUOUS) && !realign);
 
-  // ARMING AND REFUSAL
+  // ARMING
   c_commit_arm :
   cover property (@(posedge clk) arm_go && op.arm);
   c_commit_now :
   cover property (@(posedge clk) arm_go && op.now);
   c_commit_lead_minimum :
   cover property (@(posedge clk) arm_go && op.arm && lead_exact);
-  c_refuse_busy_armed :
-  cover property (@(posedge clk) arming && armed);
-  c_refuse_busy_fired :
-  cover property (@(posedge clk) arming && fired);
-  c_refuse_lead :
-  cover property (@(posedge clk) decide && op.arm && lead_short && !busy);
-  c_refuse_realign_t1 :
-  cover property (@(posedge clk) arming && realign && !busy);
-  c_refuse_realign_t2 :
-  cover property (@(posedge clk) arming && realign_d1 && !busy);
-  c_refuse_realign_t3 :
-  cover property (@(posedge clk) arming && realign_d2 && !busy);
 
   // CANCEL, REALIGNMENT AND FIRING
   c_cancel_armed :

@@ -2,7 +2,6 @@
 prove_full prove
 prove_small prove small
 cover_small small
-prove_early_start prove
 
 [options]
 prove: mode prove
@@ -18,7 +17,6 @@ cover_small: smtbmc yices
 [script]
 small: read_slang --top bdl_timebase_formal -G LOW_W=8 -G MIN_LEAD=4 bdl_pkg.sv bdl_timebase.sv bdl_timebase_formal.sv
 prove_full: read_slang --top bdl_timebase_formal bdl_pkg.sv bdl_timebase.sv bdl_timebase_formal.sv
-prove_early_start: read_slang --top bdl_timebase_formal -G EARLY_START=1 bdl_pkg.sv bdl_timebase.sv bdl_timebase_formal.sv
 prep -top bdl_timebase_formal
 
 [files]

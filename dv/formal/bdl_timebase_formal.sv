@@ -2,8 +2,7 @@ module bdl_timebase_formal
   import bdl_pkg::*;
 #(
     parameter int LOW_W = CYCLE_W / 2,
-    parameter int MIN_LEAD = COMMIT_MIN_LEAD,
-    parameter bit EARLY_START = 1'b0  // allow an access to begin on the cycle before cycle 0
+    parameter int MIN_LEAD = COMMIT_MIN_LEAD
 ) (
     input logic clk,
 
@@ -45,7 +44,12 @@ module bdl_timebase_formal
   logic [1:0] access_wait;  // cycles into a COMMIT_CTRL access
   bdl_commit_op_t access_op;
   logic access_multiple;
+  logic access_arming;
   logic commit_busy;
+  logic commit_refuse;
+  logic commit_refused;  // registered on the response edge
+  logic realign_d1;
+  logic realign_d2;
 
   logic tb_front_valid_s1;
   bdl_raw_beat_t tb_front_beat_s1;
@@ -58,7 +62,7 @@ module bdl_timebase_formal
   logic tb_regs_sysref_arm_clear;
   logic [INDEX_W-1:0] tb_regs_count;
   logic [INDEX_W-1:0] tb_regs_capture;
-  logic tb_regs_commit_refuse;
+  logic tb_regs_lead_short;
   logic [INDEX_W-1:0] tb_regs_commit_n_now;
   logic tb_regs_commit_armed;
   logic tb_regs_commit_fired;
@@ -67,15 +71,20 @@ module bdl_timebase_formal
   logic tb_regs_evt_cancelled;
   logic tb_regs_evt_realign;
 
+  // The refusal is decided on the response cycle and registered, and a
+  // realignment on the last access cycle keeps an arming from going ahead.
   always_comb begin
     commit_busy = tb_regs_commit_armed || tb_regs_commit_fired;
-    regs_tb_commit_start = rst_n && write_commit && access_wait == '0 &&
-        (EARLY_START || tb_front_valid_s1);
+    regs_tb_commit_start = rst_n && write_commit && access_wait == '0 && tb_front_valid_s1;
     regs_tb_commit_op = regs_tb_commit_start ? write_op : access_wait != '0 ? access_op : '0;
     access_multiple = (access_op.arm && access_op.now) || (access_op.arm && access_op.cancel) ||
         (access_op.now && access_op.cancel);
-    regs_tb_commit_go = access_wait == 2'(COMMIT_WAIT) && access_op != '0 && !access_multiple &&
-        !tb_regs_commit_refuse;
+    access_arming = access_op.arm || access_op.now;
+    commit_refuse = access_multiple ||
+        (access_arming && (commit_busy || tb_regs_evt_realign || realign_d1 || realign_d2)) ||
+        (access_op.arm && tb_regs_lead_short);
+    regs_tb_commit_go = access_wait == 2'(COMMIT_WAIT) && access_op != '0 && !commit_refused &&
+        !(access_arming && tb_regs_evt_realign);
   end
 
   // One APB access at a time, and L_APPLY writes are refused while a commit is live
@@ -84,7 +93,13 @@ module bdl_timebase_formal
       access_wait <= '0;
       access_op <= '0;
       regs_l_apply <= '0;
+      commit_refused <= 1'b0;
+      realign_d1 <= 1'b0;
+      realign_d2 <= 1'b0;
     end else begin
+      realign_d1 <= tb_regs_evt_realign;
+      realign_d2 <= realign_d1;
+      if (access_wait == 2'(COMMIT_WAIT - 1)) commit_refused <= commit_refuse;
       if (regs_tb_commit_start) begin
         access_wait <= 2'd1;
         access_op   <= write_op;
@@ -132,7 +147,7 @@ module bdl_timebase_formal
       .regs_tb_commit_op       (regs_tb_commit_op),
       .regs_tb_commit_n        (regs_tb_commit_n),
       .regs_tb_commit_go       (regs_tb_commit_go),
-      .tb_regs_commit_refuse   (tb_regs_commit_refuse),
+      .tb_regs_lead_short      (tb_regs_lead_short),
       .tb_regs_commit_n_now    (tb_regs_commit_n_now),
       .tb_regs_commit_armed    (tb_regs_commit_armed),
       .tb_regs_commit_fired    (tb_regs_commit_fired),
@@ -165,6 +180,7 @@ module bdl_timebase_formal
   cycle_t arm_n;
   cycle_t arm_fire;
   cycle_t arm_lead;  // F - now
+  cycle_t response_lead;  // F - now seen from the response cycle
   logic expect_fire;
 
   logic armed;
@@ -194,6 +210,8 @@ module bdl_timebase_formal
         CYCLE_W'(COMMIT_PREP) : access_n[INDEX_W-1:LANE_BITS];
     arm_fire = arm_n - CYCLE_W'(regs_l_apply) - CYCLE_W'(COMMIT_PREP);
     arm_lead = arm_fire - now_next;
+    response_lead = access_n[INDEX_W-1:LANE_BITS] - CYCLE_W'(regs_l_apply) -
+        CYCLE_W'(COMMIT_PREP) - cycle_now - CYCLE_W'(2);
     expect_fire = armed && cycle_now == fire_cycle && !realign;
 
     landing = 8'(l_apply) + 8'(COMMIT_PREP);
@@ -254,6 +272,10 @@ module bdl_timebase_formal
       if (arming) assert (!armed && (!fired || last_landing));
       if (arming) assert (!arm_lead[CYCLE_W-1] && arm_lead >= CYCLE_W'(MIN_LEAD));
       if (arming && access_op.now) assert (tb_regs_commit_n_now == {arm_n, LANE_BITS'(0)});
+      if (access_wait == 2'(COMMIT_WAIT - 1) && !realign && !realign_d1 && !realign_d2) begin
+        assert (tb_regs_lead_short ==
+            (response_lead[CYCLE_W-1] || response_lead < CYCLE_W'(MIN_LEAD)));
+      end
       assert (tb_fire == expect_fire);
       assert (tb_front_side_s1.commit_mask == expect_mask);
       assert ((tb_front_side_s1.commit_mask & lanes_seen) == '0);

@@ -7,7 +7,6 @@ FORMAL_JOBS ?= 2
 FORMAL_TASKS ?= \
 	bdl_trim_handover:prove_handover \
 	bdl_timebase_commit:prove_full \
-	bdl_timebase_commit:prove_early_start \
 	bdl_timebase_commit:prove_small \
 	bdl_timebase_commit:cover_small \
 	bdl_snap_trigger:snap_prove_corrector \

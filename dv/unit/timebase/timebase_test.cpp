@@ -149,20 +149,17 @@ class Reference {
     return out;
   }
 
-  // Refusal of an access acting on the next cycle, known after this cycle
-  bool refuse(const Op& op, uint64_t index, const Config& cfg) const {
-    if (!(op.arm || op.now)) return false;
-    if (armed_ || fired_ || history_ != 0) return true;
-    if (op.arm) {
-      const uint64_t fire_at = (((index >> 4) & kCycleMask) - cfg.l_apply - kPrep) & kCycleMask;
-      const uint64_t lead = (fire_at - now()) & kCycleMask;
-      return negative60(lead) || lead < kMinLead;
-    }
-    return false;
+  // Lead check of an access whose response is registered after this cycle,
+  // which acts two cycles later
+  bool lead_short(uint64_t index, const Config& cfg) const {
+    const uint64_t fire_at = (((index >> 4) & kCycleMask) - cfg.l_apply - kPrep) & kCycleMask;
+    const uint64_t lead = (fire_at - now() - 1) & kCycleMask;
+    return negative60(lead) || lead < kMinLead;
   }
 
   uint64_t now() const { return started_ ? ((count_ >> 4) + 1) & kCycleMask : 0; }
   bool busy() const { return armed_ || fired_; }
+  bool realigned(int cycles) const { return (history_ & ((1u << cycles) - 1)) != 0; }
 
   // Cycles from the next cycle to F, or to the last landing cycle
   int64_t fire_distance() const {
@@ -266,7 +263,8 @@ class Bench {
       window_start_ = top_->loop_tb_win_start_next;
       compare(c, expected, stop_next_before);
 
-      // Last access cycle: the register block completes and may go
+      // The register block registers its response, then completes and may go
+      if (access_.active && c == access_.start + 2) respond_access(c);
       if (access_.active && c == access_.start + 3) finish_access(c);
       top_->eval();
       stop_next_before = top_->tb_loop_stop_next;
@@ -385,20 +383,29 @@ class Bench {
     top_->regs_tb_commit_n = access.index;
   }
 
+  // Refusal as the register file decides it, from the state after cycle t-2
+  // and the realignments of cycles t-4 to t-2
+  void respond_access(uint64_t c) {
+    const Op& op = access_.op;
+    const bool realigned = reference_.realigned(3);
+    const bool lead_short = reference_.lead_short(access_.index, config_);
+    if (!realigned && bool(top_->tb_regs_lead_short) != lead_short) {
+      error(c, "lead check", top_->tb_regs_lead_short, lead_short);
+    }
+    refused_ = op.bits() > 1 || ((op.arm || op.now) && (reference_.busy() || realigned)) ||
+               (op.arm && lead_short);
+    now_index_ = ((reference_.now() + 1 + kMinLead + config_.l_apply + kPrep) & kCycleMask) << 4;
+  }
+
+  // A realignment on the last access cycle keeps an arming from going ahead
   void finish_access(uint64_t c) {
-    const bool refuse = reference_.refuse(access_.op, access_.index, config_);
-    if (bool(top_->tb_regs_commit_refuse) != refuse) {
-      error(c, "refusal", top_->tb_regs_commit_refuse, refuse);
+    const Op& op = access_.op;
+    if (op.now && !refused_ && top_->tb_regs_commit_n_now != now_index_) {
+      error(c, "commit-now index", top_->tb_regs_commit_n_now, now_index_);
     }
-    if (access_.op.now) {
-      const uint64_t n = (reference_.now() + kMinLead + config_.l_apply + kPrep) & kCycleMask;
-      if (!refuse && top_->tb_regs_commit_n_now != (n << 4)) {
-        error(c, "commit-now index", top_->tb_regs_commit_n_now, n << 4);
-      }
-    }
-    accepted_ = !refuse && access_.op.bits() == 1;
-    if (refuse || access_.op.bits() > 1) ++counts_.refused;
-    if (accepted_ && !access_.op.cancel) ++counts_.armed;
+    accepted_ = !refused_ && !((op.arm || op.now) && reference_.realigned(1));
+    if (refused_) ++counts_.refused;
+    if (accepted_ && !op.cancel) ++counts_.armed;
     top_->regs_tb_commit_go = accepted_;
   }
 
@@ -447,6 +454,8 @@ class Bench {
   Config config_;
   Access access_;
   bool accepted_ = false;
+  bool refused_ = false;
+  uint64_t now_index_ = 0;
   bool sysref_now_ = false;
   bool window_start_ = false;
   int sysref_hold_ = 0;

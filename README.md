@@ -157,6 +157,12 @@ than its testbench. The report is `build/coverage/report.txt`.
 Of the 150 cover points, 149 are hit. The miss, accumulator saturation, is
 in the known issues.
 
+The bdl_timebase and bdl_regs rows and the cover points were counted before
+the commit lead check moved into bdl_timebase. That change removed the
+timebase branch for an access started before cycle 0, which was the branch
+left unreached, and moved the six refusal cover points of bdl_timebase_cov
+to five in bdl_regs_cov (149 in all). Coverage has not been measured since.
+
 `dv/coverage/exclusions.txt` leaves out constant functions, which run only
 during elaboration, and two branches that cannot occur at the shipped
 parameters. It also lists functions that return from inside a branch, which
@@ -172,7 +178,7 @@ simulation.
 
 | task | what it proves | depth | result |
 | --- | --- | --- | --- |
-| `prove_full`, `prove_small`, `prove_early_start` | every commit fires once on its cycle, lands on lanes f to 15 of cycle n and lanes 0 to f-1 of cycle n+1 exactly once each, strobes the DTCs L_apply cycles ahead, and never fires after a cancel or a realignment up to its firing cycle | k-induction, depth 6 | proven, unbounded |
+| `prove_full`, `prove_small` | the lead check of an access is exact, every commit fires once on its cycle, lands on lanes f to 15 of cycle n and lanes 0 to f-1 of cycle n+1 exactly once each, strobes the DTCs L_apply cycles ahead, and never fires after a cancel or a realignment up to its firing cycle | k-induction, depth 6 | proven, unbounded |
 | `prove_handover` | on every handover and committed code move, for every lane, every L_apply and every lane offset, the DTC is strobed exactly L_apply cycles ahead of the landing, c changes on the landing sample and on no other, and q Q + c is held | k-induction, depth 1 | proven, unbounded |
 | `snap_prove_corrector`, `snap_prove_trim_only` | a capture fires on the cycle given for each trigger, an index capture starts on the beat holding sample N, a cancelled capture never starts, and buffer beat j holds beat s + j | k-induction, depth 6 | proven, unbounded |
 | `window_prove` | a window closes on its beat W - 1, the next starts G + 1 beats later, and without a commit holding the schedule a window closes within W + 1023 beats | k-induction, depth 4 | proven, unbounded |
@@ -356,8 +362,10 @@ of the present RTL (331,583 cells) has not been simulated at gate level.
   and positive slack at both corners. bdl_snap keeps only 3.0 ps of hold at
   BC, and bdl_front_lane, bdl_regs and bdl_timebase keep less than 15 % of
   the period (302.9 ps, 171.8 ps and 79.2 ps of setup slack at WC, on paths
-  from ports that the SDC budgets at 30 % of the period, the bdl_timebase
-  one ending in its commit refusal, which the block no longer uses).
+  from ports that the SDC budgets at 30 % of the period). The bdl_timebase
+  and bdl_regs layouts are from before the commit lead check moved into
+  bdl_timebase, and the bdl_timebase path ended in the commit refusal output
+  that has since been removed.
   bdl_stats_oob_slice, bdl_loop and bdl_trim wait for the out-of-band
   solver, and bdl_loop (about 45,000 cells) is past 40,000 with no reduced
   size.
@@ -370,17 +378,6 @@ of the present RTL (331,583 cells) has not been simulated at gate level.
   responses moved to flops.
 - The SDC adds 10 % of the period to the minimum input delay for the clock
   tree of the launching unit, with its reason in the file.
-- One branch of bdl_timebase (`bdl_timebase.sv` line 293, a commit check
-  started while no input cycle is valid) is no longer reached by the CI
-  suite now that the first access completes at E_1 at the earliest. Whether
-  it can still be reached has not been decided, and the unit stays at 75 of
-  76 branches.
-- The commit lead F - now is formed twice, in bdl_timebase for the arming
-  and in bdl_regs for the refusal, because PSLVERR is registered one edge
-  before the arming cycle on which the timebase decides. The timebase's own
-  refusal output is read only by the checkers and its unit tests, and about
-  60 flops and a 60-bit subtractor in bdl_regs duplicate it. The cleaner
-  form moves the timebase's decision one cycle earlier.
 - `make test-long` holds the runs over a minute or two (2^21-cycle noise
   runs and soaks, extra seeds) and is not part of CI. The handover cover task
   of the formal proofs is not part of `make formal`.

@@ -3,8 +3,10 @@
 The harness `bdl_timebase_formal.sv` wraps `bdl_timebase` with free inputs
 for SYSREF, the loop flags, RELOAD, the SYSREF and marker registers and the
 COMMIT_N value. A small model of the register side issues COMMIT_CTRL accesses
-with three wait states, one at a time, and takes the go decision from the
-refusal exactly as `bdl_regs` does. L_APPLY can be written between accesses
+with three wait states, one at a time, from cycle 0 on. It decides the
+refusal on the response cycle from the lead check of the timebase, the commit
+state and the realignments, and holds back an arming on a realignment, exactly
+as `bdl_regs` does. L_APPLY can be written between accesses
 unless a commit is armed or fired. The harness comes out of reset once and is
 never reset again.
 
@@ -26,6 +28,7 @@ test.
 | property | checker |
 | --- | --- |
 | the counter equals cyc(c) on every valid beat | `a_count_step`, `a_count_reload` |
+| without a realignment on cycles t-4 to t-2, the lead check on the response cycle is set exactly when F - now, as a signed difference, is under the minimum lead | `a_lead_short` |
 | a commit is only armed when none is armed or fired and not yet landed | `a_land_arm_idle` |
 | an armed commit has F - now >= 1024 as a signed difference | `a_land_arm_lead` |
 | NOW returns N = 16 (now + 1024 + L_apply + 8) | `a_now_index` |
@@ -52,10 +55,9 @@ target took about three minutes on two busy cores.
 
 | task | sizes | engine | result | time |
 | --- | --- | --- | --- | --- |
-| `prove_full` | shipped (LOW_W = 30, MIN_LEAD = 1024) | smtbmc bitwuzla, k-induction, depth 6 | proven, unbounded | 60 s |
-| `prove_small` | LOW_W = 8, MIN_LEAD = 4 | smtbmc bitwuzla, k-induction, depth 6 | proven, unbounded | 43 s |
-| `cover_small` | LOW_W = 8, MIN_LEAD = 4 | smtbmc yices, steps 20 to 24 | all 8 covers reached | 5 s |
-| `prove_early_start` | shipped, access may begin before cycle 0 | smtbmc bitwuzla, k-induction, depth 6 | proven, unbounded | 61 s |
+| `prove_full` | shipped (LOW_W = 30, MIN_LEAD = 1024) | smtbmc bitwuzla, k-induction, depth 6 | proven, unbounded | 57 s |
+| `prove_small` | LOW_W = 8, MIN_LEAD = 4 | smtbmc bitwuzla, k-induction, depth 6 | proven, unbounded | 69 s |
+| `cover_small` | LOW_W = 8, MIN_LEAD = 4 | smtbmc yices, steps 20 to 24 | all 8 covers reached | 4 s |
 | `prove_handover` | shipped, every lane, L_apply and f | smtbmc yices, k-induction, depth 1 | proven, unbounded | 80 to 110 s |
 
 The covers reach a landing with f not 0, a landing with f = 0 and L_apply not
@@ -69,11 +71,10 @@ halves of the arming arithmetic carry L_apply and the fixed offsets.
 
 ## Early access
 
-An access whose first cycle is the cycle before cycle 0 (the first cycle out
-of reset, with `tb_front_valid_s1` low) sees a counter that has not started.
-The timebase takes the cycle number of that start pulse as -1, so now is
-exact and the commit lands on N. `prove_early_start` lets accesses begin on
-that cycle, and the other tasks start them from cycle 0 on.
+The first access completes at E_1 at the earliest, so the start pulse of a
+COMMIT_CTRL access never comes before cycle 0. The harness therefore starts
+accesses from cycle 0 on, and `a_start_valid` checks the same in every
+simulation.
 
 # Trim handover proofs
 

@@ -1,6 +1,7 @@
 // APB4 register file of the calibration engine.
 module bdl_regs
   import bdl_pkg::*;
+  import bdl_solver_pkg::*;
 #(
     parameter  bit TRIM_ONLY  = 1'b0,
     localparam int WORD_SEL_W = $clog2(LANES * SAMPLE_W / APB_DATA_W)
@@ -69,11 +70,13 @@ module bdl_regs
     input  logic                         stats_regs_window_done,
     input  logic                         stats_regs_acc_sat,
 
-    input bdl_frz_t loop_regs_frz,
-    input logic     loop_regs_int_limit,
-    input logic     loop_regs_update_dropped,
-    input logic     trim_regs_int_limit,
-    input logic     trim_regs_trim_limit,
+    input bdl_frz_t                  loop_regs_frz,
+    input logic                      loop_regs_int_limit,
+    input logic                      loop_regs_update_dropped,
+    input logic                      trim_regs_int_limit,
+    input logic                      trim_regs_trim_limit,
+    input logic     [SOL_PATTERNS:1] loop_regs_fallback,
+    input logic     [     LANES-1:0] loop_regs_held,
 
     output logic                             regs_snap_arm,
     output logic                             regs_snap_cancel,
@@ -148,7 +151,8 @@ module bdl_regs
       (ONE_WORD << REG_TB_COUNT_HI[7:2]) | (ONE_WORD << REG_SYSREF_CAPT_LO[7:2]) |
       (ONE_WORD << REG_SYSREF_CAPT_HI[7:2]) | (ONE_WORD << REG_DIRTY_OFS[7:2]) |
       (ONE_WORD << REG_DIRTY_GAIN[7:2]) | (ONE_WORD << REG_DIRTY_SKEW[7:2]) |
-      (ONE_WORD << REG_DIRTY_DTC[7:2]) | (ONE_WORD << REG_DIRTY_CFG[7:2]) | COUNTER_WORDS |
+      (ONE_WORD << REG_DIRTY_DTC[7:2]) | (ONE_WORD << REG_DIRTY_CFG[7:2]) |
+      (ONE_WORD << REG_SOLVER_STATUS[7:2]) | COUNTER_WORDS |
       (ONE_WORD << REG_SNAP_STATUS[7:2]) | (ONE_WORD << REG_SNAP_FIRST_LO[7:2]) |
       (ONE_WORD << REG_SNAP_FIRST_HI[7:2]);
 
@@ -534,6 +538,7 @@ module bdl_regs
 
   // STATUS AND COUNTERS
   logic [STATUS_W-1:0] status_read;
+  word_t solver_status_read;
   logic [STATUS_W-1:0] irq_enable;
   logic [COUNTERS-1:0][COUNT_W-1:0] count_read;
 
@@ -573,6 +578,8 @@ module bdl_regs
       .loop_regs_update_dropped(loop_regs_update_dropped),
       .trim_regs_int_limit     (trim_regs_int_limit),
       .trim_regs_trim_limit    (trim_regs_trim_limit),
+      .loop_regs_fallback      (loop_regs_fallback),
+      .loop_regs_held          (loop_regs_held),
       .tb_regs_evt_landed      (tb_regs_evt_landed),
       .tb_regs_evt_cancelled   (commit_cancelled_event),
       .tb_regs_evt_realign     (tb_regs_evt_realign),
@@ -588,6 +595,7 @@ module bdl_regs
       .write_mask              (write_mask),
       .status_value            (status_value),
       .status_read             (status_read),
+      .solver_status_read      (solver_status_read),
       .irq_enable              (irq_enable),
       .event_count             (event_count),
       .count_read              (count_read),
@@ -629,6 +637,7 @@ module bdl_regs
     control_word[REG_DIRTY_SKEW[7:2]] = word_t'(regs_dirty_skew);
     control_word[REG_DIRTY_DTC[7:2]] = word_t'(regs_dirty_dtc);
     control_word[REG_DIRTY_CFG[7:2]] = word_t'(regs_dirty_cfg);
+    control_word[REG_SOLVER_STATUS[7:2]] = solver_status_read;
     for (int i = 0; i < CFG_REGS; i++) begin
       control_word[int'(REG_CAL_CTRL[7:2])+i] = cfg_shadow_word[i];
     end

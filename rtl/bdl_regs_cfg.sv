@@ -35,11 +35,12 @@ module bdl_regs_cfg
   localparam int TRIM_WIN = int'(REG_TRIM_WIN[APB_ADDR_W-1:2]) - CFG_BASE;
   localparam int TRIM_Q = int'(REG_TRIM_Q[APB_ADDR_W-1:2]) - CFG_BASE;
   localparam int TRIM_HOLD = int'(REG_TRIM_HOLD[APB_ADDR_W-1:2]) - CFG_BASE;
+  localparam int SOLVER_CFG = int'(REG_SOLVER_CFG[APB_ADDR_W-1:2]) - CFG_BASE;
 
   // FIELDS AND RESET VALUES
   function automatic cfg_words_t field_masks();
     cfg_words_t mask;
-    mask[CAL_CTRL] = 32'h0000_1F3F;
+    mask[CAL_CTRL] = 32'h0000_1F7F;
     mask[OFS_STEP] = 32'h001F_1F1F;
     mask[OFS_GEAR] = 32'h0000_FFFF;
     mask[GAIN_STEP] = 32'h001F_1F1F;
@@ -53,18 +54,19 @@ module bdl_regs_cfg
     mask[TRIM_WIN] = 32'h0000_FFFF;
     mask[TRIM_Q] = 32'h0000_0FFF;
     mask[TRIM_HOLD] = 32'h0000_00FF;
+    mask[SOLVER_CFG] = 32'hFFF7_3F3F;
     return mask;
   endfunction
 
   function automatic cfg_words_t reset_words();
     cfg_words_t value;
-    value[CAL_CTRL] = 32'h0000_0C0F;
+    value[CAL_CTRL] = 32'h0000_0C2F;
     value[OFS_STEP] = 32'h0000_0812;
     value[OFS_GEAR] = 32'd8;
-    value[GAIN_STEP] = 32'h0000_0C18;
-    value[GAIN_GEAR] = 32'd8;
-    value[SKEW_STEP] = 32'h0000_0C18;
-    value[SKEW_GEAR] = 32'd16;
+    value[GAIN_STEP] = 32'h0000_0C15;
+    value[GAIN_GEAR] = 32'd32;
+    value[SKEW_STEP] = 32'h0000_0F16;
+    value[SKEW_GEAR] = 32'd32;
     value[PWR_FLOOR] = 32'd65536;
     value[QUAL_SHIFT] = 32'h0000_0306;
     value[MEAN_SPREAD] = 32'd1024;
@@ -72,6 +74,7 @@ module bdl_regs_cfg
     value[TRIM_WIN] = 32'd1000;
     value[TRIM_Q] = 32'(Q_DEFAULT);
     value[TRIM_HOLD] = 32'd4;
+    value[SOLVER_CFG] = 32'h0866_0A0E;
     return value;
   endfunction
 
@@ -85,7 +88,7 @@ module bdl_regs_cfg
     cfg.skew_en = word[CAL_CTRL][2];
     cfg.trim_en = word[CAL_CTRL][3];
     cfg.dc_remove = word[CAL_CTRL][4];
-    cfg.oob_mode = word[CAL_CTRL][5];
+    cfg.mode = bdl_cal_mode_e'(word[CAL_CTRL][6:5]);
     cfg.win_log2 = word[CAL_CTRL][12:8];
     cfg.ofs_step = '{
         start_exp: word[OFS_STEP][4:0],
@@ -113,6 +116,13 @@ module bdl_regs_cfg
     cfg.trim_win = word[TRIM_WIN][15:0];
     cfg.trim_q = word[TRIM_Q][Q_W-1:0];
     cfg.trim_hold = word[TRIM_HOLD][7:0];
+    cfg.solver = '{
+        det_shift: word[SOLVER_CFG][5:0],
+        p2_shift: word[SOLVER_CFG][13:8],
+        moment_leak: word[SOLVER_CFG][18:16],
+        gear_slack: word[SOLVER_CFG][23:20],
+        warm_up: word[SOLVER_CFG][31:24]
+    };
     return cfg;
   endfunction
 

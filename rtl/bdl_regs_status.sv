@@ -1,6 +1,7 @@
-// Sticky status, interrupt enables, event counters and the window count.
+// Sticky status, solver status, interrupt enables, event counters and the window count.
 module bdl_regs_status
   import bdl_pkg::*;
+  import bdl_solver_pkg::*;
 #(
     parameter int COUNT_W = 16,
     parameter int WINDOW_COUNT_W = 32
@@ -9,16 +10,18 @@ module bdl_regs_status
     input logic rst_n,
 
     // unit events
-    input logic     stats_regs_window_done,
-    input logic     stats_regs_acc_sat,
-    input bdl_frz_t loop_regs_frz,
-    input logic     loop_regs_int_limit,
-    input logic     loop_regs_update_dropped,
-    input logic     trim_regs_int_limit,
-    input logic     trim_regs_trim_limit,
-    input logic     tb_regs_evt_landed,
-    input logic     tb_regs_evt_cancelled,
-    input logic     tb_regs_evt_realign,
+    input logic                      stats_regs_window_done,
+    input logic                      stats_regs_acc_sat,
+    input bdl_frz_t                  loop_regs_frz,
+    input logic                      loop_regs_int_limit,
+    input logic                      loop_regs_update_dropped,
+    input logic                      trim_regs_int_limit,
+    input logic                      trim_regs_trim_limit,
+    input logic     [SOL_PATTERNS:1] loop_regs_fallback,
+    input logic     [     LANES-1:0] loop_regs_held,
+    input logic                      tb_regs_evt_landed,
+    input logic                      tb_regs_evt_cancelled,
+    input logic                      tb_regs_evt_realign,
 
     // access events
     input logic apb_error_event,
@@ -36,6 +39,7 @@ module bdl_regs_status
 
     output logic [      STATUS_W-1:0]              status_value,
     output logic [      STATUS_W-1:0]              status_read,
+    output logic [    APB_DATA_W-1:0]              solver_status_read,
     output logic [      STATUS_W-1:0]              irq_enable,
     output logic [      COUNTERS-1:0][COUNT_W-1:0] event_count,
     output logic [      COUNTERS-1:0][COUNT_W-1:0] count_read,
@@ -44,6 +48,7 @@ module bdl_regs_status
 );
 
   localparam int FRZ_REASONS = $bits(bdl_frz_t);
+  localparam int SOLVER_HELD_LSB = 16;
 
   // A realignment and what it cancels are decided while their beat is in
   // stage 1, and a dropped update is reported on the cycle after its stop
@@ -115,6 +120,13 @@ module bdl_regs_status
     end else begin
       irq <= |(status_read & irq_enable);
     end
+  end
+
+  // SOLVER STATUS
+  always_comb begin
+    solver_status_read = '0;
+    solver_status_read[SOL_PATTERNS:1] = loop_regs_fallback;
+    solver_status_read[SOLVER_HELD_LSB+:LANES] = loop_regs_held;
   end
 
   // COUNTERS

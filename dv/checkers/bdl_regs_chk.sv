@@ -1,5 +1,6 @@
 module bdl_regs_chk
   import bdl_pkg::*;
+  import bdl_solver_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -46,15 +47,17 @@ module bdl_regs_chk
     input logic                         tb_regs_evt_cancelled,
     input logic                         tb_regs_evt_realign,
 
-    input logic                 regs_stats_rd_en,
-    input logic     [ACC_W-1:0] stats_regs_rd_data,
-    input logic                 stats_regs_window_done,
-    input logic                 stats_regs_acc_sat,
-    input bdl_frz_t             loop_regs_frz,
-    input logic                 loop_regs_int_limit,
-    input logic                 loop_regs_update_dropped,
-    input logic                 trim_regs_int_limit,
-    input logic                 trim_regs_trim_limit,
+    input logic                      regs_stats_rd_en,
+    input logic     [     ACC_W-1:0] stats_regs_rd_data,
+    input logic                      stats_regs_window_done,
+    input logic                      stats_regs_acc_sat,
+    input bdl_frz_t                  loop_regs_frz,
+    input logic                      loop_regs_int_limit,
+    input logic                      loop_regs_update_dropped,
+    input logic                      trim_regs_int_limit,
+    input logic                      trim_regs_trim_limit,
+    input logic     [SOL_PATTERNS:1] loop_regs_fallback,
+    input logic     [     LANES-1:0] loop_regs_held,
 
     input logic snap_regs_busy,
     input logic [INDEX_W-1:0] snap_regs_first,
@@ -75,6 +78,13 @@ module bdl_regs_chk
   localparam int CFG_BASE = int'(REG_CAL_CTRL[APB_ADDR_W-1:2]);
   localparam logic [APB_ADDR_W-1:0] SNAP_FIRST_LO = REG_SNAP_FIRST_LO;
   localparam logic [APB_ADDR_W-1:0] SNAP_FIRST_HI = REG_SNAP_FIRST_HI;
+  localparam bdl_solver_cfg_t SOLVER_RESET = '{
+      det_shift: 6'd14,
+      p2_shift: 6'd10,
+      moment_leak: 3'd6,
+      gear_slack: 4'd6,
+      warm_up: 8'd8
+  };
 
   // ACCESS CLASSES
   logic [APB_ADDR_W-1:0] addr;
@@ -215,6 +225,8 @@ module bdl_regs_chk
   logic [INDEX_W-1:0] first_prev;
   logic [ACC_W-1:0] stats_prev;
   logic [STATUS_W-1:0] status_read_prev;
+  logic [SOL_PATTERNS:1] fallback_prev;
+  logic [LANES-1:0] held_prev;
   logic commit_busy_prev;
   logic [2:0] realign_history;  // cycles t-2, t-3 and t-4 at E_t
   logic [L_APPLY_W-1:0] l_apply_resp;
@@ -256,6 +268,11 @@ module bdl_regs_chk
   a_status_word :
   assert property (@(posedge clk) disable iff (!rst_n)
       done_read && addr == REG_STATUS |-> prdata == APB_DATA_W'(status_read_prev));
+
+  a_solver_status_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_read && addr == REG_SOLVER_STATUS |->
+      prdata == {held_prev, 7'd0, fallback_prev, 1'b0});
 
   a_stats_read_at_start :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -438,6 +455,33 @@ module bdl_regs_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       tracking && shadow_cfg_hold |-> regs_shadow_cfg == shadow_cfg_prev);
 
+  a_cal_ctrl_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_read && addr == REG_CAL_CTRL |-> prdata == {
+        19'd0,
+        shadow_cfg_prev.win_log2,
+        1'b0,
+        shadow_cfg_prev.mode,
+        shadow_cfg_prev.dc_remove,
+        shadow_cfg_prev.trim_en,
+        shadow_cfg_prev.skew_en,
+        shadow_cfg_prev.gain_en,
+        shadow_cfg_prev.ofs_en
+      });
+
+  a_solver_cfg_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_read && addr == REG_SOLVER_CFG |-> prdata == {
+        shadow_cfg_prev.solver.warm_up,
+        shadow_cfg_prev.solver.gear_slack,
+        1'b0,
+        shadow_cfg_prev.solver.moment_leak,
+        2'd0,
+        shadow_cfg_prev.solver.p2_shift,
+        2'd0,
+        shadow_cfg_prev.solver.det_shift
+      });
+
   // COMMITTED CONFIGURATION
   function automatic bdl_cal_cfg_t landed_cfg(bdl_cal_cfg_t active, bdl_cal_cfg_t payload,
                                               logic [CFG_REGS-1:0] dirty);
@@ -449,7 +493,7 @@ module bdl_regs_chk
       result.skew_en = payload.skew_en;
       result.trim_en = payload.trim_en;
       result.dc_remove = payload.dc_remove;
-      result.oob_mode = payload.oob_mode;
+      result.mode = payload.mode;
       result.win_log2 = payload.win_log2;
     end
     if (dirty[1]) begin
@@ -480,6 +524,7 @@ module bdl_regs_chk
     if (dirty[11]) result.trim_win = payload.trim_win;
     if (dirty[12]) result.trim_q = payload.trim_q;
     if (dirty[13]) result.trim_hold = payload.trim_hold;
+    if (dirty[14]) result.solver = payload.solver;
     return result;
   endfunction
 
@@ -498,6 +543,18 @@ module bdl_regs_chk
 
   a_active_cfg :
   assert property (@(posedge clk) disable iff (!rst_n) tracking |-> regs_cal_cfg == cal_cfg_next);
+
+  // Hybrid mode, study gears and solver thresholds out of reset
+  a_reset_cfg :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !tracking |-> regs_cal_cfg.mode == MODE_HYBRID && regs_cal_cfg.win_log2 == 5'd12 &&
+      {regs_cal_cfg.ofs_en, regs_cal_cfg.gain_en, regs_cal_cfg.skew_en, regs_cal_cfg.trim_en,
+       regs_cal_cfg.dc_remove} == 5'b11110 &&
+      regs_cal_cfg.gain_step.start_exp == 5'd21 && regs_cal_cfg.gain_step.final_exp == 5'd12 &&
+      regs_cal_cfg.gain_step.gear_windows == 16'd32 &&
+      regs_cal_cfg.skew_step.start_exp == 5'd22 && regs_cal_cfg.skew_step.final_exp == 5'd15 &&
+      regs_cal_cfg.skew_step.gear_windows == 16'd32 && regs_cal_cfg.solver == SOLVER_RESET &&
+      regs_shadow_cfg == regs_cal_cfg);
 
   // STATUS
   logic arm_cancel_d1;  // COMMIT_CANCELLED of an arming after a realignment
@@ -599,6 +656,8 @@ module bdl_regs_chk
     first_prev <= snap_regs_first;
     stats_prev <= stats_regs_rd_data;
     status_read_prev <= status_value | status_early;
+    fallback_prev <= loop_regs_fallback;
+    held_prev <= loop_regs_held;
     commit_busy_prev <= commit_busy;
     l_apply_resp <= regs_l_apply;
     commit_n_resp <= regs_tb_commit_n;

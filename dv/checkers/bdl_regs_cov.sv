@@ -5,40 +5,41 @@ module bdl_regs_cov
     input logic clk,
     input logic rst_n,
 
-    input logic                 access_respond,
-    input logic                 access_start,
-    input logic                 penable,
-    input logic           [3:0] access_error,
-    input logic                 pwrite,
-    input logic           [3:0] pstrb,
-    input logic                 irq,
-    input logic           [1:0] access_waits,
-    input logic                 addr_mapped,
-    input logic                 addr_read_only,
-    input logic                 in_active,
-    input logic                 in_stats,
-    input logic                 win_log2_bad,
-    input logic                 marker_bad,
-    input logic                 l_apply_locked,
-    input logic                 snap_control_refused,
-    input logic                 snap_data_hit,
-    input logic                 snap_data_refused,
-    input logic                 restart_refused,
-    input logic                 restart_request,
-    input bdl_commit_op_t       commit_op,
-    input logic                 commit_op_multiple,
-    input logic                 commit_refused,
-    input logic                 commit_write,
-    input logic                 commit_realigned,
-    input logic                 commit_busy,
-    input logic                 tb_regs_commit_armed,
-    input logic                 tb_regs_commit_fired,
-    input logic                 tb_regs_lead_short,
-    input logic                 tb_regs_evt_realign,
-    input logic                 realign_d1,
-    input logic                 realign_d2,
-    input logic                 commit_arm_cancelled,
-    input logic                 stats_low
+    input logic                            access_respond,
+    input logic                            access_start,
+    input logic                            penable,
+    input logic           [           3:0] access_error,
+    input logic                            pwrite,
+    input logic           [           3:0] pstrb,
+    input logic                            irq,
+    input logic           [           1:0] access_waits,
+    input logic                            addr_mapped,
+    input logic                            addr_read_only,
+    input logic                            in_active,
+    input logic                            in_stats,
+    input logic                            win_log2_bad,
+    input logic                            marker_bad,
+    input logic                            l_apply_locked,
+    input logic                            snap_control_refused,
+    input logic                            snap_data_hit,
+    input logic                            snap_data_refused,
+    input logic                            restart_refused,
+    input logic                            restart_request,
+    input bdl_commit_op_t                  commit_op,
+    input logic                            commit_op_multiple,
+    input logic                            commit_refused,
+    input logic                            commit_write,
+    input logic                            commit_realigned,
+    input logic                            commit_busy,
+    input logic                            tb_regs_commit_armed,
+    input logic                            tb_regs_commit_fired,
+    input logic                            tb_regs_lead_short,
+    input logic                            tb_regs_evt_realign,
+    input logic                            realign_d1,
+    input logic                            realign_d2,
+    input logic                            commit_arm_cancelled,
+    input logic                            stats_low,
+    input logic           [APB_ADDR_W-1:0] word_addr
 );
 
   // Every decision is made on the response edge, one edge before the access
@@ -127,6 +128,12 @@ module bdl_regs_cov
   cover property (@(posedge clk) read_done && stats_low);
   c_irq :
   cover property (@(posedge clk) irq);
+
+  // SOLVER REGISTERS
+  c_solver_cfg_write :
+  cover property (@(posedge clk) write_done && word_addr == REG_SOLVER_CFG && !pslverr);
+  c_solver_status_read :
+  cover property (@(posedge clk) read_done && word_addr == REG_SOLVER_STATUS && !pslverr);
 
 endmodule
 

@@ -26,6 +26,12 @@ bdl_loop_eval.sv
 bdl_loop_integrator.sv
 bdl_loop_seq.sv
 bdl_loop_skew.sv
+bdl_loop_solver_mac.sv
+bdl_loop_solver_vector.sv
+bdl_loop_solver_moments.sv
+bdl_loop_solver_engines.sv
+bdl_loop_solver_steps.sv
+bdl_loop_solver.sv
 bdl_loop.sv
 bdl_trim_seek.sv
 bdl_trim.sv

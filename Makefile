@@ -56,4 +56,4 @@ elab:
 -include dv/mutants/mutants.mk
 
 # UNIT TESTBENCHES
-unit: unit-stats unit-loop unit-timebase unit-skewfir
+unit: unit-stats unit-loop unit-timebase unit-skewfir unit-sol-parts

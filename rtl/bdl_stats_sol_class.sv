@@ -9,39 +9,17 @@ module bdl_stats_sol_class
     parameter int OPERAND_W = 15,
     parameter int SUM_W     = 22
 ) (
-    input  logic                                             clk,
-    input  logic                                             tree_en,
-    input  logic                                             part_en,
+    input  logic                              clk,
+    input  logic                              tree_en,
+    input  logic                              part_en,
     // Low operand bits that no rounded term reaches are left unread.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic        [           TAPS-1:0][OPERAND_W-1:0] operand,  // sample under each tap
+    input  logic        [      OPERAND_W-1:0] operand[TAPS],  // sample under each tap
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic signed [SUM_W-SOL_GUARD-1:0]                part
+    output logic signed [SUM_W-SOL_GUARD-1:0] part
 );
 
   localparam int DIGITS = 8;  // signed digits of a tap, at most
-  localparam int MAX_HEIGHT = 96;  // bits of a column before the reduction
-  localparam int MAX_LEVELS = 12;
-  localparam int DESC_W = 16;
-
-  // Kinds of term bit
-  localparam int KIND_BIT = 0;
-  localparam int KIND_INVERTED = 1;
-  localparam int KIND_ROUND_UP = 2;  // rounding carry of a positive term
-  localparam int KIND_ROUND_DOWN = 3;  // rounding carry of a negative term
-  localparam int KIND_ONE = 4;
-
-  typedef struct packed {
-    logic [7:0] count;
-    logic [MAX_HEIGHT-1:0][DESC_W-1:0] bits;
-  } column_t;
-
-  typedef struct packed {
-    logic [7:0] levels;
-    logic [MAX_LEVELS:0][SUM_W-1:0][7:0] height;
-    logic [MAX_LEVELS-1:0][SUM_W-1:0][7:0] full;
-    logic [MAX_LEVELS-1:0][SUM_W-1:0][7:0] half;
-  } plan_t;
 
   // SIGNED DIGITS
   // A digit is +-(1 + position), lowest first, and 0 past the last one.
@@ -78,11 +56,64 @@ module bdl_stats_sol_class
     return (digit < 0 ? -digit : digit) - 1 - SOL_TERM_SHIFT;
   endfunction
 
+  // A term rounded by one bit and negated carries a constant 1
+  function automatic bit has_carry(int digit);
+    return digit != 0 && digit_shift(digit) < 0 && (digit > 0 || digit_shift(digit) < -1);
+  endfunction
+
+  // ROW ORDER
+  // Terms are ordered by their shift so that rows of like alignment meet in
+  // the tree, and the rounding carries follow them.
+  function automatic int word_rank(int tap, int index);
+    int mine;
+    int other;
+    int count;
+    mine  = digit_shift(tap_digit(tap, index));
+    count = 0;
+    for (int before_tap = 0; before_tap < TAPS; before_tap++) begin
+      for (int before_index = 0; before_index < DIGITS; before_index++) begin
+        other = digit_shift(tap_digit(before_tap, before_index));
+        if (tap_digit(
+                before_tap, before_index
+            ) != 0 && (other < mine || (other == mine &&
+                                        before_tap * DIGITS + before_index < tap * DIGITS + index)))
+          count++;
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic int carry_rank(int tap, int index);
+    int count;
+    count = 0;
+    for (int earlier = 0; earlier < tap * DIGITS + index; earlier++) begin
+      if (has_carry(tap_digit(earlier / DIGITS, earlier % DIGITS))) count++;
+    end
+    return count;
+  endfunction
+
+  function automatic int row_count(bit carries);
+    int count;
+    count = 0;
+    for (int tap = 0; tap < TAPS; tap++) begin
+      for (int index = 0; index < DIGITS; index++) begin
+        if (carries ? has_carry(tap_digit(tap, index)) : tap_digit(tap, index) != 0) count++;
+      end
+    end
+    return count;
+  endfunction
+
+  localparam int WORDS = row_count(1'b0);
+  localparam int CARRIES = row_count(1'b1);
+  localparam int ROWS = WORDS + CARRIES + 1;
+
   // TERMS
-  // A term is (+-x 2^position + 32) >>> 6. The operand bits sit at column
-  // position - 6 with their sign bit inverted, the rounding carry of a term
-  // below column 0 is one more bit, and every constant part of the terms
-  // (sign bits, negation, the lane-part rounding) is gathered in one word.
+  // A term is (+-x 2^position + 32) >>> 6. Its row holds the operand bits
+  // from column position - 6 on, inverted for a negative digit, with the sign
+  // bit flipped so that no row needs sign extension. The rounding carry of
+  // a term below column 0 is a row of one bit. Every constant part of the
+  // terms (flipped sign bits, negation, the lane-part rounding) is gathered
+  // in the last row.
   function automatic logic [SUM_W-1:0] tree_constant();
     longint constant;
     int digit;
@@ -102,262 +133,69 @@ module bdl_stats_sol_class
     return constant[SUM_W-1:0];
   endfunction
 
-  localparam logic [SUM_W-1:0] TREE_CONSTANT = tree_constant();
+  localparam logic [OPERAND_W-1:0] SIGN_BIT = OPERAND_W'(1) << (OPERAND_W - 1);
 
-  function automatic logic [DESC_W-1:0] describe(int kind, int tap, int index);
-    return DESC_W'(kind * 1024 + tap * 32 + index);
-  endfunction
+  logic [SUM_W-1:0] rows[ROWS];
 
-  function automatic column_t column_scan(int column);
-    column_t scan;
-    int digit;
-    int shift;
-    int operand_bit;
-    int kind;
-    scan = '0;
-    for (int tap = 0; tap < TAPS; tap++) begin
-      for (int index = 0; index < DIGITS; index++) begin
-        digit = tap_digit(tap, index);
-        shift = digit_shift(digit);
-        operand_bit = column - shift;
-        if (digit != 0 && operand_bit >= 0 && operand_bit < OPERAND_W &&
-            int'(scan.count) < MAX_HEIGHT) begin
-          kind = ((digit < 0) != (operand_bit == OPERAND_W - 1)) ? KIND_INVERTED : KIND_BIT;
-          scan.bits[scan.count] = describe(kind, tap, operand_bit);
-          scan.count++;
+  for (genvar tap = 0; tap < TAPS; tap++) begin : g_tap
+    for (genvar index = 0; index < DIGITS; index++) begin : g_digit
+      localparam int DIGIT_VALUE = tap_digit(tap, index);
+      localparam int SHIFT = digit_shift(DIGIT_VALUE);
+      localparam int DROP = SHIFT < 0 ? -SHIFT : 0;
+
+      if (DIGIT_VALUE != 0) begin : g_term
+        localparam int ROW = word_rank(tap, index);
+        localparam int CARRY_ROW = WORDS + carry_rank(tap, index);
+        logic [OPERAND_W-1:DROP] kept;
+
+        assign kept = (DIGIT_VALUE < 0 ? ~operand[tap][OPERAND_W-1:DROP] :
+            operand[tap][OPERAND_W-1:DROP]) ^ SIGN_BIT[OPERAND_W-1:DROP];
+
+        if (SHIFT >= 0) begin : g_left
+          assign rows[ROW] = SUM_W'(kept) << SHIFT;
+        end else begin : g_right
+          assign rows[ROW] = SUM_W'(kept);
         end
-        if (digit != 0 && column == 0 && shift < 0 && (digit > 0 || shift < -1) &&
-            int'(scan.count) < MAX_HEIGHT) begin
-          kind = digit > 0 ? KIND_ROUND_UP : KIND_ROUND_DOWN;
-          scan.bits[scan.count] = describe(kind, tap, -shift);
-          scan.count++;
+
+        if (has_carry(DIGIT_VALUE) && DIGIT_VALUE > 0) begin : g_round_up
+          logic carry;
+          assign carry = operand[tap][DROP-1];
+          assign rows[CARRY_ROW] = SUM_W'(carry);
+        end else if (has_carry(DIGIT_VALUE)) begin : g_round_down
+          logic carry;
+          assign carry = ~(operand[tap][DROP-1] & (|operand[tap][DROP-2:0]));
+          assign rows[CARRY_ROW] = SUM_W'(carry);
         end
-      end
-    end
-    if (TREE_CONSTANT[column] && int'(scan.count) < MAX_HEIGHT) begin
-      scan.bits[scan.count] = describe(KIND_ONE, 0, 0);
-      scan.count++;
-    end
-    return scan;
-  endfunction
-
-  // REDUCTION PLAN
-  // Dadda reduction: level by level each column is brought down to the next
-  // height of 2, 3, 4, 6, 9, 13, ... with full adders and at most one half
-  // adder. Its carries land in the next column of the following level.
-  function automatic int dadda_height(int step);
-    int height;
-    height = 2;
-    for (int count = 0; count < step; count++) height = height * 3 / 2;
-    return height;
-  endfunction
-
-  function automatic plan_t reduction_plan();
-    plan_t plan;
-    int tallest;
-    int target;
-    int carry;
-    int excess;
-    int height;
-    plan = '0;
-    tallest = 0;
-    for (int column = 0; column < SUM_W; column++) begin
-      plan.height[0][column] = column_scan(column).count;
-      if (int'(plan.height[0][column]) > tallest) tallest = int'(plan.height[0][column]);
-    end
-    while (dadda_height(int'(plan.levels)) < tallest) plan.levels++;
-
-    for (int level = 0; level < int'(plan.levels); level++) begin
-      target = dadda_height(int'(plan.levels) - 1 - level);
-      carry  = 0;
-      for (int column = 0; column < SUM_W; column++) begin
-        height = int'(plan.height[level][column]);
-        excess = height + carry - target;
-        if (excess > 0) begin
-          plan.full[level][column] = 8'(excess / 2);
-          plan.half[level][column] = 8'(excess % 2);
-        end
-        plan.height[level+1][column] = 8'(height + carry - (excess > 0 ? excess : 0));
-        carry = excess > 0 ? excess / 2 + excess % 2 : 0;
-      end
-    end
-    return plan;
-  endfunction
-
-  localparam plan_t PLAN = reduction_plan();
-  localparam int LEVELS = int'(PLAN.levels);
-
-  // Position of each column's first bit in the flat vector of a level, and
-  // where a column's carries land in the next column of the next level
-  typedef logic [MAX_LEVELS:0][SUM_W:0][15:0] offset_table_t;
-
-  function automatic offset_table_t offset_table(bit carries);
-    offset_table_t offsets;
-    offsets = '0;
-    for (int level = 0; level <= LEVELS; level++) begin
-      for (int column = 0; column < SUM_W; column++) begin
-        offsets[level][column+1] = offsets[level][column] + 16'(PLAN.height[level][column]);
-      end
-    end
-    if (carries) begin
-      for (int level = 0; level < LEVELS; level++) begin
-        for (int column = 0; column + 1 < SUM_W; column++) begin
-          offsets[level][column] = offsets[level+1][column+1] +
-              16'(PLAN.height[level][column+1]) - 16'(2 * PLAN.full[level][column+1]) -
-              16'(PLAN.half[level][column+1]);
-        end
-      end
-    end
-    return offsets;
-  endfunction
-
-  localparam offset_table_t OFFSET = offset_table(1'b0);
-  localparam offset_table_t CARRY_OFFSET = offset_table(1'b1);
-
-  function automatic int column_offset(int level, int column);
-    return int'(OFFSET[level][column]);
-  endfunction
-
-  function automatic int level_bits(int level);
-    return int'(OFFSET[level][SUM_W]);
-  endfunction
-
-  function automatic bit plan_fits();
-    bit fits;
-    fits = LEVELS <= MAX_LEVELS;
-    for (int column = 0; column < SUM_W; column++) begin
-      fits &= int'(PLAN.height[0][column]) < MAX_HEIGHT;
-      fits &= PLAN.height[LEVELS][column] <= 2;
-      for (int level = 0; level < LEVELS; level++) begin
-        fits &= 3 * PLAN.full[level][column] + 2 * PLAN.half[level][column] <=
-            PLAN.height[level][column];
-      end
-    end
-    return fits;
-  endfunction
-
-  if (!plan_fits()) begin : g_plan_check
-    $error("bdl_stats_sol_class: tree of residue %0d does not fit its bounds", RESIDUE);
-  end
-
-  // TERM BITS
-  logic [level_bits(0)-1:0] term_bit;
-
-  for (genvar column = 0; column < SUM_W; column++) begin : g_term
-    localparam column_t SCAN = column_scan(column);
-    localparam int BASE = column_offset(0, column);
-
-    for (genvar index = 0; index < int'(SCAN.count); index++) begin : g_bit
-      localparam int KIND = int'(SCAN.bits[index][DESC_W-1:10]);
-      localparam int TAP = int'(SCAN.bits[index][9:5]);
-      localparam int BIT = int'(SCAN.bits[index][4:0]);
-
-      if (KIND == KIND_BIT) begin : g_plain
-        assign term_bit[BASE+index] = operand[TAP][BIT];
-      end else if (KIND == KIND_INVERTED) begin : g_inverted
-        assign term_bit[BASE+index] = ~operand[TAP][BIT];
-      end else if (KIND == KIND_ROUND_UP) begin : g_round_up
-        assign term_bit[BASE+index] = operand[TAP][BIT-1];
-      end else if (KIND == KIND_ROUND_DOWN) begin : g_round_down
-        assign term_bit[BASE+index] = ~(operand[TAP][BIT-1] & (|operand[TAP][BIT-2:0]));
-      end else begin : g_one
-        assign term_bit[BASE+index] = 1'b1;
       end
     end
   end
 
-  // CARRY-SAVE LEVELS
-  for (genvar level = 0; level < LEVELS; level++) begin : g_level
-    logic [  level_bits(level)-1:0] bits_in;
-    logic [level_bits(level+1)-1:0] bits_out;
+  assign rows[ROWS-1] = tree_constant();
 
-    if (level == 0) begin : g_first
-      assign bits_in = term_bit;
-    end else begin : g_next
-      assign bits_in = g_level[level-1].bits_out;
-    end
+  // TREE
+  logic [SUM_W-1:0] sum_rows[2];
 
-    for (genvar column = 0; column < SUM_W; column++) begin : g_column
-      localparam int HEIGHT = int'(PLAN.height[level][column]);
-      localparam int FULL = int'(PLAN.full[level][column]);
-      localparam int HALF = int'(PLAN.half[level][column]);
-      localparam int PASS = HEIGHT - 3 * FULL - 2 * HALF;
-      localparam int IN = column_offset(level, column);
-      localparam int OUT = column_offset(level + 1, column);
-      localparam int CARRY = int'(CARRY_OFFSET[level][column]);
-
-      // The first, second and third inputs of the full adders are three
-      // runs of FULL bits, the half adder's two bits follow them.
-      if (FULL > 0) begin : g_full
-        logic [FULL-1:0] first;
-        logic [FULL-1:0] second;
-        logic [FULL-1:0] third;
-        assign first = bits_in[IN+:FULL];
-        assign second = bits_in[IN+FULL+:FULL];
-        assign third = bits_in[IN+2*FULL+:FULL];
-        assign bits_out[OUT+:FULL] = first ^ second ^ third;
-        if (column + 1 < SUM_W) begin : g_carry
-          assign bits_out[CARRY+:FULL] = (first & second) | (third & (first | second));
-        end
-      end
-
-      if (HALF > 0) begin : g_half
-        logic [1:0] pair;
-        assign pair = bits_in[IN+3*FULL+:2];
-        assign bits_out[OUT+FULL] = ^pair;
-        if (column + 1 < SUM_W) begin : g_carry
-          assign bits_out[CARRY+FULL] = &pair;
-        end
-      end
-
-      if (PASS > 0) begin : g_pass
-        assign bits_out[OUT+FULL+HALF+:PASS] = bits_in[IN+3*FULL+2*HALF+:PASS];
-      end
-    end
-  end
-
-  // SUM AND CARRY ROWS
-  logic [level_bits(LEVELS)-1:0] final_bit;
-  logic [SUM_W-1:0] sum_row;
-  logic [SUM_W-1:0] carry_row;
-
-  if (LEVELS == 0) begin : g_no_levels
-    assign final_bit = term_bit;
-  end else begin : g_levels
-    assign final_bit = g_level[LEVELS-1].bits_out;
-  end
-
-  for (genvar column = 0; column < SUM_W; column++) begin : g_row
-    localparam int HEIGHT = int'(PLAN.height[LEVELS][column]);
-    localparam int BASE = column_offset(LEVELS, column);
-    if (HEIGHT > 0) begin : g_sum
-      assign sum_row[column] = final_bit[BASE];
-    end else begin : g_no_sum
-      assign sum_row[column] = 1'b0;
-    end
-    if (HEIGHT > 1) begin : g_carry
-      assign carry_row[column] = final_bit[BASE+1];
-    end else begin : g_no_carry
-      assign carry_row[column] = 1'b0;
-    end
-  end
+  bdl_stats_sol_csa #(
+      .WIDTH(SUM_W),
+      .ROWS (ROWS)
+  ) u_tree (
+      .rows    (rows),
+      .sum_rows(sum_rows)
+  );
 
   // PIPELINE
-  logic [SUM_W-1:0] sum_row_q;
-  logic [SUM_W-1:0] carry_row_q;
+  logic [SUM_W-1:0] sum_rows_q[2];
+
   // The guard bits of the total are rounded off.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [SUM_W-1:0] total;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk) begin
-    if (tree_en) begin
-      sum_row_q   <= sum_row;
-      carry_row_q <= carry_row;
-    end
+    if (tree_en) sum_rows_q <= sum_rows;
   end
 
-  assign total = sum_row_q + carry_row_q;
+  assign total = sum_rows_q[0] + sum_rows_q[1];
 
   always_ff @(posedge clk) begin
     if (part_en) part <= total[SUM_W-1:SOL_GUARD];

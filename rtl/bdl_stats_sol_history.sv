@@ -11,8 +11,8 @@ module bdl_stats_sol_history
     input logic advance_step,  // next instant one lane on, 17 samples
     input logic advance_wrap,  // lane 7 to lane 0 of the next beat, 9 samples
     input logic [2:0] offset,  // lane of the next low instant
-    input logic [2*LANES-1:0][WIDTH-1:0] arrival,  // two newest beats, older one first
-    output logic [SPAN-1:0][WIDTH-1:0] history
+    input logic [WIDTH-1:0] arrival[2*LANES],  // two newest beats, older one first
+    output logic [WIDTH-1:0] history[SPAN]
 );
 
   // Stages from here on take the arriving beats at the offset of the next

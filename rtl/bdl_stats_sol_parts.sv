@@ -83,14 +83,14 @@ module bdl_stats_sol_parts
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic [2*LANES-1:0][Y_W-1:0] arrival_y;
-  logic [2*LANES-1:0][D_W-1:0] arrival_d;
+  logic [Y_W-1:0] arrival_y[2*LANES];
+  logic [D_W-1:0] arrival_d[2*LANES];
 
   always_ff @(posedge clk) begin
     if (front_parts_valid) begin
-      arrival_y[LANES-1:0] <= arrival_y[2*LANES-1:LANES];
-      arrival_d[LANES-1:0] <= arrival_d[2*LANES-1:LANES];
       for (int lane = 0; lane < LANES; lane++) begin
+        arrival_y[lane] <= arrival_y[LANES+lane];
+        arrival_d[lane] <= arrival_d[LANES+lane];
         arrival_y[LANES+lane] <= round_y(front_parts_y[lane]);
         arrival_d[LANES+lane] <= round_d(front_parts_d[lane]);
       end
@@ -146,8 +146,8 @@ module bdl_stats_sol_parts
   end
 
   // HISTORY
-  logic [SPAN-1:0][Y_W-1:0] history_y;
-  logic [SPAN-1:0][D_W-1:0] history_d;
+  logic [Y_W-1:0] history_y[SPAN];
+  logic [D_W-1:0] history_d[SPAN];
 
   bdl_stats_sol_history #(
       .WIDTH       (Y_W),
@@ -198,14 +198,14 @@ module bdl_stats_sol_parts
   // Instant 0 is the low one at lane offset, instant 1 eight lanes later.
   // Class r holds the taps t = r mod 16, which fall on lane (r + lane of
   // the instant) mod 16.
-  logic [1:0][LANES-1:0][PART_Y_W-1:0] class_u;
-  logic [1:0][LANES-1:0][PART_D_W-1:0] class_v;
+  logic [PART_Y_W-1:0] class_u[2][LANES];
+  logic [PART_D_W-1:0] class_v[2][LANES];
 
   for (genvar instant = 0; instant < 2; instant++) begin : g_instant
     for (genvar residue = 0; residue < LANES; residue++) begin : g_class
       localparam int TAPS = (SOL_TAPS - 1 - residue) / LANES + 1;
-      logic [TAPS-1:0][Y_W-1:0] operand_y;
-      logic [TAPS-1:0][D_W-1:0] operand_d;
+      logic [Y_W-1:0] operand_y[TAPS];
+      logic [D_W-1:0] operand_d[TAPS];
 
       for (genvar tap = 0; tap < TAPS; tap++) begin : g_tap
         assign operand_y[tap] = history_y[instant*HIGH_STAGE+residue+LANES*tap];
@@ -243,7 +243,7 @@ module bdl_stats_sol_parts
   // LANE DROP AND SUM OF U
   logic [1:0][LANES-1:0][SOL_UK_W-1:0] drop_u;
   logic [1:0][LANES-1:0][SOL_VK_W-1:0] drop_v;
-  logic [1:0][1:0][SOL_U_W-1:0] total_rows;
+  logic [SOL_U_W-1:0] total_rows[2][2];
 
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [SOL_UK_W-1:0] lane_drop_u(logic [PART_Y_W-1:0] value);
@@ -260,13 +260,13 @@ module bdl_stats_sol_parts
   /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar instant = 0; instant < 2; instant++) begin : g_total
-    logic [LANES-1:0][SOL_U_W-1:0] rows;
+    logic [SOL_U_W-1:0] rows[LANES];
 
     for (genvar residue = 0; residue < LANES; residue++) begin : g_row
       assign rows[residue] = SOL_U_W'($signed(class_u[instant][residue]));
     end
 
-    bdl_skewfir_csa #(
+    bdl_stats_sol_csa #(
         .WIDTH(SOL_U_W),
         .ROWS (LANES)
     ) u_total (
@@ -275,7 +275,7 @@ module bdl_stats_sol_parts
     );
   end
 
-  logic [1:0][1:0][SOL_U_W-1:0] total_rows_q;
+  logic [SOL_U_W-1:0] total_rows_q[2][2];
 
   always_ff @(posedge clk) begin
     if (part_ctrl.valid) begin

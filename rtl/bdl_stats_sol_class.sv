@@ -56,38 +56,40 @@ module bdl_stats_sol_class
     return (digit < 0 ? -digit : digit) - 1 - SOL_TERM_SHIFT;
   endfunction
 
-  // A term rounded by one bit and negated carries a constant 1
+  // A rounded term carries one bit, but a negative one rounded by one bit
+  // always carries 1, which goes into the constant row.
   function automatic bit has_carry(int digit);
     return digit != 0 && digit_shift(digit) < 0 && (digit > 0 || digit_shift(digit) < -1);
   endfunction
 
   // ROW ORDER
-  // Terms are ordered by their shift so that rows of like alignment meet in
-  // the tree, and the rounding carries follow them.
-  function automatic int word_rank(int tap, int index);
-    int mine;
-    int other;
+  // A slot is tap * DIGITS + index. Terms are ordered by their shift so that
+  // rows of like alignment meet in the tree, and the rounding carries follow.
+  localparam int SLOTS = TAPS * DIGITS;
+
+  function automatic int slot_digit(int slot);
+    return tap_digit(slot / DIGITS, slot % DIGITS);
+  endfunction
+
+  function automatic int word_rank(int slot);
+    int shift;
+    int other_shift;
     int count;
-    mine  = digit_shift(tap_digit(tap, index));
+    shift = digit_shift(slot_digit(slot));
     count = 0;
-    for (int before_tap = 0; before_tap < TAPS; before_tap++) begin
-      for (int before_index = 0; before_index < DIGITS; before_index++) begin
-        other = digit_shift(tap_digit(before_tap, before_index));
-        if (tap_digit(
-                before_tap, before_index
-            ) != 0 && (other < mine || (other == mine &&
-                                        before_tap * DIGITS + before_index < tap * DIGITS + index)))
-          count++;
-      end
+    for (int other = 0; other < SLOTS; other++) begin
+      other_shift = digit_shift(slot_digit(other));
+      if (slot_digit(other) != 0 && (other_shift < shift || (other_shift == shift && other < slot)))
+        count++;
     end
     return count;
   endfunction
 
-  function automatic int carry_rank(int tap, int index);
+  function automatic int carry_rank(int slot);
     int count;
     count = 0;
-    for (int earlier = 0; earlier < tap * DIGITS + index; earlier++) begin
-      if (has_carry(tap_digit(earlier / DIGITS, earlier % DIGITS))) count++;
+    for (int other = 0; other < slot; other++) begin
+      if (has_carry(slot_digit(other))) count++;
     end
     return count;
   endfunction
@@ -95,10 +97,8 @@ module bdl_stats_sol_class
   function automatic int row_count(bit carries);
     int count;
     count = 0;
-    for (int tap = 0; tap < TAPS; tap++) begin
-      for (int index = 0; index < DIGITS; index++) begin
-        if (carries ? has_carry(tap_digit(tap, index)) : tap_digit(tap, index) != 0) count++;
-      end
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (carries ? has_carry(slot_digit(slot)) : slot_digit(slot) != 0) count++;
     end
     return count;
   endfunction
@@ -144,8 +144,8 @@ module bdl_stats_sol_class
       localparam int DROP = SHIFT < 0 ? -SHIFT : 0;
 
       if (DIGIT_VALUE != 0) begin : g_term
-        localparam int ROW = word_rank(tap, index);
-        localparam int CARRY_ROW = WORDS + carry_rank(tap, index);
+        localparam int ROW = word_rank(tap * DIGITS + index);
+        localparam int CARRY_ROW = WORDS + carry_rank(tap * DIGITS + index);
         logic [OPERAND_W-1:DROP] kept;
 
         assign kept = (DIGIT_VALUE < 0 ? ~operand[tap][OPERAND_W-1:DROP] :
@@ -173,6 +173,9 @@ module bdl_stats_sol_class
   assign rows[ROWS-1] = tree_constant();
 
   // TREE
+  // The whole tree is one stage. Its ten or eleven 3:2 levels take less time
+  // than the 16x16 multiply a stage may hold, and a register halfway down
+  // would cost about 200 flops a class.
   logic [SUM_W-1:0] sum_rows[2];
 
   bdl_stats_sol_csa #(

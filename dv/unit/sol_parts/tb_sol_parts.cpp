@@ -280,6 +280,7 @@ class Bench {
   int64_t instants() const { return instants_; }
   int64_t cycles() const { return cycles_; }
   int windows_checked() const { return static_cast<int>(windows_.size()); }
+  const int64_t* largest() const { return largest_; }
 
  private:
   void clock() {
@@ -327,17 +328,25 @@ class Bench {
     windows_.insert(first);
     for (int part = 0; part < 2; ++part) {
       const Parts parts = reference_.instant(beat, (phase + 8 * part) % kLanes);
+      note_largest(0, parts.total);
       const int64_t total = sign_extend(dut_->parts_sums_u >> (part * kUBits), kUBits);
       if (mismatch(beat, "u", part, "all", parts.total, total)) return true;
       for (int k = 0; k < kLanes; ++k) {
         const int64_t uk = get_field(dut_->parts_sums_uk, (part * kLanes + k) * kUkBits, kUkBits);
         const int64_t vk = get_field(dut_->parts_sums_vk, (part * kLanes + k) * kVkBits, kVkBits);
+        note_largest(1, parts.uk[k]);
+        note_largest(2, parts.vk[k]);
         if (mismatch(beat, "u_k", part, std::to_string(k), parts.uk[k], uk)) return true;
         if (mismatch(beat, "v_k", part, std::to_string(k), parts.vk[k], vk)) return true;
       }
       ++instants_;
     }
     return false;
+  }
+
+  void note_largest(int field, int64_t value) {
+    const int64_t magnitude = value < 0 ? -value : value;
+    if (magnitude > largest_[field]) largest_[field] = magnitude;
   }
 
   std::unique_ptr<Vbdl_stats_sol_parts> dut_;
@@ -349,6 +358,7 @@ class Bench {
   int64_t instants_ = 0;
   int64_t cycles_ = 0;
   std::set<int64_t> windows_;
+  int64_t largest_[3] = {};  // |u|, |u_k'|, |v_k'|
 };
 
 }  // namespace
@@ -376,6 +386,10 @@ int main(int argc, char** argv) {
               static_cast<long long>(bench.instants()), bench.windows_checked(),
               stimulus.short_windows, stimulus.long_windows, static_cast<long long>(bench.cycles()),
               seconds);
+  std::printf("largest |u| %lld of %lld, |u_k'| %lld of %lld, |v_k'| %lld of %lld\n",
+              static_cast<long long>(bench.largest()[0]), (1LL << (kUBits - 1)) - 1,
+              static_cast<long long>(bench.largest()[1]), (1LL << (kUkBits - 1)) - 1,
+              static_cast<long long>(bench.largest()[2]), (1LL << (kVkBits - 1)) - 1);
 
   if (expect_mismatch) {
     if (failed) {

@@ -267,11 +267,17 @@ class Bench {
       dut_->front_parts_valid = send;
       if (send) {
         drive(stimulus_.beats[fed]);
+        sent_.push_back(cycles_);
         ++fed;
       }
       if (fed >= count) ++idle;
       clock();
-      if (dut_->parts_sums_valid && check(outputs_++)) return 1;
+      if (dut_->parts_sums_valid) {
+        const int64_t latency = cycles_ - sent_[static_cast<size_t>(outputs_)];
+        if (latency < latency_[0] || outputs_ == 0) latency_[0] = latency;
+        if (latency > latency_[1]) latency_[1] = latency;
+        if (check(outputs_++)) return 1;
+      }
     }
     return 0;
   }
@@ -281,6 +287,7 @@ class Bench {
   int64_t cycles() const { return cycles_; }
   int windows_checked() const { return static_cast<int>(windows_.size()); }
   const int64_t* largest() const { return largest_; }
+  const int64_t* latency() const { return latency_; }
 
  private:
   void clock() {
@@ -359,6 +366,8 @@ class Bench {
   int64_t cycles_ = 0;
   std::set<int64_t> windows_;
   int64_t largest_[3] = {};  // |u|, |u_k'|, |v_k'|
+  int64_t latency_[2] = {};  // cycles from a beat in to its parts out, least and most
+  std::vector<int64_t> sent_;  // cycle of each beat in
 };
 
 }  // namespace
@@ -386,6 +395,8 @@ int main(int argc, char** argv) {
               static_cast<long long>(bench.instants()), bench.windows_checked(),
               stimulus.short_windows, stimulus.long_windows, static_cast<long long>(bench.cycles()),
               seconds);
+  std::printf("latency from a beat in to its parts out: %lld to %lld cycles\n",
+              static_cast<long long>(bench.latency()[0]), static_cast<long long>(bench.latency()[1]));
   std::printf("largest |u| %lld of %lld, |u_k'| %lld of %lld, |v_k'| %lld of %lld\n",
               static_cast<long long>(bench.largest()[0]), (1LL << (kUBits - 1)) - 1,
               static_cast<long long>(bench.largest()[1]), (1LL << (kUkBits - 1)) - 1,

@@ -10,11 +10,12 @@ UNIT_SOL_PARTS_RTL := \
 	$(UNIT_SOL_PARTS_ROOT)/rtl/bdl_stats_sol_csa.sv \
 	$(UNIT_SOL_PARTS_ROOT)/rtl/bdl_stats_sol_history.sv \
 	$(UNIT_SOL_PARTS_ROOT)/rtl/bdl_stats_sol_class.sv \
-	$(UNIT_SOL_PARTS_ROOT)/rtl/bdl_stats_sol_parts.sv
+	$(UNIT_SOL_PARTS_ROOT)/rtl/bdl_stats_sol_parts.sv \
+	$(UNIT_SOL_PARTS_ROOT)/dv/checkers/bdl_stats_sol_parts_chk.sv
 
 UNIT_SOL_PARTS_SRC := $(UNIT_SOL_PARTS_DIR)tb_sol_parts.cpp
 
-UNIT_SOL_PARTS_VFLAGS := --cc --exe --build -j 2 --assert \
+UNIT_SOL_PARTS_VFLAGS := --cc --exe --build -j 2 --assert -Wno-SYNCASYNCNET \
 	--x-initial unique --x-assign unique \
 	--top-module bdl_stats_sol_parts --Mdir $(UNIT_SOL_PARTS_BUILD) -o Vtb_sol_parts \
 	-CFLAGS "-O2 -std=c++17 -I$(UNIT_SOL_PARTS_ROOT)/dv/model"

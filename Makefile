@@ -56,4 +56,5 @@ elab:
 -include dv/mutants/mutants.mk
 
 # UNIT TESTBENCHES
-unit: unit-stats unit-loop unit-timebase unit-skewfir unit-sol-front
+unit: unit-stats unit-loop unit-timebase unit-skewfir unit-sol-front unit-sol-parts \
+	unit-loop-solver unit-solver

@@ -12,6 +12,7 @@ bdl_stats_lane.sv
 bdl_stats_sol_correct.sv
 bdl_stats_sol_diff.sv
 bdl_stats_sol_front.sv
+bdl_stats_sol_csa.sv
 bdl_stats_sol_history.sv
 bdl_stats_sol_class.sv
 bdl_stats_sol_parts.sv

@@ -152,6 +152,7 @@ module bdl_loop
 
   // SOLVER OUTPUTS
   logic eval_solver_start;
+  logic eval_solver_ready;
   logic eval_solver_discard;
   logic solver_clear;
   logic cal_ctrl_landing;  // the commit carries CAL_CTRL
@@ -316,12 +317,14 @@ module bdl_loop
   );
 
   // SOLVER
-  // The solver starts once the skew pass has formed the running-sum errors,
-  // which it needs for the patterns that fall back. A restart after the
-  // window completed discards everything the solver would still write.
+  // The solver starts with the bank copy and takes the freeze reasons, the
+  // variance differences and the running-sum errors once the skew pass has
+  // formed them. A restart after the window completed discards everything
+  // the solver would still write.
   localparam int CFG_CAL_CTRL = 0;
 
-  assign eval_solver_start = skew_pass_done && eval_solver_mode;
+  assign eval_solver_start = stats_loop_window_done && regs_cal_cfg.mode != MODE_STATISTICS;
+  assign eval_solver_ready = skew_pass_done && eval_solver_mode;
   assign eval_solver_discard = skew_discard || seq_restart;
   assign solver_clear = seq_restart || (tb_loop_resume_next && cal_ctrl_landing);
 
@@ -359,6 +362,7 @@ module bdl_loop
       .rst_n                  (rst_n),
       .regs_cal_cfg           (regs_cal_cfg),
       .eval_solver_start      (eval_solver_start),
+      .eval_solver_ready      (eval_solver_ready),
       .eval_solver_discard    (eval_solver_discard),
       .eval_solver_gain_frozen(eval_solver_gain_frozen),
       .eval_solver_skew_frozen(eval_solver_skew_frozen),

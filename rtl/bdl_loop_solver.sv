@@ -4,7 +4,7 @@ module bdl_loop_solver
   import bdl_solver_pkg::*;
 #(
     parameter bit TRIM_ONLY   = 1'b0,
-    parameter int TRIM_SETTLE = 12
+    parameter int TRIM_SETTLE = 7
 ) (
     input logic clk,
     input logic rst_n,
@@ -12,6 +12,7 @@ module bdl_loop_solver
     input bdl_cal_cfg_t regs_cal_cfg,
 
     input logic                                    eval_solver_start,
+    input logic                                    eval_solver_ready,
     input logic                                    eval_solver_discard,
     input logic                                    eval_solver_gain_frozen,
     input logic                                    eval_solver_skew_frozen,
@@ -58,45 +59,47 @@ module bdl_loop_solver
   localparam int OUTPUTS = 2 * SOL_PATTERNS;  // re and im of m = 1 to 8, im of 8 is zero
 
   // SCHEDULE
-  // Every step of a solve sits on a fixed cycle after the start. The bank is
-  // read once, five words a lane (B, its Nyquist sum, C, its Nyquist sum and
-  // one moment word), while engine A forms N B_k - (Nyquist product) and
-  // engine B the same for C_k two cycles later.
+  // The solve starts with the bank copy. The bank is read once, five words a
+  // lane (B, its Nyquist sum, C, its Nyquist sum and one moment word), while
+  // engine A forms N B_k - (Nyquist product) and engine B the same for C_k
+  // two cycles later. The pattern transforms of B and C follow. Everything
+  // that needs the evaluation runs on a second count, which starts once the
+  // evaluation is ready and the engines are free: the average update, the
+  // moment normalization, the pattern tests and the pattern slots.
   localparam int READ_LANES_AT = 2;
   localparam int READ_MOMENTS_AT = READ_LANES_AT + 5 * LANES;
   localparam int READ_STEPS = READ_MOMENTS_AT + MOMENT_WORDS - LANES;
   localparam int GRADIENT_AT = READ_LANES_AT + 2;
   localparam int GRADIENT_LAG = 2;  // engine B behind engine A
   localparam int GRADIENT_CYCLES = 5 * LANES;
-  localparam int INBAND_LOAD_AT = LANES + 1;
-  localparam int INBAND_FOLD_AT = INBAND_LOAD_AT + LANES;
   localparam int LATENCY = 6;  // issue to result of an engine
   localparam int LANES_LOAD_AT = GRADIENT_AT + GRADIENT_LAG + GRADIENT_CYCLES + LATENCY + 2;
   localparam int LANES_FOLD_AT = LANES_LOAD_AT + LANES;
-  localparam int MOMENTS_AT = READ_STEPS + 8;
   localparam int DFT_CYCLES = 30;  // checked by the engines against their program
-  localparam int INBAND_AT = GRADIENT_AT + GRADIENT_LAG + GRADIENT_CYCLES;
-  localparam int TRANSFORM_AT = INBAND_AT + DFT_CYCLES;
-  localparam int TEST_AT = TRANSFORM_AT + DFT_CYCLES;
-  localparam int TEST_CYCLES = 4 * SOL_PATTERNS / 2;
-  localparam int ERROR_AT = TEST_AT + TEST_CYCLES;
-  localparam int ERROR_CYCLES = 6 * SOL_PATTERNS - 3;  // no e_G, e_T im at m = 8
-  localparam int SIGNS_AT = ERROR_AT + ERROR_CYCLES + LATENCY;
+  localparam int TRANSFORM_AT = LANES_FOLD_AT + 2;
+  localparam int MOMENTS_DONE_AT = READ_STEPS + 10;  // last word averaged, lengths and P2 total
+  localparam int TEST_AT = SOL_PATTERNS + 1;  // second count from here on
+  localparam int LATE_AT = TRANSFORM_AT + DFT_CYCLES - TEST_AT - 1;
+  localparam int PATTERN_AT = TEST_AT + 2 * SOL_PATTERNS;
+  localparam int PATTERN_CYCLES = 6 * SOL_PATTERNS - 3;  // no e_G, e_T im at m = 8
+  localparam int SIGNS_AT = PATTERN_AT + PATTERN_CYCLES + LATENCY;
+
+  // In-band vectors, on a count from the evaluation
+  localparam int INBAND_LOAD_AT = LANES + 1;
+  localparam int INBAND_FOLD_AT = INBAND_LOAD_AT + LANES;
+  localparam int INBAND_LEAD = INBAND_FOLD_AT + 2 - PATTERN_AT - 1;
 
   // Each value must be ready before its first reader on the fixed schedule
-  if (INBAND_FOLD_AT + 2 > INBAND_AT) begin : g_inband_late
-    $error("in-band vectors folded too late");
-  end
   if (LANES_FOLD_AT + 2 > TRANSFORM_AT) begin : g_lanes_late
     $error("B and C vectors folded too late");
   end
-  if (MOMENTS_AT + MOMENT_WORDS + 2 > TEST_AT) begin : g_moments_late
-    $error("moments normalized too late");
+  if (MOMENTS_DONE_AT > LATE_AT) begin : g_moments_late
+    $error("moment average not complete at the commit");
   end
-  if (TRANSFORM_AT + DFT_CYCLES + LATENCY > ERROR_AT) begin : g_transform_late
+  if (TRANSFORM_AT + DFT_CYCLES + LATENCY > LATE_AT + 1 + PATTERN_AT) begin : g_transform_late
     $error("transforms resolved too late");
   end
-  if (TEST_AT + TEST_CYCLES + LATENCY + 1 > SIGNS_AT) begin : g_test_late
+  if (TEST_AT + 2 * SOL_PATTERNS + LATENCY + 1 > SIGNS_AT) begin : g_test_late
     $error("pattern tests resolved too late");
   end
 
@@ -145,26 +148,79 @@ module bdl_loop_solver
   endfunction
 
   // CONTROL
+  // A clear that comes during a solve acts after it. The solve stops at once
+  // when a restart discards it before the evaluation is ready.
   logic running;
   logic [STEP_W-1:0] step;
   logic start;
   logic steps_done;
   logic mode_active;
+  logic ready;  // the evaluation's results are in
+  logic late_running;
+  logic late_start;
+  logic [STEP_W-1:0] late_step;
+  logic [STEP_W-1:0] inband_step;
+  logic clear_pending;
+  logic clear;
+  logic run_cancel;
+  logic abandon;
 
   assign mode_active = regs_cal_cfg.mode != MODE_STATISTICS;
   assign start = eval_solver_start && !running && mode_active && !eval_solver_discard;
+  assign late_start = running && ready && !late_running && step >= STEP_W'(LATE_AT) &&
+      inband_step >= STEP_W'(INBAND_LEAD) && !run_cancel;
+  assign abandon = running && !late_running && (run_cancel || eval_solver_discard);
+  assign clear = (solver_clear || clear_pending) && !running;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       running <= 1'b0;
       step <= '0;
+      ready <= 1'b0;
+      late_running <= 1'b0;
+      late_step <= '0;
+      inband_step <= '0;
+      clear_pending <= 1'b0;
+      run_cancel <= 1'b0;
     end else begin
       if (start) begin
         running <= 1'b1;
         step <= '0;
       end else if (running) begin
         if (step != '1) step <= step + 1'b1;
-        if (steps_done) running <= 1'b0;
+        if (steps_done || abandon) running <= 1'b0;
+      end
+
+      if (start || !running) begin
+        ready <= 1'b0;
+        inband_step <= '0;
+      end else if (eval_solver_ready && !ready) begin
+        ready <= 1'b1;
+        inband_step <= '0;
+      end else if (ready && inband_step != '1) begin
+        inband_step <= inband_step + 1'b1;
+      end
+
+      if (start || !running) begin
+        late_running <= 1'b0;
+        late_step <= '0;
+      end else if (late_start) begin
+        late_running <= 1'b1;
+        late_step <= '0;
+      end else if (late_running && late_step != '1) begin
+        late_step <= late_step + 1'b1;
+      end
+
+      if (clear) begin
+        clear_pending <= 1'b0;
+      end else if (solver_clear) begin
+        clear_pending <= 1'b1;
+      end
+
+      if (start) begin
+        run_cancel <= 1'b0;
+      end else if (running && eval_solver_discard) begin
+        run_cancel <= 1'b1;
       end
     end
   end
@@ -172,16 +228,16 @@ module bdl_loop_solver
   assign solver_busy = running;
 
   // RUN SETTINGS
-  // Taken at the start, so a commit during the solve does not change it.
+  // Taken at the start, so a commit during the solve does not change them,
+  // and the evaluation's results when they are ready.
   logic run_hybrid;
   logic run_gain_frozen;
   logic run_skew_frozen;
   logic run_skew_enable;
   logic run_gain_final;
-  logic run_update;
+  logic run_valid;  // the bank holds a whole window with no solver saturation
   logic run_loaded;
   logic [7:0] run_averaged;
-  logic run_cancel;
   logic [2:0] run_average_shift;
   logic [5:0] run_det_shift;
   logic [5:0] run_p2_shift;
@@ -194,8 +250,10 @@ module bdl_loop_solver
   logic [7:0] averaged;  // windows in the moment average, saturating
   logic update;
   logic [3:0] averaged_length;
+  logic run_overrange;
 
-  assign update = stats_loop_sol_valid && stats_loop_sol_sat == '0 && !eval_solver_overrange;
+  // An overrange on any lane keeps the window out of the average.
+  assign update = run_valid && !run_overrange;
 
   always_comb begin
     averaged_length = '0;
@@ -206,21 +264,15 @@ module bdl_loop_solver
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      loaded <= 1'b0;
+      loaded   <= 1'b0;
       averaged <= '0;
-      run_cancel <= 1'b0;
     end else begin
-      if (solver_clear) begin
+      if (clear) begin
         loaded   <= 1'b0;
         averaged <= '0;
-      end else if (start && update) begin
+      end else if (late_start && update) begin
         loaded <= 1'b1;
         if (averaged != '1) averaged <= averaged + 1'b1;
-      end
-      if (start) begin
-        run_cancel <= 1'b0;
-      end else if (running) begin
-        if (eval_solver_discard) run_cancel <= 1'b1;
       end
     end
   end
@@ -228,15 +280,8 @@ module bdl_loop_solver
   always_ff @(posedge clk) begin
     if (start) begin
       run_hybrid <= regs_cal_cfg.mode != MODE_OUT_OF_BAND;
-      run_gain_frozen <= eval_solver_gain_frozen || !regs_cal_cfg.gain_en ||
-          !stats_loop_sol_valid || stats_loop_sol_sat != '0;
-      run_skew_frozen <= eval_solver_skew_frozen || !stats_loop_sol_valid ||
-          stats_loop_sol_sat != '0;
       run_skew_enable <= regs_cal_cfg.skew_en && (regs_cal_cfg.trim_en || !TRIM_ONLY);
-      run_gain_final <= eval_solver_gain_final;
-      run_update <= update;
-      run_loaded <= loaded || update;
-      run_averaged <= update && averaged != '1 ? averaged + 1'b1 : averaged;
+      run_valid <= stats_loop_sol_valid && stats_loop_sol_sat == '0;
       run_average_shift <= averaged_length > 4'(regs_cal_cfg.solver.moment_leak) ?
           regs_cal_cfg.solver.moment_leak : 3'(averaged_length);
       run_det_shift <= regs_cal_cfg.solver.det_shift;
@@ -246,6 +291,16 @@ module bdl_loop_solver
       run_skew_exp <= skew_solver_exp;
       run_gain_leak <= regs_cal_cfg.gain_step.leak_shift;
       run_skew_leak <= regs_cal_cfg.skew_step.leak_shift;
+    end
+    if (running && eval_solver_ready && !ready) begin
+      run_gain_frozen <= eval_solver_gain_frozen || !regs_cal_cfg.gain_en || !run_valid;
+      run_skew_frozen <= eval_solver_skew_frozen || !run_valid;
+      run_gain_final  <= eval_solver_gain_final;
+      run_overrange   <= eval_solver_overrange;
+    end
+    if (late_start) begin
+      run_loaded   <= loaded || update;
+      run_averaged <= update && averaged != '1 ? averaged + 1'b1 : averaged;
     end
   end
 
@@ -347,7 +402,7 @@ module bdl_loop_solver
   logic loaded_before;
 
   always_ff @(posedge clk) begin
-    if (start) loaded_before <= loaded;
+    if (start) loaded_before <= loaded && !clear;
   end
 
   moment_t [MOMENT_WORDS-1:0] moment;
@@ -359,10 +414,10 @@ module bdl_loop_solver
       .word_valid     (moment_valid),
       .word_index     (moment_index),
       .word_value     (stats_loop_sol_rd_data),
-      .average_write  (run_update),
       .average_loaded (loaded_before),
       .average_shift  (run_average_shift),
-      .normalize_start(running && step == STEP_W'(MOMENTS_AT)),
+      .normalize_start(late_start),
+      .average_commit (late_start && update),
       .p2_shift       (run_p2_shift),
       .moment         (moment),
       .blind          (blind)
@@ -381,9 +436,11 @@ module bdl_loop_solver
   logic [LENGTH_W-1:0] variance_lane_length;
   logic [LENGTH_W-1:0] msd_lane_length;
 
-  assign inband_measure = running && step < STEP_W'(LANES);
-  assign inband_load = running && step >= STEP_W'(INBAND_LOAD_AT) && step < STEP_W'(INBAND_FOLD_AT);
-  assign inband_lane = inband_measure ? LANE_W'(step) : LANE_W'(step - STEP_W'(INBAND_LOAD_AT));
+  assign inband_measure = ready && inband_step < STEP_W'(LANES);
+  assign inband_load = ready && inband_step >= STEP_W'(INBAND_LOAD_AT) &&
+      inband_step < STEP_W'(INBAND_FOLD_AT);
+  assign inband_lane = inband_measure ? LANE_W'(inband_step) :
+      LANE_W'(inband_step - STEP_W'(INBAND_LOAD_AT));
   assign variance_lane_length = magnitude_length(
       WIDE_W'($signed(eval_solver_variance[inband_lane]))
   );
@@ -391,11 +448,11 @@ module bdl_loop_solver
 
   always_ff @(posedge clk) begin
     if (inband_measure) begin
-      if (step == '0 || variance_lane_length > variance_length)
+      if (inband_step == '0 || variance_lane_length > variance_length)
         variance_length <= variance_lane_length;
-      if (step == '0 || msd_lane_length > msd_length) msd_length <= msd_lane_length;
+      if (inband_step == '0 || msd_lane_length > msd_length) msd_length <= msd_lane_length;
     end
-    if (running && step == STEP_W'(LANES)) begin
+    if (ready && inband_step == STEP_W'(LANES)) begin
       variance_shift <= excess_length(variance_length);
       msd_shift <= excess_length(msd_length);
     end
@@ -476,8 +533,8 @@ module bdl_loop_solver
       .load_valid (inband_load),
       .load_lane  (inband_lane),
       .load_value (SOL_STAT_W'($signed(eval_solver_variance[inband_lane]) >>> variance_shift)),
-      .fold_first (running && step == STEP_W'(INBAND_FOLD_AT)),
-      .fold_second(running && step == STEP_W'(INBAND_FOLD_AT + 1)),
+      .fold_first (ready && inband_step == STEP_W'(INBAND_FOLD_AT)),
+      .fold_second(ready && inband_step == STEP_W'(INBAND_FOLD_AT + 1)),
       .read_slot  (vector_slot),
       .read_value (variance_term)
   );
@@ -487,8 +544,8 @@ module bdl_loop_solver
       .load_valid (inband_load),
       .load_lane  (inband_lane),
       .load_value (SOL_STAT_W'($signed(skew_solver_msd[inband_lane]) >>> msd_shift)),
-      .fold_first (running && step == STEP_W'(INBAND_FOLD_AT)),
-      .fold_second(running && step == STEP_W'(INBAND_FOLD_AT + 1)),
+      .fold_first (ready && inband_step == STEP_W'(INBAND_FOLD_AT)),
+      .fold_second(ready && inband_step == STEP_W'(INBAND_FOLD_AT + 1)),
       .read_slot  (vector_slot),
       .read_value (msd_term)
   );
@@ -516,12 +573,24 @@ module bdl_loop_solver
   );
 
   // TRANSFORMS
-  dft_t  [OUTPUTS-1:0] b_out;
-  dft_t  [OUTPUTS-1:0] c_out;
+  dft_t [OUTPUTS-1:0] b_out;
+  dft_t [OUTPUTS-1:0] c_out;
   sign_t [OUTPUTS-1:0] variance_sign;
   sign_t [OUTPUTS-1:0] msd_sign;
   sign_t [OUTPUTS-1:0] gain_error_sign;
   sign_t [OUTPUTS-1:0] skew_error_sign;
+
+  // PATTERN TESTS
+  // A pattern is solved once the average is warm and its moments pass both
+  // tests, P0 P2 <= 0 or det(M) < (P0 P2) >>> det_shift and the blind test.
+  logic [SOL_PATTERNS:1] singular;
+  logic [SOL_PATTERNS:1] solved;
+
+  always_comb begin
+    for (int m = 1; m <= SOL_PATTERNS; m++) begin
+      solved[m] = run_loaded && run_averaged >= run_warm_up && !singular[m] && !blind[m];
+    end
+  end
 
   // ENGINES
   bdl_loop_solver_engines #(
@@ -529,11 +598,10 @@ module bdl_loop_solver
       .GRADIENT_AT    (GRADIENT_AT),
       .GRADIENT_LAG   (GRADIENT_LAG),
       .GRADIENT_CYCLES(GRADIENT_CYCLES),
-      .INBAND_AT      (INBAND_AT),
       .TRANSFORM_AT   (TRANSFORM_AT),
       .TEST_AT        (TEST_AT),
-      .ERROR_AT       (ERROR_AT),
-      .ERROR_CYCLES   (ERROR_CYCLES),
+      .PATTERN_AT     (PATTERN_AT),
+      .PATTERN_CYCLES (PATTERN_CYCLES),
       .DFT_CYCLES     (DFT_CYCLES)
   ) u_engines (
       .clk          (clk),
@@ -541,6 +609,10 @@ module bdl_loop_solver
       .start        (start),
       .running      (running),
       .step         (step),
+      .late_running (late_running),
+      .late_step    (late_step),
+      .solved       (solved),
+      .hybrid       (run_hybrid),
       .count_word   (count_word),
       .alt_u_word   (alt_u_word),
       .b_word       (b_word),
@@ -583,11 +655,10 @@ module bdl_loop_solver
     return sign_of(value[MAC_W-1], value == '0);
   endfunction
 
-  // Pattern tests, P0 P2 <= 0 or det(M) < (P0 P2) >>> det_shift
+  // Pattern tests
   typedef logic signed [PRODUCT_W-1:0] product_t;
   logic [1:0] product_positive;
   product_t [1:0] product_shifted;
-  logic [SOL_PATTERNS:1] singular;
 
   function automatic logic product_less(logic signed [PRODUCT_W-1:0] a,
                                         logic signed [PRODUCT_W-1:0] b);
@@ -642,7 +713,6 @@ module bdl_loop_solver
   // A solved pattern takes the signs of e_G and e_T. In hybrid mode the
   // others take the in-band signs, skew only once the gain gear is near
   // final.
-  logic [SOL_PATTERNS:1] solved;
   sign_t [SOL_PATTERNS:1] gain_re;
   sign_t [SOL_PATTERNS:1] gain_im;
   sign_t [SOL_PATTERNS:1] skew_re;
@@ -651,24 +721,18 @@ module bdl_loop_solver
   logic skew_go;
   logic signs_ready;
 
-  always_comb begin
-    for (int m = 1; m <= SOL_PATTERNS; m++) begin
-      solved[m] = run_loaded && run_averaged >= run_warm_up && !singular[m] && !blind[m];
-    end
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       signs_ready <= 1'b0;
       loop_regs_fallback <= '0;
     end else begin
-      signs_ready <= running && step == STEP_W'(SIGNS_AT);
+      signs_ready <= late_running && late_step == STEP_W'(SIGNS_AT);
       if (signs_ready && !run_cancel) loop_regs_fallback <= ~solved;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (running && step == STEP_W'(SIGNS_AT)) begin
+    if (late_running && late_step == STEP_W'(SIGNS_AT)) begin
       for (int m = 1; m <= SOL_PATTERNS; m++) begin
         if (solved[m]) begin
           gain_re[m] <= gain_error_sign[2*(m-1)];
@@ -696,6 +760,7 @@ module bdl_loop_solver
       .clk                  (clk),
       .rst_n                (rst_n),
       .reload               (start),
+      .clear                (clear),
       .int_solver_gain      (int_solver_gain),
       .trim_loop_total      (trim_loop_total),
       .start                (signs_ready),

@@ -7,11 +7,10 @@ module bdl_loop_solver_engines
     parameter int GRADIENT_AT = 4,
     parameter int GRADIENT_LAG = 2,
     parameter int GRADIENT_CYCLES = 80,
-    parameter int INBAND_AT = 86,
-    parameter int TRANSFORM_AT = 116,
-    parameter int TEST_AT = 146,
-    parameter int ERROR_AT = 162,
-    parameter int ERROR_CYCLES = 45,
+    parameter int TRANSFORM_AT = 112,
+    parameter int TEST_AT = 9,
+    parameter int PATTERN_AT = 25,
+    parameter int PATTERN_CYCLES = 45,
     parameter int DFT_CYCLES = 30,
     localparam int TAG_W = 8,
     localparam int MAC_W = 96,
@@ -25,6 +24,11 @@ module bdl_loop_solver_engines
     input logic              start,
     input logic              running,
     input logic [STEP_W-1:0] step,
+    input logic              late_running,
+    input logic [STEP_W-1:0] late_step,
+
+    input logic [SOL_PATTERNS:1] solved,
+    input logic                  hybrid,
 
     input logic [     31:0] count_word,
     input logic [     47:0] alt_u_word,
@@ -188,8 +192,33 @@ module bdl_loop_solver_engines
 
   localparam dft_entry_t [DFT_CYCLES-1:0] DFT_PROGRAM = dft_program();
 
+  // First entry and entry count of the outputs of each pattern
+  typedef struct packed {
+    logic [4:0] first;
+    logic [2:0] count;
+  } dft_span_t;
+
+  function automatic dft_span_t [SOL_PATTERNS-1:0] dft_spans();
+    dft_span_t [SOL_PATTERNS-1:0] spans;
+    spans = '0;
+    for (int i = DFT_CYCLES - 1; i >= 0; i--) begin
+      spans[DFT_PROGRAM[i].out/2].first = 5'(i);
+      spans[DFT_PROGRAM[i].out/2].count = spans[DFT_PROGRAM[i].out/2].count + 1'b1;
+    end
+    return spans;
+  endfunction
+
+  localparam dft_span_t [SOL_PATTERNS-1:0] DFT_SPAN = dft_spans();
+
   if (dft_cycles() != DFT_CYCLES) begin : g_program_length
     $error("transform program of %0d cycles, schedule of %0d", dft_cycles(), DFT_CYCLES);
+  end
+
+  // A pattern's in-band outputs must fit in its slot of e_G and e_T products
+  for (genvar m = 1; m <= SOL_PATTERNS; m++) begin : g_span
+    if (int'(DFT_SPAN[m-1].count) > (m == SOL_PATTERNS ? 3 : 6)) begin : g_long
+      $error("in-band outputs of pattern %0d do not fit its slot", m);
+    end
   end
 
   // Limb i of a sign-extended value, unsigned below the top limb
@@ -206,7 +235,6 @@ module bdl_loop_solver_engines
   logic [GRADIENT_LAG:1] lag_active;
   logic [GRADIENT_LAG:1][LANE_W-1:0] lag_lane;
   logic [GRADIENT_LAG:1][2:0] lag_phase;
-  logic inband_active;
   logic transform_active;
   logic test_active;
   logic error_active;
@@ -216,21 +244,30 @@ module bdl_loop_solver_engines
   logic [3:0] error_pattern;  // m - 1
   logic error_im;
   logic [1:0] error_term;
+  logic [2:0] slot_index;  // cycle within the pattern's slot
+  logic slot_inband;
   issue_t issue_a;
   issue_t issue_b;
 
   assign gradient_active = running && step >= STEP_W'(GRADIENT_AT) &&
       step < STEP_W'(GRADIENT_AT + GRADIENT_CYCLES);
-  assign inband_active = running && step >= STEP_W'(INBAND_AT) && step < STEP_W'(TRANSFORM_AT);
-  assign transform_active = running && step >= STEP_W'(TRANSFORM_AT) && step < STEP_W'(TEST_AT);
-  assign test_active = running && step >= STEP_W'(TEST_AT) && step < STEP_W'(ERROR_AT);
-  assign error_active = running && step >= STEP_W'(ERROR_AT) &&
-      step < STEP_W'(ERROR_AT + ERROR_CYCLES);
-  assign dft_index = inband_active ? 5'(step - STEP_W'(INBAND_AT)) :
-      5'(step - STEP_W'(TRANSFORM_AT));
+  // PATTERN SLOTS
+  // Each pattern takes e_G and e_T when it is solved, and otherwise its
+  // in-band transforms in hybrid mode, so the two share one slot.
+  assign transform_active = running && step >= STEP_W'(TRANSFORM_AT) &&
+      step < STEP_W'(TRANSFORM_AT + DFT_CYCLES);
+  assign test_active = late_running && late_step >= STEP_W'(TEST_AT) &&
+      late_step < STEP_W'(TEST_AT + 2 * SOL_PATTERNS);
+  assign error_active = late_running && late_step >= STEP_W'(PATTERN_AT) &&
+      late_step < STEP_W'(PATTERN_AT + PATTERN_CYCLES);
+  assign slot_index = error_im ? 3'(error_term) + 3'd3 : 3'(error_term);
+  assign slot_inband = hybrid && !solved[error_pattern+1] &&
+      slot_index < DFT_SPAN[error_pattern[2:0]].count;
+  assign dft_index = transform_active ? 5'(step - STEP_W'(TRANSFORM_AT)) :
+      DFT_SPAN[error_pattern[2:0]].first + 5'(slot_index);
   assign dft_entry = DFT_PROGRAM[dft_index];
   assign vector_slot = dft_entry.slot;
-  assign test_index = 4'(step - STEP_W'(TEST_AT));
+  assign test_index = 4'(late_step - STEP_W'(TEST_AT));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -414,11 +451,6 @@ module bdl_loop_solver_engines
     if (gradient_active) begin
       issue_a =
           gradient_issue(gradient_phase, gradient_lane, count_word, alt_u_word, b_word, alt_b_word);
-    end else if (inband_active) begin
-      issue_a = transform_issue(TAG_INBAND, dft_entry.out, dft_entry.first, dft_entry.last,
-                                dft_entry.weight, variance_term);
-      issue_b = transform_issue(TAG_INBAND, dft_entry.out, dft_entry.first, dft_entry.last,
-                                dft_entry.weight, msd_term);
     end else if (transform_active) begin
       issue_a = transform_issue(TAG_TRANSFORM, dft_entry.out, dft_entry.first, dft_entry.last,
                                 dft_entry.weight, b_term);
@@ -427,9 +459,14 @@ module bdl_loop_solver_engines
     end else if (test_active) begin
       issue_a = test_issue(test_index[1:0], 4'({test_index[3:2], 1'b0}) + 4'd1, moment);
       issue_b = test_issue(test_index[1:0], 4'({test_index[3:2], 1'b0}) + 4'd2, moment);
-    end else if (error_active) begin
+    end else if (error_active && solved[error_pattern+1]) begin
       issue_a = error_issue(1'b0, error_pattern, error_im, error_term, moment, b_out, c_out);
       issue_b = error_issue(1'b1, error_pattern, error_im, error_term, moment, b_out, c_out);
+    end else if (error_active && slot_inband) begin
+      issue_a = transform_issue(TAG_INBAND, dft_entry.out, dft_entry.first, dft_entry.last,
+                                dft_entry.weight, variance_term);
+      issue_b = transform_issue(TAG_INBAND, dft_entry.out, dft_entry.first, dft_entry.last,
+                                dft_entry.weight, msd_term);
     end
     if (lag_active[GRADIENT_LAG]) begin
       issue_b = gradient_issue(lag_phase[GRADIENT_LAG], lag_lane[GRADIENT_LAG], count_word,

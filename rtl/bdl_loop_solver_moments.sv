@@ -12,11 +12,11 @@ module bdl_loop_solver_moments
     input logic              word_valid,
     input logic [WORD_W-1:0] word_index,      // 4 (m - 1) + {P0, P1 re, P1 im, P2}
     input logic [ ACC_W-1:0] word_value,
-    input logic              average_write,
     input logic              average_loaded,
     input logic [       2:0] average_shift,
 
     input logic       normalize_start,
+    input logic       average_commit,   // take the window into the average first
     input logic [5:0] p2_shift,
 
     output logic signed [     WORDS-1:0][SOL_MOMENT_W-1:0] moment,
@@ -60,10 +60,13 @@ module bdl_loop_solver_moments
   endfunction
 
   value_t average[WORDS];
+  value_t pending[WORDS];  // the average with this window taken in
 
   // AVERAGE UPDATE
   // average += (window - average) >>> shift, or average = window when not yet
-  // loaded. Both wide adds are split at 28 bits.
+  // loaded. Both wide adds are split at 28 bits. The result waits in pending
+  // until the evaluation has cleared the window, because an overrange keeps
+  // it out of the average.
   logic [5:1] stage_valid;
   logic [5:1][WORD_W-1:0] stage_index;
   value_t [5:1] stage_window;
@@ -77,6 +80,7 @@ module bdl_loop_solver_moments
   logic [HALF_W-1:0] step_high;
   value_t updated;
   value_t settled;
+  value_t kept;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -125,25 +129,30 @@ module bdl_loop_solver_moments
   // The sum lies between the average and the window value, so its top bits
   // are dropped safely.
   assign updated = {stage_average[5][ACC_W-1:HALF_W] + step_high + HALF_W'(sum_carry), sum_low};
-  assign settled = !average_write ? stage_average[5] : average_loaded ? updated : stage_window[5];
+  assign settled = average_loaded ? updated : stage_window[5];
+  assign kept = stage_average[5];
 
   always_ff @(posedge clk) begin
-    if (stage_valid[5] && average_write) average[stage_index[5]] <= settled;
+    if (stage_valid[5]) pending[stage_index[5]] <= settled;
+    if (average_commit) begin
+      for (int i = 0; i < WORDS; i++) average[i] <= pending[i];
+    end
   end
 
   // LENGTHS AND P2 TOTAL
+  // Kept for both outcomes, the average as it was (set 0) and with the
+  // window taken in (set 1).
   logic length_valid;
   logic [WORD_W-1:0] length_index;
-  value_t length_value;
-  logic [LENGTH_W-1:0] length;
-  logic [SOL_PATTERNS:1][LENGTH_W-1:0] pattern_length;
+  value_t [1:0] length_value;
+  logic [1:0][LENGTH_W-1:0] length;
+  logic [1:0][SOL_PATTERNS:1][LENGTH_W-1:0] pattern_length;
   logic total_valid;
   logic total_first;
-  logic [ACC_W-P2_HALF_W-1:0] total_value;  // high part of the P2 just added
-  logic [P2_HALF_W-1:0] total_low;
-  logic total_carry;
-  logic [P2_TOTAL_W-P2_HALF_W-1:0] total_high;
-  p2_total_t p2_total;
+  logic [1:0][ACC_W-P2_HALF_W-1:0] total_value;  // high part of the P2 just added
+  logic [1:0][P2_HALF_W-1:0] total_low;
+  logic [1:0] total_carry;
+  logic [1:0][P2_TOTAL_W-P2_HALF_W-1:0] total_high;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -155,76 +164,83 @@ module bdl_loop_solver_moments
     end
   end
 
-  assign length = magnitude_length(length_value);
+  assign length[0] = magnitude_length(length_value[0]);
+  assign length[1] = magnitude_length(length_value[1]);
 
   always_ff @(posedge clk) begin
     if (stage_valid[5]) begin
       length_index <= stage_index[5];
-      length_value <= settled;
+      length_value <= {settled, kept};
     end
-    if (length_valid) begin
-      if (length_index[1:0] == 2'd0 || length > pattern_length[length_index[WORD_W-1:2]+1]) begin
-        pattern_length[length_index[WORD_W-1:2]+1] <= length;
+    if (length_valid && length_index[1:0] == 2'd3) total_first <= length_index[WORD_W-1:2] == '0;
+    for (int s = 0; s < 2; s++) begin
+      if (length_valid) begin
+        if (length_index[1:0] == 2'd0 ||
+            length[s] > pattern_length[s][length_index[WORD_W-1:2]+1]) begin
+          pattern_length[s][length_index[WORD_W-1:2]+1] <= length[s];
+        end
       end
-    end
-    if (length_valid && length_index[1:0] == 2'd3) begin
-      total_first <= length_index[WORD_W-1:2] == '0;
-      total_value <= length_value[ACC_W-1:P2_HALF_W];
-      {total_carry, total_low} <= (length_index[WORD_W-1:2] == '0 ? '0 : {1'b0, total_low}) +
-          (P2_HALF_W + 1)'(length_value[P2_HALF_W-1:0]);
-    end
-    if (total_valid) begin
-      total_high <= (total_first ? '0 : total_high) +
-          (P2_TOTAL_W - P2_HALF_W)'($signed(total_value)) + (P2_TOTAL_W - P2_HALF_W)'(total_carry);
+      if (length_valid && length_index[1:0] == 2'd3) begin
+        total_value[s] <= length_value[s][ACC_W-1:P2_HALF_W];
+        {total_carry[s], total_low[s]} <=
+            (length_index[WORD_W-1:2] == '0 ? '0 : {1'b0, total_low[s]}) +
+            (P2_HALF_W + 1)'(length_value[s][P2_HALF_W-1:0]);
+      end
+      if (total_valid) begin
+        total_high[s] <= (total_first ? '0 : total_high[s]) + (P2_TOTAL_W - P2_HALF_W)
+            '($signed(total_value[s])) + (P2_TOTAL_W - P2_HALF_W)'(total_carry[s]);
+      end
     end
   end
 
-  assign p2_total = {total_high, total_low};
-
   // NORMALIZATION
   // Each pattern's four averages are brought to 24 bits by the shift of the
-  // largest, one word a cycle.
+  // largest, one pattern a cycle.
   logic pass_active;
-  logic [WORD_W-1:0] pass_index;
+  logic [2:0] pass_pattern;
+  logic pass_set;
   logic read_valid;
-  logic [WORD_W-1:0] read_index;
-  value_t read_value;
+  logic [2:0] read_pattern;
+  value_t [3:0] read_value;
   logic [LENGTH_W-1:0] read_shift;
   p2_total_t p2_threshold;
   logic [LENGTH_W-1:0] read_length;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pass_active <= 1'b0;
-      pass_index  <= '0;
-      read_valid  <= 1'b0;
+      pass_active  <= 1'b0;
+      pass_pattern <= '0;
+      read_valid   <= 1'b0;
     end else begin
       if (normalize_start) begin
-        pass_active <= 1'b1;
-        pass_index  <= '0;
+        pass_active  <= 1'b1;
+        pass_pattern <= '0;
       end else if (pass_active) begin
-        pass_index  <= pass_index + 1'b1;
-        pass_active <= pass_index != WORD_W'(WORDS - 1);
+        pass_pattern <= pass_pattern + 1'b1;
+        pass_active  <= pass_pattern != 3'(SOL_PATTERNS - 1);
       end
       read_valid <= pass_active;
     end
   end
 
-  assign read_length = pattern_length[pass_index[WORD_W-1:2]+1];
+  assign read_length = pattern_length[pass_set][pass_pattern+1];
 
   always_ff @(posedge clk) begin
-    if (normalize_start) p2_threshold <= p2_total >>> p2_shift;
+    if (normalize_start) begin
+      pass_set <= average_commit;
+      p2_threshold <= $signed({total_high[average_commit], total_low[average_commit]}) >>> p2_shift;
+    end
     if (pass_active) begin
-      read_index <= pass_index;
-      read_value <= average[pass_index];
+      read_pattern <= pass_pattern;
+      for (int i = 0; i < 4; i++) read_value[i] <= average[4*pass_pattern+i];
       read_shift <= read_length > LENGTH_W'(SOL_MOMENT_W - 1) ?
           read_length - LENGTH_W'(SOL_MOMENT_W - 1) : '0;
     end
     if (read_valid) begin
-      moment[read_index] <= SOL_MOMENT_W'(read_value >>> read_shift);
-      if (read_index[1:0] == 2'd3) begin
-        blind[read_index[WORD_W-1:2]+1] <= less_than(P2_TOTAL_W'(read_value), p2_threshold);
+      for (int i = 0; i < 4; i++) begin
+        moment[4*read_pattern+i] <= SOL_MOMENT_W'(read_value[i] >>> read_shift);
       end
+      blind[read_pattern+1] <= less_than(P2_TOTAL_W'(read_value[3]), p2_threshold);
     end
   end
 

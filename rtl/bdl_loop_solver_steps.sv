@@ -3,12 +3,13 @@ module bdl_loop_solver_steps
   import bdl_pkg::*;
   import bdl_solver_pkg::*;
 #(
-    parameter int TRIM_SETTLE = 12
+    parameter int TRIM_SETTLE = 7  // cycles from a lane's re-centred total to its applied total
 ) (
     input logic clk,
     input logic rst_n,
 
-    input logic                             reload,
+    input logic reload,
+    input logic clear,  // reload every lane next time, hold nothing
     input logic [LANES-1:0][GAIN_INT_W-1:0] int_solver_gain,
     input logic [LANES-1:0][SKEW_INT_W-1:0] trim_loop_total,
 
@@ -47,7 +48,6 @@ module bdl_loop_solver_steps
   localparam int OPERAND_HALF_W = OPERAND_W / 2;
   localparam int DIFF_W = WANTED_W + 1;
   localparam int DIFF_HALF_W = WANTED_HALF_W;
-  localparam int SETTLE_W = $clog2(TRIM_SETTLE + 1);
 
   typedef logic signed [WANTED_W-1:0] wanted_t;
   typedef logic signed [OPERAND_W-1:0] operand_t;
@@ -95,14 +95,12 @@ module bdl_loop_solver_steps
     STEPS_LANES,
     STEPS_MIDRANGE,
     STEPS_RECENTRE,
-    STEPS_SETTLE,
     STEPS_HELD
   } steps_state_e;
 
   steps_state_e state;
   logic [LANE_W-1:0] lane;
   logic [3:0] wait_count;
-  logic [SETTLE_W-1:0] settle_count;
   logic lanes_drained;
   logic midrange_ready;
   logic recentre_drained;
@@ -113,7 +111,6 @@ module bdl_loop_solver_steps
       state <= STEPS_IDLE;
       lane <= '0;
       wait_count <= '0;
-      settle_count <= '0;
     end else begin
       case (state)
         STEPS_IDLE: begin
@@ -130,16 +127,9 @@ module bdl_loop_solver_steps
         end
         STEPS_RECENTRE: begin
           if (lane != LANE_W'(LANES - 1)) lane <= lane + 1'b1;
-          settle_count <= '0;
-          if (recentre_drained) state <= STEPS_SETTLE;
-        end
-        STEPS_SETTLE: begin
-          lane <= '0;
-          settle_count <= settle_count + 1'b1;
-          if (settle_count == SETTLE_W'(TRIM_SETTLE)) state <= STEPS_HELD;
+          if (recentre_drained) state <= STEPS_HELD;
         end
         STEPS_HELD: begin
-          if (lane != LANE_W'(LANES - 1)) lane <= lane + 1'b1;
           if (held_drained) state <= STEPS_IDLE;
         end
         default: state <= STEPS_IDLE;
@@ -425,7 +415,11 @@ module bdl_loop_solver_steps
       solver_skew_advanced <= 1'b0;
       solver_int_limit <= 1'b0;
     end else begin
-      if (reload) wanted_valid <= 1'b1;
+      if (reload) begin
+        wanted_valid <= 1'b1;
+      end else if (clear) begin
+        wanted_valid <= 1'b0;
+      end
       if (start) begin
         limit <= 1'b0;
       end else if (lane_valid[9] && ((go[0] && lane_limit[0]) || (go[1] && lane_limit[1]))) begin
@@ -444,10 +438,10 @@ module bdl_loop_solver_steps
   always_ff @(posedge clk) begin
     if (reload) begin
       for (int k = 0; k < LANES; k++) begin
-        if (!wanted_valid || written_gain[k] != int_solver_gain[k]) begin
+        if (!wanted_valid || clear || written_gain[k] != int_solver_gain[k]) begin
           wanted_gain[k] <= WANTED_W'($signed(int_solver_gain[k]));
         end
-        if (!wanted_valid || written_skew[k] != trim_loop_total[k]) begin
+        if (!wanted_valid || clear || written_skew[k] != trim_loop_total[k]) begin
           wanted_skew[k] <= WANTED_W'($signed(trim_loop_total[k]));
         end
       end
@@ -472,11 +466,12 @@ module bdl_loop_solver_steps
   end
 
   // HELD PARTS
-  // Taken once the trim has clamped the loaded totals, wanted less applied,
-  // in units of 2^-12 of the integrators.
+  // Each lane is taken once the trim has clamped its loaded total, wanted
+  // less applied, in units of 2^-12 of the integrators.
+  logic [TRIM_SETTLE:1] settle_valid;
+  logic [TRIM_SETTLE:1][LANE_W-1:0] settle_index;
   logic [3:1] held_valid;
   logic [3:1][LANE_W-1:0] held_index;
-  logic held_issued;
   logic [1:0][DIFF_HALF_W-1:0] held_low;
   logic [1:0] held_borrow;
   wanted_t [1:0] held_wanted;
@@ -486,34 +481,36 @@ module bdl_loop_solver_steps
   logic [GAIN_INT_W-1:0] held_gain;
   logic [SKEW_INT_W-1:0] held_total;
   diff_t [1:0] held_diff;
+  logic [LANE_W-1:0] held_lane;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      held_valid  <= '0;
-      held_issued <= 1'b0;
+      settle_valid <= '0;
+      held_valid   <= '0;
     end else begin
-      held_valid <= {held_valid[2:1], state == STEPS_HELD && !held_issued};
-      if (state != STEPS_HELD) begin
-        held_issued <= 1'b0;
-      end else if (lane == LANE_W'(LANES - 1)) begin
-        held_issued <= 1'b1;
-      end
+      settle_valid[1] <= centre_valid[3];
+      for (int i = 2; i <= TRIM_SETTLE; i++) settle_valid[i] <= settle_valid[i-1];
+      held_valid <= {held_valid[2:1], settle_valid[TRIM_SETTLE]};
     end
   end
+
+  assign held_lane = settle_index[TRIM_SETTLE];
 
   assign held_drained = held_valid[3] && held_index[3] == LANE_W'(LANES - 1);
 
   always_ff @(posedge clk) begin
-    held_index[1] <= lane;
+    settle_index[1] <= centre_index[3];
+    for (int i = 2; i <= TRIM_SETTLE; i++) settle_index[i] <= settle_index[i-1];
+    held_index[1] <= held_lane;
     held_index[2] <= held_index[1];
     held_index[3] <= held_index[2];
-    if (state == STEPS_HELD) begin
-      held_wanted[0] <= wanted_gain[lane];
-      held_wanted[1] <= wanted_skew[lane];
+    if (settle_valid[TRIM_SETTLE]) begin
+      held_wanted[0] <= wanted_gain[held_lane];
+      held_wanted[1] <= wanted_skew[held_lane];
       held_applied[0] <= WANTED_W'($signed(
-          go[0] ? solver_int_gain_val[lane] : int_solver_gain[lane]
+          go[0] ? solver_int_gain_val[held_lane] : int_solver_gain[held_lane]
       ));
-      held_applied[1] <= WANTED_W'($signed(trim_loop_total[lane]));
+      held_applied[1] <= WANTED_W'($signed(trim_loop_total[held_lane]));
     end
     if (held_valid[1]) begin
       for (int l = 0; l < 2; l++) begin
@@ -550,7 +547,10 @@ module bdl_loop_solver_steps
       loop_regs_held <= '0;
       done <= 1'b0;
     end else begin
-      if (held_valid[3] && !cancel) begin
+      if (clear) begin
+        loop_stats_held_gain <= '0;
+        loop_stats_held_skew <= '0;
+      end else if (held_valid[3] && !cancel) begin
         loop_stats_held_gain[held_index[3]] <= SOL_HELD_W'(saturate(
             64'(held_diff[0] >>> INT_FRAC_W), SOL_HELD_W
         ));

@@ -52,6 +52,7 @@ module bdl_loop_chk
     input logic solver_mode,
 
     input logic solver_start,
+    input logic solver_ready,
     input logic solver_owed,
     input logic solver_gain_wr,
     input logic solver_cmd_valid,
@@ -458,8 +459,8 @@ module bdl_loop_chk
   // The solver owns gain and skew in every mode but statistics-only, and the
   // lane-wise loops own them there. Its gain write comes after the lane pass
   // of the integrators, and it shares the trim port with the skew loop.
-  a_solver_start_mode :
-  assert property (@(posedge clk) disable iff (!rst_n) solver_start |-> solver_mode);
+  a_solver_ready_mode :
+  assert property (@(posedge clk) disable iff (!rst_n) solver_ready |-> solver_mode);
 
   a_solver_gain_mode :
   assert property (@(posedge clk) disable iff (!rst_n) solver_gain_wr |-> solver_mode && int_idle);
@@ -476,8 +477,9 @@ module bdl_loop_chk
   a_load_from_solver :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_valid && cmd.load |-> solver_cmd_valid);
 
-  // The solver starts with the skew pass, which runs ahead of the
-  // evaluation in these modes, so the freeze reasons must be known by then.
+  // The solver starts with the bank copy and takes the evaluation's results
+  // when the skew pass is done. The skew pass runs ahead of the evaluation
+  // in these modes, so the freeze reasons must be known by then.
   logic evaluated;  // this window's freeze reasons are known
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -489,7 +491,10 @@ module bdl_loop_chk
   end
 
   a_solver_after_evaluation :
-  assert property (@(posedge clk) disable iff (!rst_n) solver_start |-> evaluated);
+  assert property (@(posedge clk) disable iff (!rst_n) solver_ready |-> evaluated);
+
+  a_solver_on_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) solver_start |-> window_done);
 
   a_solver_one_run :
   assert property (@(posedge clk) disable iff (!rst_n) solver_start |-> !solver_owed);
@@ -562,6 +567,7 @@ bind bdl_loop bdl_loop_chk #(
     .msd_first       (eval_skew_msd_first),
     .solver_mode     (eval_solver_mode),
     .solver_start    (eval_solver_start),
+    .solver_ready    (eval_solver_ready),
     .solver_owed     (solver_owed),
     .solver_gain_wr  (solver_int_gain_wr),
     .solver_cmd_valid(solver_trim_cmd_valid),

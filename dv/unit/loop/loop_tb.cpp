@@ -387,11 +387,17 @@ struct Coverage {
   unsigned skew_commands = 0, skew_zero = 0, recentres = 0, skew_gear_moves = 0, handovers = 0;
   unsigned wide_errors = 0, solver_windows = 0, solver_starts = 0, solver_discards = 0;
   unsigned command_span = 0;  // most cycles from the bank copy to a command
-  unsigned start_span = 0;  // most cycles from the bank copy to the solver start
+  unsigned start_span = 0;  // most cycles from the bank copy to the evaluation's ready
   unsigned solver_span = 0;  // most cycles from the bank copy to the solver's end
   i64 solver_slack = 1 << 30;  // fewest cycles from the solver's end to the decision
+  i64 solver_margin = 1 << 30;  // the same with the latest copy, L_apply 127 and a 512-beat gap
   unsigned solver_run = 0;
 };
+
+// The decision of the shortest gap at L_apply 127 comes 512 + 1 - 127 - 3
+// cycles after the last beat, and the copy at most 79 cycles after it.
+constexpr i64 kLatestCopy = 79;
+constexpr i64 kDecisionLead = 512 + 1 - 127 - 3 - kLatestCopy;
 
 int errors = 0;
 
@@ -692,7 +698,7 @@ void run_phase(Vbdl_loop& dut, u64 seed, Coverage& cov) {
     seen_frz |= dut.loop_regs_frz;
     seen_limit |= dut.loop_regs_int_limit;
     if (c == check_at) {
-      expect(!solver_owed, c, "solver not started");
+      expect(!solver_owed, c, "solver never ready");
       expect(seen_frz == want.frz, c, "freeze reasons");
       expect(seen_limit == want.limit, c, "INT_LIMIT");
       expect(seen_commands == ref.commands, c, "skew commands");
@@ -739,13 +745,23 @@ void run_phase(Vbdl_loop& dut, u64 seed, Coverage& cov) {
     if (want_decide && now_cfg.mode != 0 && solver_last > done_at) {
       cov.solver_span = std::max(cov.solver_span, unsigned(solver_last + 1 - done_at));
       cov.solver_slack = std::min(cov.solver_slack, c - solver_last - 1);
+      const i64 margin = kDecisionLead - (solver_last - done_at) - 1;
+      cov.solver_margin = std::min(cov.solver_margin, margin);
+      expect(margin >= 0, c, "solver too slow for the shortest gap at L_apply 127");
     }
 
-    // Solver start and what it is handed, seen inside the loop
+    // Solver start on the bank copy, and what the evaluation hands it, seen
+    // inside the loop
     if (root.bdl_loop__DOT__eval_solver_start) {
-      const SolverInputs& in = ref.solver_inputs;
-      expect(solver_owed && c > done_at && c < check_at, c, "solver start outside an evaluation");
+      expect(c == done_at, c, "solver start off the bank copy");
       expect(now_cfg.mode != 0, c, "solver start in statistics mode");
+    }
+    expect(root.bdl_loop__DOT__eval_solver_start == (c == done_at && now_cfg.mode != 0), c,
+           "solver start missing");
+    if (root.bdl_loop__DOT__eval_solver_ready) {
+      const SolverInputs& in = ref.solver_inputs;
+      expect(solver_owed && c > done_at && c < check_at, c, "solver ready outside an evaluation");
+      expect(now_cfg.mode != 0, c, "solver ready in statistics mode");
       expect(root.bdl_loop__DOT__eval_solver_discard == owed_discard, c, "solver discard");
       expect(root.bdl_loop__DOT__eval_solver_gain_frozen == in.gain_frozen, c, "solver gain frozen");
       expect(root.bdl_loop__DOT__eval_solver_skew_frozen == in.skew_frozen, c, "solver skew frozen");
@@ -792,7 +808,7 @@ void run_phase(Vbdl_loop& dut, u64 seed, Coverage& cov) {
       owed = true;
       owed_discard = false;
       owed_log2 = window_log2;
-      done_at = beat + 20 + i64(rng() % 60);
+      done_at = beat + 20 + i64(rng() % (kLatestCopy - 19));
     }
     if (c == done_at) {
       bank = gen.draw(owed_log2);
@@ -840,15 +856,15 @@ int main(int argc, char** argv) {
       cov.limits, cov.gear_moves, cov.leaks, cov.frz);
   std::printf(
       "skew commands %u (%u with sign 0, %u past 57 bits), solver windows %u, starts %u (%u "
-      "discarded, the last %u cycles after the copy), re-centerings %u, skew gear moves %u, "
+      "discarded, ready %u cycles after the copy at most), re-centerings %u, skew gear moves %u, "
       "handover strobes %u, last command %u cycles after the copy\n"
-      "solver done %u cycles after the copy at most, %lld cycles before the decision at least, "
-      "busy for %u cycles\n",
+      "solver done %u cycles after the copy at most, %lld cycles before the decision at least "
+      "(%lld with the latest copy, L_apply 127 and a 512-beat gap), busy for %u cycles\n",
       cov.skew_commands, cov.skew_zero, cov.wide_errors, cov.solver_windows, cov.solver_starts,
       cov.solver_discards, cov.start_span, cov.recentres,
       cov.skew_gear_moves,
       cov.handovers, cov.command_span, cov.solver_span, (long long)cov.solver_slack,
-      cov.solver_run);
+      (long long)cov.solver_margin, cov.solver_run);
   const bool covered = cov.frz == 0x7F && cov.limits > 0 && cov.gear_moves > 0 && cov.leaks > 0 &&
                        cov.restarts > 0 && cov.commits > 0 && cov.drops > 0 && cov.aborts > 0 &&
                        cov.kept > 0 && cov.start_aborts > 0 && cov.skew_commands > 0 &&

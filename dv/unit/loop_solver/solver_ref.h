@@ -164,9 +164,14 @@ class Solver {
   unsigned held_lanes = 0;
   unsigned fallback = 0;
 
+  // The wanted values reload on the next solve and nothing is held until
+  // then. SOLVER_STATUS keeps its bits.
   void clear() {
     loaded = false;
     averaged = 0;
+    wanted_valid = false;
+    held_gain.fill(0);
+    held_skew.fill(0);
   }
 
   // The solve up to the writes. applied_gain and applied_total are the

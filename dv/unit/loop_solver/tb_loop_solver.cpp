@@ -270,6 +270,7 @@ class Harness {
   void reset() {
     dut_->rst_n = 0;
     dut_->eval_solver_start = 0;
+    dut_->eval_solver_ready = 0;
     dut_->eval_solver_discard = 0;
     dut_->solver_clear = 0;
     drive_applied();
@@ -300,19 +301,41 @@ class Harness {
     dut_->cfg_moment_leak = c.moment_leak;
     dut_->cfg_gear_slack = 6;
     dut_->cfg_warm_up = c.warm_up;
-    dut_->eval_solver_gain_frozen = w.gain_frozen;
-    dut_->eval_solver_skew_frozen = w.skew_frozen;
-    dut_->eval_solver_overrange = w.overrange;
-    dut_->eval_solver_gain_final = w.gain_final;
     dut_->int_solver_gain_exp = w.gain_exp;
     dut_->skew_solver_exp = w.skew_exp;
     dut_->stats_loop_sol_valid = w.valid;
     dut_->stats_loop_sol_sat = w.sat;
+    bank_ = w.bank;
+    drive_evaluation(stimulus_.window());
+  }
+
+  // The evaluation's results, which the solver may take only with the ready
+  // pulse. Until then the harness drives those of another window.
+  void drive_evaluation(const Window& w) {
+    dut_->eval_solver_gain_frozen = w.gain_frozen;
+    dut_->eval_solver_skew_frozen = w.skew_frozen;
+    dut_->eval_solver_overrange = w.overrange;
+    dut_->eval_solver_gain_final = w.gain_final;
     for (int k = 0; k < kLanes; ++k) {
       put_signed(dut_->eval_solver_variance, 57 * k, 57, w.variance[k]);
       put_signed(dut_->skew_solver_msd, 60 * k, 60, w.msd[k]);
     }
-    bank_ = w.bank;
+  }
+
+  // Most windows see the evaluation ready about as the loop has it, some
+  // much earlier or later
+  int ready_delay() {
+    const double pick = stimulus_.real();
+    if (pick < 0.7) return stimulus_.uniform(115, 130);
+    if (pick < 0.85) return stimulus_.uniform(1, 114);
+    return stimulus_.uniform(131, 260);
+  }
+
+  void ready(const Window& w) {
+    drive_evaluation(w);
+    dut_->eval_solver_ready = 1;
+    tick();
+    dut_->eval_solver_ready = 0;
   }
 
   void pulse_clear() {
@@ -372,6 +395,8 @@ class Harness {
     drive(w, c);
     clear_observed();
     start(discard);
+    idle(stimulus_.uniform(0, 130));
+    ready(w);
     for (int i = 0; i < 400; ++i) {
       if (dut_->solver_busy) {
         fail("solver started %s", discard ? "on a discarded window" : "in statistics mode");
@@ -388,10 +413,18 @@ class Harness {
     clear_observed();
     const std::array<i64, kLanes> gain = applied_gain_, total = applied_total_;
     start(false);
-    idle(stimulus_.uniform(0, 180));
-    dut_->eval_solver_discard = 1;
-    dut_->solver_clear = 1;
-    tick();
+    const int ready_at = ready_delay();
+    const int cancel_at = stimulus_.uniform(0, 200);
+    for (int i = 0; i <= std::max(ready_at, cancel_at); ++i) {
+      if (i == ready_at) {
+        drive_evaluation(w);
+        dut_->eval_solver_ready = 1;
+      }
+      dut_->eval_solver_discard = i == cancel_at;
+      dut_->solver_clear = i == cancel_at;
+      tick();
+      dut_->eval_solver_ready = 0;
+    }
     dut_->eval_solver_discard = 0;
     dut_->solver_clear = 0;
     wait_idle();
@@ -407,15 +440,24 @@ class Harness {
     const std::array<i64, kLanes> gain_before = applied_gain_, total_before = applied_total_;
     const Outcome expect = reference_.run(w, c, gain_before, total_before);
     const bool clear = stimulus_.chance(0.04);
+    const int ready_at = ready_delay();
+    const int clear_at = clear ? stimulus_.uniform(0, 250) : -1;
     start(false);
-    if (clear) {
-      idle(stimulus_.uniform(0, 250));
-      pulse_clear();
-      reference_.clear();
-      ++counts_.clears;
+    for (int i = 0; i <= std::max(ready_at, clear_at); ++i) {
+      if (i == ready_at) {
+        drive_evaluation(w);
+        dut_->eval_solver_ready = 1;
+      }
+      dut_->solver_clear = i == clear_at;
+      tick();
+      dut_->eval_solver_ready = 0;
     }
+    dut_->solver_clear = 0;
     if (!wait_idle()) return;
-    const u64 busy_cycles = cycle_ - start_cycle_ - kTrimLatency - 2;
+    if (ready_at >= 115 && ready_at <= 130) {
+      max_busy_ready_ = std::max<u64>(max_busy_ready_, cycle_ - start_cycle_ - kTrimLatency - 2);
+    }
+    const u64 busy = cycle_ - start_cycle_ - kTrimLatency - 2;
 
     char what[64];
     std::snprintf(what, sizeof what, "window %d", counts_.windows);
@@ -452,6 +494,10 @@ class Harness {
     }
 
     reference_.settle(applied_gain_, applied_total_);
+    if (clear) {
+      reference_.clear();
+      ++counts_.clears;
+    }
     check_held(what);
 
     // Figures
@@ -463,7 +509,7 @@ class Harness {
       ++counts_.skew_loads;
       max_last_command_ = std::max(max_last_command_, last_command_ - start_cycle_);
     }
-    max_busy_ = std::max(max_busy_, busy_cycles);
+    max_busy_ = std::max(max_busy_, busy);
     counts_.solved += __builtin_popcount(~expect.fallback & 0xFF);
     counts_.fallback += __builtin_popcount(expect.fallback);
     counts_.limits += expect.limit;
@@ -513,9 +559,10 @@ class Harness {
                 n.solved, n.fallback, n.discards, n.cancels, n.clears, n.commits, n.statistics);
     std::printf("gradients past 70 bits %d, windows warming up %d, singular patterns %d, blind patterns %d\n",
                 n.overflow, n.warming, n.singular, n.blind);
-    std::printf("cycles from start: gain write %llu, last trim load %llu, idle %llu\n",
+    std::printf("cycles from start: gain write %llu, last trim load %llu, idle %llu, idle with the "
+                "evaluation ready on cycle 115 to 130 %llu\n",
                 (unsigned long long)max_gain_write_, (unsigned long long)max_last_command_,
-                (unsigned long long)max_busy_);
+                (unsigned long long)max_busy_, (unsigned long long)max_busy_ready_);
     // Every kind of window must have come up, or the run proves little
     if (n.gain_writes == 0 || n.skew_loads == 0 || n.frozen == 0 || n.limits == 0 || n.held == 0 ||
         n.solved == 0 || n.fallback == 0 || n.discards == 0 || n.cancels == 0 || n.clears == 0 ||
@@ -546,7 +593,7 @@ class Harness {
   std::vector<Load> loads_;
   int gain_writes_ = 0, gain_advanced_ = 0, skew_advanced_ = 0, limit_pulses_ = 0;
   u64 cycle_ = 0, start_cycle_ = 0, last_command_ = 0, gain_write_cycle_ = 0;
-  u64 max_gain_write_ = 0, max_last_command_ = 0, max_busy_ = 0;
+  u64 max_gain_write_ = 0, max_last_command_ = 0, max_busy_ = 0, max_busy_ready_ = 0;
   int errors_ = 0;
 };
 

@@ -21,6 +21,7 @@ module tb_loop_solver
     input logic [7:0] cfg_warm_up,
 
     input logic                                    eval_solver_start,
+    input logic                                    eval_solver_ready,
     input logic                                    eval_solver_discard,
     input logic                                    eval_solver_gain_frozen,
     input logic                                    eval_solver_skew_frozen,
@@ -87,6 +88,7 @@ module tb_loop_solver
       .rst_n                  (rst_n),
       .regs_cal_cfg           (regs_cal_cfg),
       .eval_solver_start      (eval_solver_start),
+      .eval_solver_ready      (eval_solver_ready),
       .eval_solver_discard    (eval_solver_discard),
       .eval_solver_gain_frozen(eval_solver_gain_frozen),
       .eval_solver_skew_frozen(eval_solver_skew_frozen),

@@ -121,6 +121,19 @@ module bdl_loop_solver_tb
     if (rd_en) rd_data <= bank[rd_addr];
   end
 
+  // EVALUATION
+  // The window's freeze reasons and in-band vectors are driven with the
+  // start and held, so the evaluation is ready on the next cycle.
+  logic ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready <= 1'b0;
+    end else begin
+      ready <= start;
+    end
+  end
+
   bdl_loop_solver #(
       .TRIM_ONLY(TRIM_ONLY)
   ) u_solver (
@@ -128,6 +141,7 @@ module bdl_loop_solver_tb
       .rst_n(rst_n),
       .regs_cal_cfg(cfg),
       .eval_solver_start(start),
+      .eval_solver_ready(ready),
       .eval_solver_discard(discard),
       .eval_solver_gain_frozen(gain_frozen),
       .eval_solver_skew_frozen(skew_frozen),

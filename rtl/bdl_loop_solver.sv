@@ -74,7 +74,7 @@ module bdl_loop_solver
   localparam int GRADIENT_CYCLES = 5 * LANES;
   localparam int LATENCY = 6;  // issue to result of an engine
   localparam int LANES_LOAD_AT = GRADIENT_AT + GRADIENT_LAG + GRADIENT_CYCLES + LATENCY + 2;
-  localparam int LANES_FOLD_AT = LANES_LOAD_AT + LANES;
+  localparam int LANES_FOLD_AT = LANES_LOAD_AT + LANES / 4;
   localparam int DFT_CYCLES = 30;  // checked by the engines against their program
   localparam int TRANSFORM_AT = LANES_FOLD_AT + 2;
   localparam int MOMENTS_DONE_AT = READ_STEPS + 10;  // last word averaged, lengths and P2 total
@@ -84,14 +84,17 @@ module bdl_loop_solver
   localparam int PATTERN_CYCLES = 6 * SOL_PATTERNS - 3;  // no e_G, e_T im at m = 8
   localparam int SIGNS_AT = PATTERN_AT + PATTERN_CYCLES + LATENCY;
 
-  // In-band vectors, on a count from the evaluation
-  localparam int INBAND_LOAD_AT = LANES + 1;
-  localparam int INBAND_FOLD_AT = INBAND_LOAD_AT + LANES;
-  localparam int INBAND_LEAD = INBAND_FOLD_AT + 2 - PATTERN_AT - 1;
+  // In-band vectors, on a count from the evaluation, four lanes a cycle
+  localparam int GROUPS = LANES / 4;
+  localparam int INBAND_LOAD_AT = GROUPS + 2;
+  localparam int INBAND_FOLD_AT = INBAND_LOAD_AT + GROUPS;
 
   // Each value must be ready before its first reader on the fixed schedule
   if (LANES_FOLD_AT + 2 > TRANSFORM_AT) begin : g_lanes_late
     $error("B and C vectors folded too late");
+  end
+  if (INBAND_FOLD_AT + 2 > PATTERN_AT + 1) begin : g_inband_late
+    $error("in-band vectors folded too late");
   end
   if (MOMENTS_DONE_AT > LATE_AT) begin : g_moments_late
     $error("moment average not complete at the commit");
@@ -167,8 +170,7 @@ module bdl_loop_solver
 
   assign mode_active = regs_cal_cfg.mode != MODE_STATISTICS;
   assign start = eval_solver_start && !running && mode_active && !eval_solver_discard;
-  assign late_start = running && ready && !late_running && step >= STEP_W'(LATE_AT) &&
-      inband_step >= STEP_W'(INBAND_LEAD) && !run_cancel;
+  assign late_start = running && ready && !late_running && step >= STEP_W'(LATE_AT) && !run_cancel;
   assign abandon = running && !late_running && (run_cancel || eval_solver_discard);
   assign clear = (solver_clear || clear_pending) && !running;
 
@@ -425,34 +427,74 @@ module bdl_loop_solver
 
   // IN-BAND VECTORS
   // The variance differences and MSD errors are brought to 24 bits by one
-  // shift each: lengths in the first pass, shifted loads in the second.
+  // shift each: lengths in the first pass, shifted loads in the second, both
+  // four lanes a cycle.
   logic [LENGTH_W-1:0] variance_length;
   logic [LENGTH_W-1:0] msd_length;
   logic [LENGTH_W-1:0] variance_shift;
   logic [LENGTH_W-1:0] msd_shift;
   logic inband_measure;
   logic inband_load;
-  logic [LANE_W-1:0] inband_lane;
-  logic [LENGTH_W-1:0] variance_lane_length;
-  logic [LENGTH_W-1:0] msd_lane_length;
+  logic [LANE_W-3:0] inband_group;
+  logic [LANE_W-1:0] inband_lane;  // first lane of the group
+  logic group_valid;
+  logic group_first;
+  logic [3:0][LENGTH_W-1:0] variance_group_length;
+  logic [3:0][LENGTH_W-1:0] msd_group_length;
+  logic [SOL_STAT_W*4-1:0] variance_load;
+  logic [SOL_STAT_W*4-1:0] msd_load;
 
-  assign inband_measure = ready && inband_step < STEP_W'(LANES);
+  function automatic logic [LENGTH_W-1:0] longest(logic [3:0][LENGTH_W-1:0] lengths,
+                                                  logic [LENGTH_W-1:0] floor);
+    logic [LENGTH_W-1:0] result;
+    result = floor;
+    for (int i = 0; i < 4; i++) begin
+      if (lengths[i] > result) result = lengths[i];
+    end
+    return result;
+  endfunction
+
+  assign inband_measure = ready && inband_step < STEP_W'(GROUPS);
   assign inband_load = ready && inband_step >= STEP_W'(INBAND_LOAD_AT) &&
       inband_step < STEP_W'(INBAND_FOLD_AT);
-  assign inband_lane = inband_measure ? LANE_W'(inband_step) :
-      LANE_W'(inband_step - STEP_W'(INBAND_LOAD_AT));
-  assign variance_lane_length = magnitude_length(
-      WIDE_W'($signed(eval_solver_variance[inband_lane]))
-  );
-  assign msd_lane_length = magnitude_length(WIDE_W'($signed(skew_solver_msd[inband_lane])));
+  assign inband_group = (LANE_W - 2)'(inband_measure ? inband_step :
+                                      inband_step - STEP_W'(INBAND_LOAD_AT));
+  assign inband_lane = {inband_group, 2'b00};
+
+  always_comb begin
+    for (int i = 0; i < 4; i++) begin
+      variance_load[SOL_STAT_W*i+:SOL_STAT_W] =
+          SOL_STAT_W'($signed(eval_solver_variance[inband_lane+LANE_W'(i)]) >>> variance_shift);
+      msd_load[SOL_STAT_W*i+:SOL_STAT_W] =
+          SOL_STAT_W'($signed(skew_solver_msd[inband_lane+LANE_W'(i)]) >>> msd_shift);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_valid <= 1'b0;
+    end else begin
+      group_valid <= inband_measure;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (inband_measure) begin
-      if (inband_step == '0 || variance_lane_length > variance_length)
-        variance_length <= variance_lane_length;
-      if (inband_step == '0 || msd_lane_length > msd_length) msd_length <= msd_lane_length;
+      group_first <= inband_step == '0;
+      for (int i = 0; i < 4; i++) begin
+        variance_group_length[i] <= magnitude_length(
+            WIDE_W'($signed(eval_solver_variance[inband_lane+LANE_W'(i)]))
+        );
+        msd_group_length[i] <= magnitude_length(
+            WIDE_W'($signed(skew_solver_msd[inband_lane+LANE_W'(i)]))
+        );
+      end
     end
-    if (ready && inband_step == STEP_W'(LANES)) begin
+    if (group_valid) begin
+      variance_length <= longest(variance_group_length, group_first ? '0 : variance_length);
+      msd_length <= longest(msd_group_length, group_first ? '0 : msd_length);
+    end
+    if (ready && inband_step == STEP_W'(GROUPS + 1)) begin
       variance_shift <= excess_length(variance_length);
       msd_shift <= excess_length(msd_length);
     end
@@ -518,21 +560,32 @@ module bdl_loop_solver
 
   // LANE VECTORS
   logic lanes_load;
-  logic [LANE_W-1:0] lanes_lane;
+  logic [LANE_W-3:0] lanes_group;
+  logic [LANE_W-1:0] lanes_lane;  // first lane of the group
   logic [1:0][LANE_W-1:0] vector_slot;
   fold_t [1:0] variance_term;
   fold_t [1:0] msd_term;
   fold_t [1:0] b_term;
   fold_t [1:0] c_term;
+  logic [SOL_STAT_W*4-1:0] b_load;
+  logic [SOL_STAT_W*4-1:0] c_load;
 
-  assign lanes_load = running && step >= STEP_W'(LANES_LOAD_AT) && step < STEP_W'(LANES_FOLD_AT);
-  assign lanes_lane = LANE_W'(step - STEP_W'(LANES_LOAD_AT));
+  assign lanes_load  = running && step >= STEP_W'(LANES_LOAD_AT) && step < STEP_W'(LANES_FOLD_AT);
+  assign lanes_group = (LANE_W - 2)'(step - STEP_W'(LANES_LOAD_AT));
+  assign lanes_lane  = {lanes_group, 2'b00};
+
+  always_comb begin
+    for (int i = 0; i < 4; i++) begin
+      b_load[SOL_STAT_W*i+:SOL_STAT_W] = SOL_STAT_W'(joint_b[lanes_lane+LANE_W'(i)] >>> stat_shift);
+      c_load[SOL_STAT_W*i+:SOL_STAT_W] = SOL_STAT_W'(joint_c[lanes_lane+LANE_W'(i)] >>> stat_shift);
+    end
+  end
 
   bdl_loop_solver_vector u_variance (
       .clk        (clk),
       .load_valid (inband_load),
       .load_lane  (inband_lane),
-      .load_value (SOL_STAT_W'($signed(eval_solver_variance[inband_lane]) >>> variance_shift)),
+      .load_value (variance_load),
       .fold_first (ready && inband_step == STEP_W'(INBAND_FOLD_AT)),
       .fold_second(ready && inband_step == STEP_W'(INBAND_FOLD_AT + 1)),
       .read_slot  (vector_slot),
@@ -543,7 +596,7 @@ module bdl_loop_solver
       .clk        (clk),
       .load_valid (inband_load),
       .load_lane  (inband_lane),
-      .load_value (SOL_STAT_W'($signed(skew_solver_msd[inband_lane]) >>> msd_shift)),
+      .load_value (msd_load),
       .fold_first (ready && inband_step == STEP_W'(INBAND_FOLD_AT)),
       .fold_second(ready && inband_step == STEP_W'(INBAND_FOLD_AT + 1)),
       .read_slot  (vector_slot),
@@ -554,7 +607,7 @@ module bdl_loop_solver
       .clk        (clk),
       .load_valid (lanes_load),
       .load_lane  (lanes_lane),
-      .load_value (SOL_STAT_W'(joint_b[lanes_lane] >>> stat_shift)),
+      .load_value (b_load),
       .fold_first (running && step == STEP_W'(LANES_FOLD_AT)),
       .fold_second(running && step == STEP_W'(LANES_FOLD_AT + 1)),
       .read_slot  (vector_slot),
@@ -565,7 +618,7 @@ module bdl_loop_solver
       .clk        (clk),
       .load_valid (lanes_load),
       .load_lane  (lanes_lane),
-      .load_value (SOL_STAT_W'(joint_c[lanes_lane] >>> stat_shift)),
+      .load_value (c_load),
       .fold_first (running && step == STEP_W'(LANES_FOLD_AT)),
       .fold_second(running && step == STEP_W'(LANES_FOLD_AT + 1)),
       .read_slot  (vector_slot),

@@ -118,7 +118,7 @@ module bdl_loop_solver_steps
           if (start) state <= STEPS_LANES;
         end
         STEPS_LANES: begin
-          if (lane != LANE_W'(LANES - 1)) lane <= lane + 1'b1;
+          if (lane != LANE_W'(LANES - 2)) lane <= lane + LANE_W'(2);
           if (lanes_drained) state <= STEPS_MIDRANGE;
         end
         STEPS_MIDRANGE: begin
@@ -139,28 +139,31 @@ module bdl_loop_solver_steps
   end
 
   // LANE STEPS
-  // Inverse transform of the signs (four adder levels), gear shift, leak and
-  // step. The three-operand sum is taken as ~(~w + leak +- d), so the carry
-  // vector's free low bit absorbs the +1 of the skew's negation.
-  logic [9:1] lane_valid;
-  logic [9:1][LANE_W-1:0] lane_index;
+  // Two lanes a cycle (j = 0, 1 on lanes 2i and 2i + 1). Inverse transform
+  // of the signs (four adder levels), gear shift, leak and step. The
+  // three-operand sum is taken as ~(~w + leak +- d), so the carry vector's
+  // free low bit absorbs the +1 of the skew's negation.
+  logic [10:1] lane_valid;
+  logic [10:1][LANE_W-1:0] lane_index;  // the even lane of the pair
   logic signed [TERM_W-1:0] gain_bias;
   logic signed [TERM_W-1:0] skew_bias;
-  term_t [1:0][15:0] level0;
-  sum_t [1:0][7:0] level1;
-  sum_t [1:0][3:0] level2;
-  sum_t [1:0][1:0] level3;
-  sum_t [1:0] level4;
-  step_t [1:0] lane_step;
-  operand_t [1:0] lane_wanted;
-  operand_t [1:0] lane_leak;
-  logic [1:0][OPERAND_HALF_W-1:0] partial_low;
-  logic [1:0] partial_carry;
-  logic [1:0][OPERAND_HALF_W-1:0] save_high;
-  logic [1:0][OPERAND_HALF_W-1:0] carry_high;
-  operand_t [1:0] lane_result;
-  wanted_t [1:0] lane_new;
-  logic [1:0] lane_limit;
+  term_t [1:0][1:0][15:0] level0;
+  sum_t [1:0][1:0][7:0] level1;
+  sum_t [1:0][1:0][3:0] level2;
+  sum_t [1:0][1:0][1:0] level3;
+  sum_t [1:0][1:0] level4;
+  step_t [1:0][1:0] lane_step;
+  operand_t [1:0][1:0] lane_wanted;
+  operand_t [1:0][1:0] lane_leak;
+  logic [1:0][1:0][OPERAND_HALF_W-1:0] partial_low;
+  logic [1:0][1:0] partial_carry;
+  logic [1:0][1:0][OPERAND_HALF_W-1:0] save_high;
+  logic [1:0][1:0][OPERAND_HALF_W-1:0] carry_high;
+  operand_t [1:0][1:0] lane_result;
+  wanted_t [1:0][1:0] lane_new;
+  logic [1:0][1:0] lane_limit;
+  wanted_t [1:0] pair_min;
+  wanted_t [1:0] pair_max;
   wanted_t [1:0] lane_min;
   wanted_t [1:0] lane_max;
   logic [1:0] go;
@@ -175,7 +178,7 @@ module bdl_loop_solver_steps
       lanes_issuing <= 1'b0;
     end else if (start) begin
       lanes_issuing <= 1'b1;
-    end else if (lane == LANE_W'(LANES - 1)) begin
+    end else if (lane == LANE_W'(LANES - 2)) begin
       lanes_issuing <= 1'b0;
     end
   end
@@ -206,99 +209,116 @@ module bdl_loop_solver_steps
     if (!rst_n) begin
       lane_valid <= '0;
     end else begin
-      lane_valid <= {lane_valid[8:1], lanes_issuing};
+      lane_valid <= {lane_valid[9:1], lanes_issuing};
     end
   end
 
-  assign lanes_drained = lane_valid[9] && lane_index[9] == LANE_W'(LANES - 1);
+  assign lanes_drained = lane_valid[10] && lane_index[10] == LANE_W'(LANES - 2);
 
   always_ff @(posedge clk) begin
     lane_index[1] <= lane;
-    for (int s = 2; s <= 9; s++) lane_index[s] <= lane_index[s-1];
+    for (int s = 2; s <= 10; s++) lane_index[s] <= lane_index[s-1];
 
-    if (lanes_issuing) begin
-      for (int m = 1; m <= SOL_PATTERNS; m++) begin
-        level0[0][m-1] <= twiddle_term($signed(gain_re[m]), TWIDDLE_COS[(m*lane)%LANES]);
-        level0[1][m-1] <= twiddle_term($signed(skew_re[m]), TWIDDLE_COS[(m*lane)%LANES]);
-        level0[0][SOL_PATTERNS+m-1] <= m == SOL_PATTERNS ? gain_bias : twiddle_term(
-            -$signed(gain_im[m]), TWIDDLE_SIN[(m*lane)%LANES]
-        );
-        level0[1][SOL_PATTERNS+m-1] <= m == SOL_PATTERNS ? skew_bias : twiddle_term(
-            -$signed(skew_im[m]), TWIDDLE_SIN[(m*lane)%LANES]
-        );
+    for (int j = 0; j < 2; j++) begin
+      if (lanes_issuing) begin
+        for (int m = 1; m <= SOL_PATTERNS; m++) begin
+          logic [LANE_W-1:0] turn;
+          turn = LANE_W'(m * (int'(lane) + j));
+          level0[j][0][m-1] <= twiddle_term($signed(gain_re[m]), TWIDDLE_COS[turn]);
+          level0[j][1][m-1] <= twiddle_term($signed(skew_re[m]), TWIDDLE_COS[turn]);
+          level0[j][0][SOL_PATTERNS+m-1] <= m == SOL_PATTERNS ? gain_bias : twiddle_term(
+              -$signed(gain_im[m]), TWIDDLE_SIN[turn]
+          );
+          level0[j][1][SOL_PATTERNS+m-1] <= m == SOL_PATTERNS ? skew_bias : twiddle_term(
+              -$signed(skew_im[m]), TWIDDLE_SIN[turn]
+          );
+        end
       end
-    end
 
-    for (int l = 0; l < 2; l++) begin
-      if (lane_valid[1]) begin
-        for (int i = 0; i < 8; i++)
-        level1[l][i] <= SUM_W'(level0[l][2*i]) + SUM_W'(level0[l][2*i+1]);
-      end
-      if (lane_valid[2]) begin
-        for (int i = 0; i < 4; i++) level2[l][i] <= level1[l][2*i] + level1[l][2*i+1];
-      end
-      if (lane_valid[3]) begin
-        for (int i = 0; i < 2; i++) level3[l][i] <= level2[l][2*i] + level2[l][2*i+1];
-      end
-      if (lane_valid[4]) level4[l] <= level3[l][0] + level3[l][1];
-    end
-
-    if (lane_valid[5]) begin
-      lane_step[0]   <= STEP_W'((64'(level4[0]) <<< exponent[0]) >>> TWIDDLE_SHIFT);
-      lane_step[1]   <= STEP_W'((64'(level4[1]) <<< exponent[1]) >>> TWIDDLE_SHIFT);
-      lane_wanted[0] <= OPERAND_W'(wanted_gain[lane_index[5]]);
-      lane_wanted[1] <= OPERAND_W'(wanted_skew[lane_index[5]]);
       for (int l = 0; l < 2; l++) begin
-        if (lane_index[5] == '0 || leak_shift[l] == '0) begin
-          lane_leak[l] <= '0;
-        end else begin
-          lane_leak[l] <= (l == 0 ? OPERAND_W'(wanted_gain[lane_index[5]]) :
-              OPERAND_W'(wanted_skew[lane_index[5]])) >>> leak_shift[l];
+        if (lane_valid[1]) begin
+          for (int i = 0; i < 8; i++)
+          level1[j][l][i] <= SUM_W'(level0[j][l][2*i]) + SUM_W'(level0[j][l][2*i+1]);
+        end
+        if (lane_valid[2]) begin
+          for (int i = 0; i < 4; i++) level2[j][l][i] <= level1[j][l][2*i] + level1[j][l][2*i+1];
+        end
+        if (lane_valid[3]) begin
+          for (int i = 0; i < 2; i++) level3[j][l][i] <= level2[j][l][2*i] + level2[j][l][2*i+1];
+        end
+        if (lane_valid[4]) level4[j][l] <= level3[j][l][0] + level3[j][l][1];
+      end
+
+      if (lane_valid[5]) begin
+        logic [LANE_W-1:0] index;
+        index = lane_index[5] + LANE_W'(j);
+        lane_wanted[j][0] <= OPERAND_W'(wanted_gain[index]);
+        lane_wanted[j][1] <= OPERAND_W'(wanted_skew[index]);
+        for (int l = 0; l < 2; l++) begin
+          lane_step[j][l] <= STEP_W'((64'(level4[j][l]) <<< exponent[l]) >>> TWIDDLE_SHIFT);
+          if (index == '0 || leak_shift[l] == '0) begin
+            lane_leak[j][l] <= '0;
+          end else begin
+            lane_leak[j][l] <= (l == 0 ? OPERAND_W'(wanted_gain[index]) :
+                OPERAND_W'(wanted_skew[index])) >>> leak_shift[l];
+          end
+        end
+      end
+
+      if (lane_valid[6]) begin
+        for (int l = 0; l < 2; l++) begin
+          operand_t a;
+          operand_t b;
+          operand_t c;
+          operand_t save;
+          operand_t carry;
+          a = ~lane_wanted[j][l];
+          b = lane_leak[j][l];
+          c = l == 0 ? OPERAND_W'(lane_step[j][l]) : ~OPERAND_W'(lane_step[j][l]);
+          save = a ^ b ^ c;
+          carry = ((a & b) | (a & c) | (b & c)) << 1;
+          carry[0] = l == 1;
+          {partial_carry[j][l], partial_low[j][l]} <= {1'b0, save[OPERAND_HALF_W-1:0]} +
+              {1'b0, carry[OPERAND_HALF_W-1:0]};
+          save_high[j][l] <= save[OPERAND_W-1:OPERAND_HALF_W];
+          carry_high[j][l] <= carry[OPERAND_W-1:OPERAND_HALF_W];
+        end
+      end
+
+      if (lane_valid[7]) begin
+        for (int l = 0; l < 2; l++) begin
+          lane_result[j][l] <= ~{
+            save_high[j][l] + carry_high[j][l] + OPERAND_HALF_W'(partial_carry[j][l]),
+            partial_low[j][l]
+          };
+        end
+      end
+
+      if (lane_valid[8]) begin
+        for (int l = 0; l < 2; l++) begin
+          lane_new[j][l]   <= WANTED_W'(saturate(64'(lane_result[j][l]), WANTED_W));
+          lane_limit[j][l] <= saturate(64'(lane_result[j][l]), WANTED_W) != 64'(lane_result[j][l]);
         end
       end
     end
 
-    if (lane_valid[6]) begin
-      for (int l = 0; l < 2; l++) begin
-        operand_t a;
-        operand_t b;
-        operand_t c;
-        operand_t save;
-        operand_t carry;
-        a = ~lane_wanted[l];
-        b = lane_leak[l];
-        c = l == 0 ? OPERAND_W'(lane_step[l]) : ~OPERAND_W'(lane_step[l]);
-        save = a ^ b ^ c;
-        carry = ((a & b) | (a & c) | (b & c)) << 1;
-        carry[0] = l == 1;
-        {partial_carry[l], partial_low[l]} <= {1'b0, save[OPERAND_HALF_W-1:0]} +
-            {1'b0, carry[OPERAND_HALF_W-1:0]};
-        save_high[l] <= save[OPERAND_W-1:OPERAND_HALF_W];
-        carry_high[l] <= carry[OPERAND_W-1:OPERAND_HALF_W];
-      end
-    end
-
-    if (lane_valid[7]) begin
-      for (int l = 0; l < 2; l++) begin
-        lane_result[l] <= ~{
-          save_high[l] + carry_high[l] + OPERAND_HALF_W'(partial_carry[l]), partial_low[l]
-        };
-      end
-    end
-
-    if (lane_valid[8]) begin
-      for (int l = 0; l < 2; l++) begin
-        lane_new[l]   <= WANTED_W'(saturate(64'(lane_result[l]), WANTED_W));
-        lane_limit[l] <= saturate(64'(lane_result[l]), WANTED_W) != 64'(lane_result[l]);
-      end
-    end
-
+    // Extremes of the pair, then of all lanes so far
     if (lane_valid[9]) begin
       for (int l = 0; l < 2; l++) begin
-        if (lane_index[9] == '0 || wanted_less(lane_new[l], lane_min[l]))
-          lane_min[l] <= lane_new[l];
-        if (lane_index[9] == '0 || wanted_less(lane_max[l], lane_new[l]))
-          lane_max[l] <= lane_new[l];
+        pair_min[l] <= wanted_less(
+            lane_new[1][l], lane_new[0][l]
+        ) ? lane_new[1][l] : lane_new[0][l];
+        pair_max[l] <= wanted_less(
+            lane_new[0][l], lane_new[1][l]
+        ) ? lane_new[1][l] : lane_new[0][l];
+      end
+    end
+    if (lane_valid[10]) begin
+      for (int l = 0; l < 2; l++) begin
+        if (lane_index[10] == '0 || wanted_less(pair_min[l], lane_min[l]))
+          lane_min[l] <= pair_min[l];
+        if (lane_index[10] == '0 || wanted_less(lane_max[l], pair_max[l]))
+          lane_max[l] <= pair_max[l];
       end
     end
   end
@@ -422,7 +442,8 @@ module bdl_loop_solver_steps
       end
       if (start) begin
         limit <= 1'b0;
-      end else if (lane_valid[9] && ((go[0] && lane_limit[0]) || (go[1] && lane_limit[1]))) begin
+      end else if (lane_valid[9] && ((go[0] && |{lane_limit[1][0], lane_limit[0][0]}) ||
+                                     (go[1] && |{lane_limit[1][1], lane_limit[0][1]}))) begin
         limit <= 1'b1;
       end else if (centre_valid[3] && centre_limit) begin
         limit <= 1'b1;
@@ -446,8 +467,10 @@ module bdl_loop_solver_steps
         end
       end
     end else if (lane_valid[9]) begin
-      if (go[0] && !cancel) wanted_gain[lane_index[9]] <= lane_new[0];
-      if (go[1] && !cancel) wanted_skew[lane_index[9]] <= lane_new[1];
+      for (int j = 0; j < 2; j++) begin
+        if (go[0] && !cancel) wanted_gain[lane_index[9]+LANE_W'(j)] <= lane_new[j][0];
+        if (go[1] && !cancel) wanted_skew[lane_index[9]+LANE_W'(j)] <= lane_new[j][1];
+      end
     end else if (centre_valid[3]) begin
       if (go[0] && !cancel) wanted_gain[centre_index[3]] <= centred[0];
       if (go[1] && !cancel) wanted_skew[centre_index[3]] <= centred[1];

@@ -3,13 +3,14 @@ module bdl_loop_solver_vector
   import bdl_pkg::*;
   import bdl_solver_pkg::*;
 #(
+    localparam int LOAD_LANES = 4,
     localparam int FOLD_W = SOL_STAT_W + 2
 ) (
     input logic clk,
 
-    input logic                         load_valid,
-    input logic        [    LANE_W-1:0] load_lane,
-    input logic signed [SOL_STAT_W-1:0] load_value,
+    input logic                                         load_valid,
+    input logic        [    LANE_W-1:0]                 load_lane,   // first of four lanes
+    input logic signed [LOAD_LANES-1:0][SOL_STAT_W-1:0] load_value,
 
     input logic fold_first,  // s_k and d_k of lanes k and 16 - k, a0 = x0 +- x8
     input logic fold_second, // s_k +- s_(8-k) and d_k +- d_(8-k)
@@ -24,7 +25,8 @@ module bdl_loop_solver_vector
   // dp3..dp1 in slots 0 to 15.
   always_ff @(posedge clk) begin
     if (load_valid) begin
-      slot[load_lane] <= FOLD_W'(load_value);
+      for (int i = 0; i < LOAD_LANES; i++)
+      slot[load_lane+LANE_W'(i)] <= FOLD_W'($signed(load_value[i]));
     end else if (fold_first) begin
       slot[0] <= slot[0] + slot[8];
       slot[8] <= slot[0] - slot[8];

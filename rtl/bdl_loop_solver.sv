@@ -78,7 +78,7 @@ module bdl_loop_solver
   localparam int DFT_CYCLES = 30;  // checked by the engines against their program
   localparam int TRANSFORM_AT = LANES_FOLD_AT + 2;
   localparam int MOMENTS_DONE_AT = READ_STEPS + 10;  // last word averaged, lengths and P2 total
-  localparam int TEST_AT = SOL_PATTERNS + 1;  // second count from here on
+  localparam int TEST_AT = SOL_PATTERNS + 1;  // on the second count from here on
   localparam int LATE_AT = TRANSFORM_AT + DFT_CYCLES - TEST_AT - 1;
   localparam int PATTERN_AT = TEST_AT + 2 * SOL_PATTERNS;
   localparam int PATTERN_CYCLES = 6 * SOL_PATTERNS - 3;  // no e_G, e_T im at m = 8
@@ -152,7 +152,7 @@ module bdl_loop_solver
 
   // CONTROL
   // A clear that comes during a solve acts after it. The solve stops at once
-  // when a restart discards it before the evaluation is ready.
+  // when a restart discards it before its second count has started.
   logic running;
   logic [STEP_W-1:0] step;
   logic start;
@@ -634,8 +634,8 @@ module bdl_loop_solver
   sign_t [OUTPUTS-1:0] skew_error_sign;
 
   // PATTERN TESTS
-  // A pattern is solved once the average is warm and its moments pass both
-  // tests, P0 P2 <= 0 or det(M) < (P0 P2) >>> det_shift and the blind test.
+  // A pattern is solved once the average is warm and its moments are neither
+  // singular (P0 P2 <= 0 or det(M) < (P0 P2) >>> det_shift) nor blind.
   logic [SOL_PATTERNS:1] singular;
   logic [SOL_PATTERNS:1] solved;
 

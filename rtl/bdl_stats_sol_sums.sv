@@ -30,9 +30,8 @@ module bdl_stats_sol_sums
 
   // WINDOW
   // Instants start SOL_MARGIN beats after the first beat of a window and run
-  // for 2^w - 128 beats, two a beat. An abort
-  // closes the window, and a window that would start on the abort beat never
-  // opens.
+  // for 2^w - 128 beats, two a beat. An abort closes the window, and a window
+  // that would start on the abort beat never opens.
   logic window_open;
   logic in_window_s0;
   logic start_s0;

@@ -120,10 +120,11 @@ class Bench {
 
   void report() const {
     std::printf("cycles %llu, windows done %d (%d saturated, %d solved), reads checked %llu "
-                "(%llu of the solver bank), coefficient takes %d, errors %d\n",
+                "(%llu of the solver bank), coefficient takes %d, window_done %llu cycles after the "
+                "last beat, errors %d\n",
                 (unsigned long long)cycle_, windows_done_, sat_windows_, solver_windows_,
                 (unsigned long long)reads_checked_, (unsigned long long)sol_reads_checked_, c_takes_,
-                errors_);
+                (unsigned long long)done_latency_, errors_);
   }
 
   int errors() const { return errors_; }
@@ -390,6 +391,7 @@ class Bench {
       Pending done = expected_.front();
       expected_.pop_front();
       if (cycle_ - done.last_cycle > kDoneLatencyMax) fail("window_done too late");
+      done_latency_ = cycle_ - done.last_cycle;
       bank_ = done.result;
       solver_ = solver_done_.front();
       solver_done_.pop_front();
@@ -434,6 +436,7 @@ class Bench {
   int c_takes_ = 0;
   int solver_windows_ = 0;
   uint64_t sol_reads_checked_ = 0;
+  uint64_t done_latency_ = 0;
   uint64_t cycle_ = 0;
   uint64_t index_ = 0;
   int sweep_ = -1;

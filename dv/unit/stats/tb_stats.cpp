@@ -118,6 +118,10 @@ class Bench {
   uint64_t random(uint64_t range) { return rng_() % range; }
   bool solver_checked() const { return solver_windows_ > 0; }
 
+  // Windows of 2^23 beats are too long to keep for the solver's sums, which
+  // are then not formed and not compared.
+  void skip_solver() { solver_modeled_ = false; }
+
   void report() const {
     std::printf("cycles %llu, windows done %d (%d saturated, %d solved), reads checked %llu "
                 "(%llu of the solver bank), coefficient takes %d, window_done %llu cycles after the "
@@ -280,7 +284,7 @@ class Bench {
     }
     // A window with fewer than N instants is never solved, and only its
     // flags and count are defined
-    r.defined = !bank_valid_ || solver_.valid || r.address == sol::kAddrCount;
+    r.defined = !bank_valid_ || solver_.valid || (r.address == sol::kAddrCount && solver_modeled_);
     r.expected = bank_valid_ ? solver_.read(r.address) : 0;
     return r;
   }
@@ -321,6 +325,8 @@ class Bench {
 
   void check_read(const char* port, const Read& r, uint64_t data) {
     if (!r.en || r.expected == ~uint64_t(0)) return;
+    // The solver's flags of a window it did not solve are not defined
+    if (r.field == stats::kSat && bank_valid_ && !solver_.valid) data &= 0xFu;
     reads_checked_++;
     if (data == r.expected) return;
     char text[160];
@@ -362,6 +368,7 @@ class Bench {
       uint64_t last_arrival = 0;
       if (model_.push(b, arrival, &result, &last_arrival)) {
         expected_.push_back({result, sol::Result{}, last_arrival});
+        if (!solver_modeled_) solver_done_.push_back(sol::Result{});
       }
       sol::TapBeat tap;
       for (int lane = 0; lane < kLanes; lane++) {
@@ -376,7 +383,7 @@ class Bench {
       tap.abort = b.win_abort;
       tap.log2 = kWindowLog2;
       sol::Result solved;
-      if (chain_.push(tap, &solved)) solver_done_.push_back(solved);
+      if (solver_modeled_ && chain_.push(tap, &solved)) solver_done_.push_back(solved);
     }
 
     if (dut_->stats_loop_window_done) {
@@ -406,7 +413,7 @@ class Bench {
       if (solver_.valid && bool(dut_->stats_regs_acc_sat) != any_sat) {
         fail("acc_sat does not match the flags");
       }
-      if (bool(dut_->stats_loop_sol_valid) != solver_.valid) fail("solver valid flag");
+      if (solver_modeled_ && bool(dut_->stats_loop_sol_valid) != solver_.valid) fail("solver valid flag");
       const uint32_t sat = (uint32_t(solver_.moment_sat) << 1) | uint32_t(solver_.bc_sat);
       if (solver_.valid && dut_->stats_loop_sol_sat != sat) fail("solver saturation flags");
     } else if (dut_->stats_regs_acc_sat) {
@@ -437,6 +444,7 @@ class Bench {
   int solver_windows_ = 0;
   uint64_t sol_reads_checked_ = 0;
   uint64_t done_latency_ = 0;
+  bool solver_modeled_ = true;
   uint64_t cycle_ = 0;
   uint64_t index_ = 0;
   int sweep_ = -1;
@@ -494,6 +502,7 @@ void random_windows(Bench& bench, int windows) {
 void saturation(Bench& bench) {
   const __int128 term = __int128(65535) * 65535;
   const int crossing = int((stats::kAccMax + 1 + term - 1) / term);
+  bench.skip_solver();
   bench.reset();
   bench.set_mode(kQuarterRate, 0);
   int done_before = bench.windows_done();

@@ -22,7 +22,6 @@ constexpr bool kTrimOnly = SOL_FRONT_TRIM_ONLY != 0;
 constexpr int kLanes = 16;
 constexpr int kLatency = kTrimOnly ? 14 : 10;  // tap to front_parts, in cycles
 constexpr int kTakeStage = 6;                 // trim-only coefficient stage
-constexpr int kMinStartGap = 12;              // held values travel 10 stages in trim-only
 
 constexpr std::array<int64_t, 7> kSkewTap = {32210, -15289, 9333, -6174, 4228, -3383, 1648};
 constexpr std::array<int64_t, 16> kStatTap = {32473, -15801, 10064, -7076, 5203, -3903, 2946, -2215,
@@ -134,8 +133,14 @@ enum class Pattern { kUniform, kSmall, kRails, kTone, kZero, kCount };
 
 class Bench {
  public:
-  Bench(VerilatedContext* context, uint64_t seed, int fault)
-      : dut_(new Vbdl_stats_sol_front(context)), random_(seed), fault_(fault) {}
+  // A start gap below 10 beats or a write to a pending lane breaks the
+  // protocol, which the bound checker must flag.
+  Bench(VerilatedContext* context, uint64_t seed, int fault, int start_gap, bool write_pending)
+      : dut_(new Vbdl_stats_sol_front(context)),
+        random_(seed),
+        fault_(fault),
+        start_gap_(start_gap),
+        write_pending_(write_pending) {}
   ~Bench() { dut_->final(); }
 
   // Runs one stream from reset and returns the number of mismatches
@@ -252,7 +257,7 @@ class Bench {
     if (streaming) {
       if (cycle >= next_start_) {
         in.side |= 1u << kWinStart;
-        next_start_ = cycle + static_cast<int>(random_.range(kMinStartGap, 300));
+        next_start_ = cycle + static_cast<int>(random_.range(start_gap_, start_gap_ + 300));
       } else if (cycle + 1 == next_start_ && random_.chance(700)) {
         in.side |= 1u << kWinLast;
       }
@@ -277,7 +282,7 @@ class Bench {
 
     // Coefficient writes only to lanes with nothing pending, as the trim does
     for (int k = 0; k < kLanes; k++) {
-      if ((!kTrimOnly || !pending_[k]) && random_.chance(60)) {
+      if ((!kTrimOnly || !pending_[k] || write_pending_) && random_.chance(60)) {
         in.write |= static_cast<uint16_t>(1u << k);
         in.write_value[k] = coefficient();
       }
@@ -461,6 +466,8 @@ class Bench {
   std::unique_ptr<Vbdl_stats_sol_front> dut_;
   Random random_;
   int fault_;
+  int start_gap_;
+  bool write_pending_;
   int errors_ = 0;
   uint64_t compared_ = 0;
 
@@ -492,9 +499,11 @@ int main(int argc, char** argv) {
   const uint64_t seed = plusarg("seed", 1);
   const int cycles = static_cast<int>(plusarg("cycles", 100000));
   const int fault = static_cast<int>(plusarg("fault", kNoFault));
+  const int start_gap = static_cast<int>(plusarg("start_gap", 12));
+  const bool write_pending = plusarg("write_pending", 0) != 0;
 
   // Two streams, the second after a reset in the middle of the first
-  Bench bench(context.get(), seed, fault);
+  Bench bench(context.get(), seed, fault, start_gap, write_pending);
   int errors = bench.run(cycles);
   if (errors == 0) errors = bench.run(cycles);
   const uint64_t compared = bench.compared();

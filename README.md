@@ -91,7 +91,7 @@ NumPy.
 | `make elab` | Yosys elaboration of both variants, failing on any latch, logic loop, undriven or multiply driven net, and on any cell other than a flop driving the DTC port, the APB response or irq |
 | `make test` | builds both testbenches with coverage and runs the CI suite against the C++ model |
 | `make coverage` | line, branch and cover-point report over the data of the last `make test` |
-| `make unit` | the unit testbenches (`unit-stats`, `unit-loop`, `unit-timebase`, `unit-skewfir`) |
+| `make unit` | the unit testbenches (`unit-stats`, `unit-loop`, `unit-timebase`, `unit-skewfir`, `unit-sol-front`) |
 | `make formal` | SymbiYosys proofs of commits, handovers, snapshot triggers and the window schedule |
 | `make mutants` | the mutant table in `dv/mutants`, each fault planted in a copy and run against its test (`mutants-ci` in CI) |
 | `make test-long` | the long runs (2^21-cycle noise and soak runs, extra seeds), outside CI |

@@ -1,4 +1,4 @@
-// Antisymmetric differentiator of one statistics-path sample, five stages.
+// Antisymmetric differentiator of one statistics-path sample, three stages.
 module bdl_stats_sol_diff
   import bdl_pkg::*;
 #(
@@ -10,7 +10,7 @@ module bdl_stats_sol_diff
     input sample_t [HALF:1] next_sample,  // y[n+i]
     input sample_t [HALF:1] prior_sample, // y[n-i]
 
-    output deriv_t deriv  // five cycles later
+    output deriv_t deriv  // three cycles later
 );
 
   localparam int DIFF_W = SAMPLE_W + 1;
@@ -101,33 +101,29 @@ module bdl_stats_sol_diff
 
   localparam row_t BIAS = filter_bias();
 
-  diff_t [HALF:1] diff_s1;
+  diff_t [HALF:1] diff;
   row_t [TERMS-1:0] term_row;
   row_t [1:0] low_sum;
   row_t [1:0] high_sum;
-  row_t [3:0] group_sum_s2;
+  row_t [3:0] group_sum_s1;
   row_t [4:0] merge_row;
   row_t [1:0] merge_sum;
-  row_t [1:0] merge_sum_s3;
-  scaled_d_t scaled_d_s4;
+  scaled_d_t scaled_d_s2;
 
-  // STAGE 1: PRE-SUBTRACTION
-  always_ff @(posedge clk) begin
-    for (int i = 1; i <= HALF; i++) begin
-      diff_s1[i] <= DIFF_W'(next_sample[i]) - DIFF_W'(prior_sample[i]);
-    end
+  // STAGE 1: PRE-SUBTRACTION AND TWO CARRY-SAVE GROUPS
+  always_comb begin
+    for (int i = 1; i <= HALF; i++) diff[i] = DIFF_W'(next_sample[i]) - DIFF_W'(prior_sample[i]);
   end
 
-  // STAGE 2: TAP TERMS IN TWO CARRY-SAVE GROUPS
   for (genvar t = 0; t < TERMS; t++) begin : g_term
     localparam term_t TERM_T = TERM[t];
     localparam int TAP_INDEX = int'(TERM_T.tap);
     if (TERM_T.negative) begin : g_minus
-      assign term_row[t] = row_t'({diff_s1[TAP_INDEX][DIFF_W-1], ~diff_s1[TAP_INDEX][DIFF_W-2:0]})
-          << TERM_T.shift;
+      assign term_row[t] = row_t'({diff[TAP_INDEX][DIFF_W-1], ~diff[TAP_INDEX][DIFF_W-2:0]}) <<
+          TERM_T.shift;
     end else begin : g_plus
-      assign term_row[t] = row_t'({~diff_s1[TAP_INDEX][DIFF_W-1], diff_s1[TAP_INDEX][DIFF_W-2:0]})
-          << TERM_T.shift;
+      assign term_row[t] = row_t'({~diff[TAP_INDEX][DIFF_W-1], diff[TAP_INDEX][DIFF_W-2:0]}) <<
+          TERM_T.shift;
     end
   end
 
@@ -148,11 +144,12 @@ module bdl_stats_sol_diff
   );
 
   always_ff @(posedge clk) begin
-    group_sum_s2 <= {high_sum, low_sum};
+    group_sum_s1 <= {high_sum, low_sum};
   end
 
-  // STAGE 3: MERGE WITH THE BIAS ROW
-  assign merge_row = {BIAS, group_sum_s2};
+  // STAGE 2: MERGE WITH THE BIAS ROW AND CARRY-PROPAGATE ADD
+  // The bits below DIFF_SHIFT only feed the carry, so they are dropped here.
+  assign merge_row = {BIAS, group_sum_s1};
 
   bdl_skewfir_csa #(
       .WIDTH(TREE_W),
@@ -163,23 +160,17 @@ module bdl_stats_sol_diff
   );
 
   always_ff @(posedge clk) begin
-    merge_sum_s3 <= merge_sum;
+    scaled_d_s2 <= SCALED_D_W'((merge_sum[0] + merge_sum[1]) >> DIFF_SHIFT);
   end
 
-  // STAGE 4: CARRY-PROPAGATE ADD
-  // The bits below DIFF_SHIFT only feed the carry, so they are dropped here.
+  // STAGE 3: SATURATION
   always_ff @(posedge clk) begin
-    scaled_d_s4 <= SCALED_D_W'((merge_sum_s3[0] + merge_sum_s3[1]) >> DIFF_SHIFT);
-  end
-
-  // STAGE 5: SATURATION
-  always_ff @(posedge clk) begin
-    if (scaled_d_s4 > DERIV_MAX) begin
+    if (scaled_d_s2 > DERIV_MAX) begin
       deriv <= DERIV_W'(DERIV_MAX);
-    end else if (scaled_d_s4 < DERIV_MIN) begin
+    end else if (scaled_d_s2 < DERIV_MIN) begin
       deriv <= DERIV_W'(DERIV_MIN);
     end else begin
-      deriv <= DERIV_W'(scaled_d_s4);
+      deriv <= DERIV_W'(scaled_d_s2);
     end
   end
 

@@ -26,7 +26,7 @@ module bdl_stats_sol_front
     output sol_window_t             front_parts_window
 );
 
-  localparam int LATENCY = TRIM_ONLY ? 14 : 10;  // stages after the tap
+  localparam int LATENCY = TRIM_ONLY ? 12 : 9;  // stages after the tap
   localparam int HALF = TRIM_ONLY ? DIFF_HALF : SOL_DIFF_HALF;
 
   // Statistics differentiator, least squares on the relative error to
@@ -82,20 +82,18 @@ module bdl_stats_sol_front
   end
 
   // HELD CORRECTIONS
-  // held_now belongs to the beat at the tap and held_q to the beats behind it
-  // up to the next window start.
+  // held_q belongs to the beat at stage 1 and to those behind it up to the
+  // next window start.
   logic  take_held;
-  held_t held_now;
   held_t held_q;
 
   assign take_held = egress_stats_valid && egress_stats_side.win_start;
-  assign held_now  = take_held ? {loop_stats_held_gain, loop_stats_held_skew} : held_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_q <= '0;
     end else if (take_held) begin
-      held_q <= held_now;
+      held_q <= {loop_stats_held_gain, loop_stats_held_skew};
     end
   end
 
@@ -134,11 +132,11 @@ module bdl_stats_sol_front
     assign unused_deriv = egress_stats_deriv;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Trim-only takes its coefficient on the beat at stage 6, the cycle at
-    // which stage 12 of the skew filter would hold it, so the trim meets the
-    // same write deadline in both variants.
-    localparam int TAKE_STAGE = 6;
-    localparam int HELD_STAGE = 10;
+    // The coefficient is taken on the beat at stage 4, two cycles earlier
+    // than stage 12 of the skew filter. Writes are due before the event beat
+    // enters the front in both variants, so this costs the trim nothing.
+    localparam int TAKE_STAGE = 4;
+    localparam int HELD_STAGE = 8;
 
     typedef struct packed {
       logic upd_land;
@@ -146,11 +144,11 @@ module bdl_stats_sol_front
     } event_side_t;
 
     sample_t [TAKE_STAGE:1][LANES-1:0] sample_s;
-    deriv_t [LANES-1:0] deriv_s6;
+    deriv_t [LANES-1:0] deriv_s4;
     deriv_t [LATENCY:TAKE_STAGE+1][LANES-1:0] deriv_s;
-    sample_t [LANES-1:0] corrected_s10;
+    sample_t [LANES-1:0] corrected_s8;
     event_side_t [TAKE_STAGE-1:1] event_side_s;
-    logic [LANES-1:0] c_event_s6;
+    logic [LANES-1:0] c_event_s4;
     held_t held_late_q;
 
     // SAMPLE DELAY
@@ -159,7 +157,7 @@ module bdl_stats_sol_front
     always_ff @(posedge clk) begin
       sample_s[1] <= egress_stats_beat.sample;
       for (int stage = 2; stage <= TAKE_STAGE; stage++) sample_s[stage] <= sample_s[stage-1];
-      deriv_s[TAKE_STAGE+1] <= deriv_s6;
+      deriv_s[TAKE_STAGE+1] <= deriv_s4;
       for (int stage = TAKE_STAGE + 2; stage <= LATENCY; stage++) begin
         deriv_s[stage] <= deriv_s[stage-1];
       end
@@ -179,29 +177,29 @@ module bdl_stats_sol_front
           .clk         (clk),
           .next_sample (next_sample[k]),
           .prior_sample(prior_sample[k]),
-          .deriv       (deriv_s6[k])
+          .deriv       (deriv_s4[k])
       );
     end
 
     // COEFFICIENT EVENTS
-    // The lane events of the stage-6 beat are decoded a stage early.
+    // The lane events of the stage-4 beat are decoded a stage early.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         event_side_s <= '0;
-        c_event_s6   <= '0;
+        c_event_s4   <= '0;
       end else begin
         event_side_s[1].upd_land <= egress_stats_side.upd_land;
         event_side_s[1].commit_mask <= egress_stats_side.commit_mask;
         for (int stage = 2; stage < TAKE_STAGE; stage++)
         event_side_s[stage] <= event_side_s[stage-1];
-        c_event_s6 <= {LANES{valid_s[TAKE_STAGE-1]}} &
+        c_event_s4 <= {LANES{valid_s[TAKE_STAGE-1]}} &
             ({LANES{event_side_s[TAKE_STAGE-1].upd_land}} | event_side_s[TAKE_STAGE-1].commit_mask);
       end
     end
 
-    // HELD CORRECTIONS OF THE STAGE-10 BEAT
+    // HELD CORRECTIONS OF THE STAGE-8 BEAT
     // Window starts are thousands of beats apart, so held_q still holds the
-    // values of the start beat when it reaches stage 10.
+    // values of the start beat when it reaches stage 8.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         held_late_q <= '0;
@@ -214,11 +212,11 @@ module bdl_stats_sol_front
       logic [SKEW_W-1:0] c_pending_value;
       logic [SKEW_W-1:0] c_active;
       logic c_pending;
-      logic c_take;  // pending coefficient lands on the stage-6 beat
+      logic c_take;  // pending coefficient lands on the stage-4 beat
       logic [SKEW_W-1:0] c_use;
 
       // COEFFICIENT
-      assign c_take = c_event_s6[k] && c_pending;
+      assign c_take = c_event_s4[k] && c_pending;
       assign c_use  = c_take ? c_pending_value : c_active;
 
       always_ff @(posedge clk or negedge rst_n) begin
@@ -238,20 +236,20 @@ module bdl_stats_sol_front
 
       assign skewfir_trim_c_pending[k] = c_pending;
 
-      // DIGITAL SKEW, STAGES 7 TO 10
+      // DIGITAL SKEW, STAGES 5 TO 8
       bdl_stats_sol_correct u_skew (
           .clk      (clk),
           .sample   (sample_s[TAKE_STAGE][k]),
-          .deriv    (deriv_s6[k]),
+          .deriv    (deriv_s4[k]),
           .gain     ('0),
           .skew     (c_use),
-          .corrected(corrected_s10[k])
+          .corrected(corrected_s8[k])
       );
 
-      // HELD CORRECTION, STAGES 11 TO 14
+      // HELD CORRECTION, STAGES 9 TO 12
       bdl_stats_sol_correct u_held (
           .clk      (clk),
-          .sample   (corrected_s10[k]),
+          .sample   (corrected_s8[k]),
           .deriv    (deriv_s[HELD_STAGE][k]),
           .gain     (held_late_q.gain[k]),
           .skew     (held_late_q.skew[k]),
@@ -272,39 +270,48 @@ module bdl_stats_sol_front
     assign unused_c_val = trim_skewfir_c_val;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    localparam int CORRECTED_STAGE = 4;
+    localparam int CORRECTED_STAGE = 5;
 
-    sample_t [LANES-1:0] corrected_s4;
+    sample_t [LANES-1:0] sample_s1;
+    deriv_t [LANES-1:0] deriv_s1;
+    sample_t [LANES-1:0] corrected_s5;
     sample_t [LATENCY:CORRECTED_STAGE+1][LANES-1:0] corrected_s;
 
     assign skewfir_trim_c_pending = '0;
 
-    // HELD CORRECTION, STAGES 1 TO 4
+    // The beat is registered before the multiplies to keep the sideband
+    // decode of the tap out of them.
+    always_ff @(posedge clk) begin
+      sample_s1 <= egress_stats_beat.sample;
+      deriv_s1  <= egress_stats_deriv;
+    end
+
+    // HELD CORRECTION, STAGES 2 TO 5
     for (genvar k = 0; k < LANES; k++) begin : g_lane
       bdl_stats_sol_correct u_held (
           .clk      (clk),
-          .sample   (egress_stats_beat.sample[k]),
-          .deriv    (egress_stats_deriv[k]),
-          .gain     (held_now.gain[k]),
-          .skew     (held_now.skew[k]),
-          .corrected(corrected_s4[k])
+          .sample   (sample_s1[k]),
+          .deriv    (deriv_s1[k]),
+          .gain     (held_q.gain[k]),
+          .skew     (held_q.skew[k]),
+          .corrected(corrected_s5[k])
       );
     end
 
     // SAMPLE DELAY
     always_ff @(posedge clk) begin
-      corrected_s[CORRECTED_STAGE+1] <= corrected_s4;
+      corrected_s[CORRECTED_STAGE+1] <= corrected_s5;
       for (int stage = CORRECTED_STAGE + 2; stage <= LATENCY; stage++) begin
         corrected_s[stage] <= corrected_s[stage-1];
       end
     end
 
-    assign window_next = corrected_s4;
+    assign window_next = corrected_s5;
     assign window_current = corrected_s[CORRECTED_STAGE+1];
     assign window_prior = corrected_s[CORRECTED_STAGE+2];
     assign window_prior_valid = valid_s[CORRECTED_STAGE+2];
 
-    // DERIVATIVE, STAGES 6 TO 10
+    // DERIVATIVE, STAGES 7 TO 9
     for (genvar k = 0; k < LANES; k++) begin : g_diff
       bdl_stats_sol_diff #(
           .HALF(SOL_DIFF_HALF),

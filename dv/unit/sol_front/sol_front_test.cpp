@@ -36,7 +36,7 @@ constexpr int kRealign = 20;
 constexpr int kMarker = 21;
 
 // Deliberate faults of the reference, to show that the checks fire
-enum Fault { kNoFault = 0, kTruncateSkew = 1, kLateTake = 2, kTapOff = 3, kLateHeld = 4 };
+enum Fault { kNoFault = 0, kTruncateSkew = 1, kLateTake = 2, kTapOff = 3, kEarlyHeld = 4 };
 
 class Random {
  public:
@@ -309,7 +309,7 @@ class Bench {
   // until the next one
   void track_held(int cycle) {
     const Cycle& in = cycles_[cycle];
-    const int source = fault_ == kLateHeld && cycle > 0 ? cycle - 1 : cycle;
+    const int source = fault_ == kEarlyHeld && cycle > 0 ? cycle - 1 : cycle;
     const bool start = in.valid && ((in.side >> kWinStart) & 1u);
     if (start) {
       held_.back().gain = cycles_[source].held_gain;

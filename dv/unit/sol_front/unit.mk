@@ -39,9 +39,10 @@ $(UNIT_SOL_FRONT_TRIM_BIN): $(UNIT_SOL_FRONT_RTL) $(UNIT_SOL_FRONT_SRC) $(UNIT_S
 .PHONY: unit-sol-front
 
 # Every seed must pass, and every fault planted in the reference must be
-# caught: 1 truncates the skew rounding, 2 takes the trim coefficient a beat
-# late, 3 moves the last differentiator tap, 4 takes held values a cycle early.
-# The last runs break the protocol and must stop on an assertion.
+# reported as a mismatch: 1 truncates the skew rounding, 2 takes the trim
+# coefficient a beat late, 3 moves the last differentiator tap, 4 takes held
+# values a cycle early. The last runs break the protocol and must stop on the
+# named assertion.
 unit-sol-front: $(UNIT_SOL_FRONT_BIN) $(UNIT_SOL_FRONT_TRIM_BIN)
 	@for bin in $(UNIT_SOL_FRONT_BIN) $(UNIT_SOL_FRONT_TRIM_BIN); do \
 	  for seed in $(UNIT_SOL_FRONT_SEEDS); do \
@@ -52,15 +53,17 @@ unit-sol-front: $(UNIT_SOL_FRONT_BIN) $(UNIT_SOL_FRONT_TRIM_BIN)
 	@for run in "$(UNIT_SOL_FRONT_BIN) 1" "$(UNIT_SOL_FRONT_BIN) 3" "$(UNIT_SOL_FRONT_BIN) 4" \
 	    "$(UNIT_SOL_FRONT_TRIM_BIN) 1" "$(UNIT_SOL_FRONT_TRIM_BIN) 2" "$(UNIT_SOL_FRONT_TRIM_BIN) 4"; do \
 	  set -- $$run; \
-	  if $$1 +verilator+rand+reset+2 +seed=1 +cycles=$(UNIT_SOL_FRONT_CYCLES) +fault=$$2 >/dev/null; then \
+	  if ! $$1 +verilator+rand+reset+2 +seed=1 +cycles=$(UNIT_SOL_FRONT_CYCLES) +fault=$$2 2>&1 | \
+	      grep -q '^FAIL \(beat\|cycle\)'; then \
 	    echo "FAIL: fault $$2 in the reference went unnoticed by $$1"; exit 1; \
 	  fi; \
 	  echo "fault $$2 caught by $$1"; \
 	done
-	@for arg in +start_gap=4 +write_pending=1; do \
-	  if $(UNIT_SOL_FRONT_TRIM_BIN) +verilator+rand+reset+2 +seed=1 +cycles=$(UNIT_SOL_FRONT_CYCLES) $$arg \
-	      >/dev/null 2>&1; then \
-	    echo "FAIL: the checker let $$arg pass"; exit 1; \
+	@for run in "+start_gap=4 a_start_spacing" "+write_pending=1 a_write_while_pending"; do \
+	  set -- $$run; \
+	  if ! $(UNIT_SOL_FRONT_TRIM_BIN) +verilator+rand+reset+2 +seed=1 +cycles=$(UNIT_SOL_FRONT_CYCLES) $$1 \
+	      2>&1 | grep -q "Assertion failed.*$$2"; then \
+	    echo "FAIL: $$1 did not trip $$2"; exit 1; \
 	  fi; \
-	  echo "$$arg flagged by the checker"; \
+	  echo "$$1 tripped $$2"; \
 	done

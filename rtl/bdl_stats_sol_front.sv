@@ -26,7 +26,7 @@ module bdl_stats_sol_front
     output sol_window_t             front_parts_window
 );
 
-  localparam int LATENCY = TRIM_ONLY ? 12 : 9;  // stages after the tap
+  localparam int LATENCY = TRIM_ONLY ? 13 : 9;  // stages after the tap
   localparam int HALF = TRIM_ONLY ? DIFF_HALF : SOL_DIFF_HALF;
 
   // Statistics differentiator, least squares on the relative error to
@@ -132,11 +132,11 @@ module bdl_stats_sol_front
     assign unused_deriv = egress_stats_deriv;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // The coefficient is taken on the beat at stage 4, two cycles earlier
-    // than stage 12 of the skew filter. Writes are due before the event beat
+    // The coefficient is taken on the beat at stage 5, one cycle earlier than
+    // stage 12 of the skew filter. Writes are due before the event beat
     // enters the front in both variants, so this costs the trim nothing.
-    localparam int TAKE_STAGE = 4;
-    localparam int HELD_STAGE = 8;
+    localparam int TAKE_STAGE = 5;
+    localparam int HELD_STAGE = 9;
 
     typedef struct packed {
       logic upd_land;
@@ -144,11 +144,11 @@ module bdl_stats_sol_front
     } event_side_t;
 
     sample_t [TAKE_STAGE:1][LANES-1:0] sample_s;
-    deriv_t [LANES-1:0] deriv_s4;
+    deriv_t [LANES-1:0] deriv_s5;
     deriv_t [LATENCY:TAKE_STAGE+1][LANES-1:0] deriv_s;
-    sample_t [LANES-1:0] corrected_s8;
+    sample_t [LANES-1:0] corrected_s9;
     event_side_t [TAKE_STAGE-1:1] event_side_s;
-    logic [LANES-1:0] c_event_s4;
+    logic [LANES-1:0] c_event_s5;
     held_t held_late_q;
 
     // SAMPLE DELAY
@@ -157,16 +157,16 @@ module bdl_stats_sol_front
     always_ff @(posedge clk) begin
       sample_s[1] <= egress_stats_beat.sample;
       for (int stage = 2; stage <= TAKE_STAGE; stage++) sample_s[stage] <= sample_s[stage-1];
-      deriv_s[TAKE_STAGE+1] <= deriv_s4;
+      deriv_s[TAKE_STAGE+1] <= deriv_s5;
       for (int stage = TAKE_STAGE + 2; stage <= LATENCY; stage++) begin
         deriv_s[stage] <= deriv_s[stage-1];
       end
     end
 
-    assign window_next = egress_stats_beat.sample;
-    assign window_current = sample_s[1];
-    assign window_prior = sample_s[2];
-    assign window_prior_valid = valid_s[2];
+    assign window_next = sample_s[1];
+    assign window_current = sample_s[2];
+    assign window_prior = sample_s[3];
+    assign window_prior_valid = valid_s[3];
 
     // DERIVATIVE
     for (genvar k = 0; k < LANES; k++) begin : g_diff
@@ -177,29 +177,29 @@ module bdl_stats_sol_front
           .clk         (clk),
           .next_sample (next_sample[k]),
           .prior_sample(prior_sample[k]),
-          .deriv       (deriv_s4[k])
+          .deriv       (deriv_s5[k])
       );
     end
 
     // COEFFICIENT EVENTS
-    // The lane events of the stage-4 beat are decoded a stage early.
+    // The lane events of the stage-5 beat are decoded a stage early.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         event_side_s <= '0;
-        c_event_s4   <= '0;
+        c_event_s5   <= '0;
       end else begin
         event_side_s[1].upd_land <= egress_stats_side.upd_land;
         event_side_s[1].commit_mask <= egress_stats_side.commit_mask;
         for (int stage = 2; stage < TAKE_STAGE; stage++)
         event_side_s[stage] <= event_side_s[stage-1];
-        c_event_s4 <= {LANES{valid_s[TAKE_STAGE-1]}} &
+        c_event_s5 <= {LANES{valid_s[TAKE_STAGE-1]}} &
             ({LANES{event_side_s[TAKE_STAGE-1].upd_land}} | event_side_s[TAKE_STAGE-1].commit_mask);
       end
     end
 
-    // HELD CORRECTIONS OF THE STAGE-8 BEAT
+    // HELD CORRECTIONS OF THE STAGE-9 BEAT
     // Window starts are thousands of beats apart, so held_q still holds the
-    // values of the start beat when it reaches stage 8.
+    // values of the start beat when it reaches stage 9.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         held_late_q <= '0;
@@ -212,11 +212,11 @@ module bdl_stats_sol_front
       logic [SKEW_W-1:0] c_pending_value;
       logic [SKEW_W-1:0] c_active;
       logic c_pending;
-      logic c_take;  // pending coefficient lands on the stage-4 beat
+      logic c_take;  // pending coefficient lands on the stage-5 beat
       logic [SKEW_W-1:0] c_use;
 
       // COEFFICIENT
-      assign c_take = c_event_s4[k] && c_pending;
+      assign c_take = c_event_s5[k] && c_pending;
       assign c_use  = c_take ? c_pending_value : c_active;
 
       always_ff @(posedge clk or negedge rst_n) begin
@@ -236,20 +236,20 @@ module bdl_stats_sol_front
 
       assign skewfir_trim_c_pending[k] = c_pending;
 
-      // DIGITAL SKEW, STAGES 5 TO 8
+      // DIGITAL SKEW, STAGES 6 TO 9
       bdl_stats_sol_correct u_skew (
           .clk      (clk),
           .sample   (sample_s[TAKE_STAGE][k]),
-          .deriv    (deriv_s4[k]),
+          .deriv    (deriv_s5[k]),
           .gain     ('0),
           .skew     (c_use),
-          .corrected(corrected_s8[k])
+          .corrected(corrected_s9[k])
       );
 
-      // HELD CORRECTION, STAGES 9 TO 12
+      // HELD CORRECTION, STAGES 10 TO 13
       bdl_stats_sol_correct u_held (
           .clk      (clk),
-          .sample   (corrected_s8[k]),
+          .sample   (corrected_s9[k]),
           .deriv    (deriv_s[HELD_STAGE][k]),
           .gain     (held_late_q.gain[k]),
           .skew     (held_late_q.skew[k]),

@@ -19,8 +19,8 @@ module bdl_stats_sol_front_chk
     input sol_window_t front_parts_window
 );
 
-  localparam int LATENCY = TRIM_ONLY ? 12 : 9;
-  localparam int START_SPACING = 8;  // trim-only held values reach stage 8
+  localparam int LATENCY = TRIM_ONLY ? 13 : 9;
+  localparam int START_SPACING = 9;  // trim-only held values reach stage 9
   localparam int COUNT_W = $clog2(START_SPACING + 1);
 
   logic [LATENCY:1] valid_shadow;
@@ -67,7 +67,7 @@ module bdl_stats_sol_front_chk
 
   if (TRIM_ONLY) begin : g_trim_only
     // HELD VALUES AND COEFFICIENTS
-    // One register carries the held values from the tap to stage 8, so two
+    // One register carries the held values from the tap to stage 9, so two
     // window starts must be that far apart.
     a_start_spacing :
     assert property (egress_stats_valid && egress_stats_side.win_start && seen_start |->

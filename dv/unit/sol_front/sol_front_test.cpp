@@ -20,8 +20,8 @@ namespace {
 
 constexpr bool kTrimOnly = SOL_FRONT_TRIM_ONLY != 0;
 constexpr int kLanes = 16;
-constexpr int kLatency = kTrimOnly ? 12 : 9;  // tap to front_parts, in cycles
-constexpr int kTakeStage = 4;                 // trim-only coefficient stage
+constexpr int kLatency = kTrimOnly ? 13 : 9;  // tap to front_parts, in cycles
+constexpr int kTakeStage = 5;                 // trim-only coefficient stage
 
 constexpr std::array<int64_t, 7> kSkewTap = {32210, -15289, 9333, -6174, 4228, -3383, 1648};
 constexpr std::array<int64_t, 16> kStatTap = {32473, -15801, 10064, -7076, 5203, -3903, 2946, -2215,
@@ -133,7 +133,7 @@ enum class Pattern { kUniform, kSmall, kRails, kTone, kZero, kCount };
 
 class Bench {
  public:
-  // A start gap below 8 beats or a write to a pending lane breaks the
+  // A start gap below 9 beats or a write to a pending lane breaks the
   // protocol, which the bound checker must flag.
   Bench(VerilatedContext* context, uint64_t seed, int fault, int start_gap, bool write_pending)
       : dut_(new Vbdl_stats_sol_front(context)),

@@ -26,11 +26,13 @@ module bdl_stats_sol_front
     output sol_window_t             front_parts_window
 );
 
-  localparam int LATENCY = TRIM_ONLY ? 13 : 9;  // stages after the tap
-  localparam int HALF = TRIM_ONLY ? DIFF_HALF : SOL_DIFF_HALF;
+  // The corrected samples y_s leave the variant's path at CORRECTED_STAGE and
+  // their own derivative takes three more stages.
+  localparam int CORRECTED_STAGE = TRIM_ONLY ? 13 : 5;
+  localparam int LATENCY = CORRECTED_STAGE + 4;
 
-  // Statistics differentiator, least squares on the relative error to
-  // 3.25 GHz, taps 1 to 16 at 2^-15
+  // Skew regressor of the statistics, least squares on the relative error
+  // to 3.25 GHz, taps 1 to 16 at 2^-15
   localparam logic signed [DIFF_COEF_W-1:0] SOL_DIFF_TAP[1:SOL_DIFF_HALF] = '{
       16'sd32473,
       -16'sd15801,
@@ -97,36 +99,22 @@ module bdl_stats_sol_front
     end
   end
 
-  // DIFFERENTIATOR WINDOWS
-  // Lane k reaches lanes k-HALF to k+HALF, across the beats either side. A
-  // beat with no valid beat before it sees zeros there.
-  sample_t [LANES-1:0] window_next;
-  sample_t [LANES-1:0] window_current;
-  sample_t [LANES-1:0] window_prior;
-  logic window_prior_valid;
-  sample_t [LANES-1:0][HALF:1] next_sample;
-  sample_t [LANES-1:0][HALF:1] prior_sample;
+  // INPUT REGISTER
+  // The path never stalls, so data registers load on every cycle and the
+  // valid bits qualify what they hold. The beat is registered first to keep
+  // the tap's wires out of the arithmetic.
+  sample_t [LANES-1:0] sample_s1;
+  sample_t [LANES-1:0] corrected;  // y_s at CORRECTED_STAGE
 
-  for (genvar k = 0; k < LANES; k++) begin : g_window
-    for (genvar i = 1; i <= HALF; i++) begin : g_tap
-      if (k + i < LANES) begin : g_next_here
-        assign next_sample[k][i] = window_current[k+i];
-      end else begin : g_next_beat
-        assign next_sample[k][i] = window_next[k+i-LANES];
-      end
-
-      if (k >= i) begin : g_prior_here
-        assign prior_sample[k][i] = window_current[k-i];
-      end else begin : g_prior_beat
-        assign prior_sample[k][i] = window_prior_valid ? window_prior[k-i+LANES] : '0;
-      end
-    end
+  always_ff @(posedge clk) begin
+    sample_s1 <= egress_stats_beat.sample;
   end
 
   if (TRIM_ONLY) begin : g_trim_only
     // TRIM-ONLY PATH
-    // The 15-tap derivative of the front output feeds the coefficient, the
-    // held skew and the parts engine alike.
+    // The path forms the skew filter's derivative d_f of the front output,
+    // removes the trim's digital coefficient with it and then the held
+    // correction.
     /* verilator lint_off UNUSEDSIGNAL */
     deriv_t [LANES-1:0] unused_deriv;
     assign unused_deriv = egress_stats_deriv;
@@ -143,43 +131,36 @@ module bdl_stats_sol_front
       logic [LANES-1:0] commit_mask;
     } event_side_t;
 
-    sample_t [TAKE_STAGE:1][LANES-1:0] sample_s;
+    sample_t [TAKE_STAGE:2][LANES-1:0] sample_s;
     deriv_t [LANES-1:0] deriv_s5;
-    deriv_t [LATENCY:TAKE_STAGE+1][LANES-1:0] deriv_s;
-    sample_t [LANES-1:0] corrected_s9;
+    deriv_t [HELD_STAGE:TAKE_STAGE+1][LANES-1:0] deriv_s;
+    sample_t [LANES-1:0] skew_corrected_s9;
     event_side_t [TAKE_STAGE-1:1] event_side_s;
     logic [LANES-1:0] c_event_s5;
     held_t held_late_q;
 
     // SAMPLE DELAY
-    // The path never stalls, so data registers load on every cycle and the
-    // valid bits qualify what they hold.
     always_ff @(posedge clk) begin
-      sample_s[1] <= egress_stats_beat.sample;
-      for (int stage = 2; stage <= TAKE_STAGE; stage++) sample_s[stage] <= sample_s[stage-1];
+      sample_s[2] <= sample_s1;
+      for (int stage = 3; stage <= TAKE_STAGE; stage++) sample_s[stage] <= sample_s[stage-1];
       deriv_s[TAKE_STAGE+1] <= deriv_s5;
-      for (int stage = TAKE_STAGE + 2; stage <= LATENCY; stage++) begin
+      for (int stage = TAKE_STAGE + 2; stage <= HELD_STAGE; stage++) begin
         deriv_s[stage] <= deriv_s[stage-1];
       end
     end
 
-    assign window_next = sample_s[1];
-    assign window_current = sample_s[2];
-    assign window_prior = sample_s[3];
-    assign window_prior_valid = valid_s[3];
-
-    // DERIVATIVE
-    for (genvar k = 0; k < LANES; k++) begin : g_diff
-      bdl_stats_sol_diff #(
-          .HALF(DIFF_HALF),
-          .TAP (DIFF_TAP)
-      ) u_diff (
-          .clk         (clk),
-          .next_sample (next_sample[k]),
-          .prior_sample(prior_sample[k]),
-          .deriv       (deriv_s5[k])
-      );
-    end
+    // SKEW FILTER DERIVATIVE, STAGES 3 TO 5
+    bdl_stats_sol_diff #(
+        .HALF(DIFF_HALF),
+        .TAP (DIFF_TAP)
+    ) u_skew_diff (
+        .clk         (clk),
+        .next_beat   (sample_s1),
+        .current_beat(sample_s[2]),
+        .prior_beat  (sample_s[3]),
+        .prior_valid (valid_s[3]),
+        .deriv       (deriv_s5)
+    );
 
     // COEFFICIENT EVENTS
     // The lane events of the stage-5 beat are decoded a stage early.
@@ -190,8 +171,9 @@ module bdl_stats_sol_front
       end else begin
         event_side_s[1].upd_land <= egress_stats_side.upd_land;
         event_side_s[1].commit_mask <= egress_stats_side.commit_mask;
-        for (int stage = 2; stage < TAKE_STAGE; stage++)
-        event_side_s[stage] <= event_side_s[stage-1];
+        for (int stage = 2; stage < TAKE_STAGE; stage++) begin
+          event_side_s[stage] <= event_side_s[stage-1];
+        end
         c_event_s5 <= {LANES{valid_s[TAKE_STAGE-1]}} &
             ({LANES{event_side_s[TAKE_STAGE-1].upd_land}} | event_side_s[TAKE_STAGE-1].commit_mask);
       end
@@ -243,26 +225,23 @@ module bdl_stats_sol_front
           .deriv    (deriv_s5[k]),
           .gain     ('0),
           .skew     (c_use),
-          .corrected(corrected_s9[k])
+          .corrected(skew_corrected_s9[k])
       );
 
       // HELD CORRECTION, STAGES 10 TO 13
       bdl_stats_sol_correct u_held (
           .clk      (clk),
-          .sample   (corrected_s9[k]),
+          .sample   (skew_corrected_s9[k]),
           .deriv    (deriv_s[HELD_STAGE][k]),
           .gain     (held_late_q.gain[k]),
           .skew     (held_late_q.skew[k]),
-          .corrected(front_parts_y[k])
+          .corrected(corrected[k])
       );
     end
 
-    assign front_parts_d = deriv_s[LATENCY];
-
   end else begin : g_corrector
     // CORRECTOR PATH
-    // The held correction uses the skew filter's d, and the 33-tap
-    // derivative is then taken of the corrected samples.
+    // The held correction uses the skew filter's d of the same beat.
     /* verilator lint_off UNUSEDSIGNAL */
     logic [LANES-1:0] unused_c_wr;
     logic [LANES-1:0][SKEW_W-1:0] unused_c_val;
@@ -270,20 +249,12 @@ module bdl_stats_sol_front
     assign unused_c_val = trim_skewfir_c_val;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    localparam int CORRECTED_STAGE = 5;
-
-    sample_t [LANES-1:0] sample_s1;
     deriv_t [LANES-1:0] deriv_s1;
-    sample_t [LANES-1:0] corrected_s5;
-    sample_t [LATENCY:CORRECTED_STAGE+1][LANES-1:0] corrected_s;
 
     assign skewfir_trim_c_pending = '0;
 
-    // The beat is registered before the multiplies to keep the sideband
-    // decode of the tap out of them.
     always_ff @(posedge clk) begin
-      sample_s1 <= egress_stats_beat.sample;
-      deriv_s1  <= egress_stats_deriv;
+      deriv_s1 <= egress_stats_deriv;
     end
 
     // HELD CORRECTION, STAGES 2 TO 5
@@ -294,41 +265,37 @@ module bdl_stats_sol_front
           .deriv    (deriv_s1[k]),
           .gain     (held_q.gain[k]),
           .skew     (held_q.skew[k]),
-          .corrected(corrected_s5[k])
+          .corrected(corrected[k])
       );
     end
-
-    // SAMPLE DELAY
-    always_ff @(posedge clk) begin
-      corrected_s[CORRECTED_STAGE+1] <= corrected_s5;
-      for (int stage = CORRECTED_STAGE + 2; stage <= LATENCY; stage++) begin
-        corrected_s[stage] <= corrected_s[stage-1];
-      end
-    end
-
-    assign window_next = corrected_s5;
-    assign window_current = corrected_s[CORRECTED_STAGE+1];
-    assign window_prior = corrected_s[CORRECTED_STAGE+2];
-    assign window_prior_valid = valid_s[CORRECTED_STAGE+2];
-
-    // DERIVATIVE, STAGES 7 TO 9
-    for (genvar k = 0; k < LANES; k++) begin : g_diff
-      bdl_stats_sol_diff #(
-          .HALF(SOL_DIFF_HALF),
-          .TAP (SOL_DIFF_TAP)
-      ) u_diff (
-          .clk         (clk),
-          .next_sample (next_sample[k]),
-          .prior_sample(prior_sample[k]),
-          .deriv       (front_parts_d[k])
-      );
-    end
-
-    assign front_parts_y = corrected_s[LATENCY];
   end
+
+  // CORRECTED SAMPLE DELAY
+  sample_t [LATENCY:CORRECTED_STAGE+1][LANES-1:0] corrected_s;
+
+  always_ff @(posedge clk) begin
+    corrected_s[CORRECTED_STAGE+1] <= corrected;
+    for (int stage = CORRECTED_STAGE + 2; stage <= LATENCY; stage++) begin
+      corrected_s[stage] <= corrected_s[stage-1];
+    end
+  end
+
+  // SKEW REGRESSOR
+  bdl_stats_sol_diff #(
+      .HALF(SOL_DIFF_HALF),
+      .TAP (SOL_DIFF_TAP)
+  ) u_regressor (
+      .clk         (clk),
+      .next_beat   (corrected),
+      .current_beat(corrected_s[CORRECTED_STAGE+1]),
+      .prior_beat  (corrected_s[CORRECTED_STAGE+2]),
+      .prior_valid (valid_s[CORRECTED_STAGE+2]),
+      .deriv       (front_parts_d)
+  );
 
   // OUTPUT
   assign front_parts_valid  = valid_s[LATENCY];
+  assign front_parts_y      = corrected_s[LATENCY];
   assign front_parts_window = window_s[LATENCY];
 
 endmodule

@@ -19,7 +19,7 @@ module bdl_stats_sol_front_chk
     input sol_window_t front_parts_window
 );
 
-  localparam int LATENCY = TRIM_ONLY ? 13 : 9;
+  localparam int LATENCY = TRIM_ONLY ? 17 : 9;
   localparam int START_SPACING = 9;  // trim-only held values reach stage 9
   localparam int COUNT_W = $clog2(START_SPACING + 1);
 

@@ -20,7 +20,7 @@ namespace {
 
 constexpr bool kTrimOnly = SOL_FRONT_TRIM_ONLY != 0;
 constexpr int kLanes = 16;
-constexpr int kLatency = kTrimOnly ? 13 : 9;  // tap to front_parts, in cycles
+constexpr int kLatency = kTrimOnly ? 17 : 9;  // tap to front_parts, in cycles
 constexpr int kTakeStage = 5;                 // trim-only coefficient stage
 
 constexpr std::array<int64_t, 7> kSkewTap = {32210, -15289, 9333, -6174, 4228, -3383, 1648};
@@ -89,6 +89,7 @@ int64_t sign_extend(uint64_t value, int width) {
 struct Reached {
   uint64_t sample_clamp = 0;
   uint64_t deriv_clamp = 0;
+  uint64_t skew_deriv_clamp = 0;  // trim-only d_f
   uint64_t held_beats = 0;
   uint64_t takes = 0;
 };
@@ -372,14 +373,21 @@ class Bench {
     return saturate(y + round_shift(y * gain, 20) - ((skew * d + skew_round) >> 22), 16, &reached.sample_clamp);
   }
 
-  // Corrected samples of a beat, formed once
-  int64_t corrector_y(int beat, int lane) {
+  // Corrected samples y_s of a beat, formed once
+  int64_t corrected_y(int beat, int lane) {
     if (static_cast<int>(corrected_.size()) <= beat) corrected_.resize(static_cast<size_t>(beat) + 1);
     if (!corrected_[beat].first) {
       const Cycle& in = cycles_[beat];
       for (int k = 0; k < kLanes; k++) {
-        corrected_[beat].second[k] =
-            held_correction(in.y[k], in.d[k], held_[beat].gain[k], held_[beat].skew[k]);
+        if (kTrimOnly) {
+          const int64_t d = trim_d(beat, k);
+          const int64_t c = coefficient_[beat][k];
+          const int64_t y = saturate(in.y[k] - round_shift(c * d, 22), 16, &reached.sample_clamp);
+          corrected_[beat].second[k] = held_correction(y, d, held_[beat].gain[k], held_[beat].skew[k]);
+        } else {
+          corrected_[beat].second[k] =
+              held_correction(in.y[k], in.d[k], held_[beat].gain[k], held_[beat].skew[k]);
+        }
       }
       corrected_[beat].first = true;
     }
@@ -392,7 +400,7 @@ class Bench {
     for (int i = 1; i <= 7; i++) {
       sum += kSkewTap[i - 1] * (window(beat, lane + i, raw) - window(beat, lane - i, raw));
     }
-    return saturate(round_shift(sum, 15), 18, &reached.deriv_clamp);
+    return saturate(round_shift(sum, 15), 18, &reached.skew_deriv_clamp);
   }
 
   Expected expected(int beat) {
@@ -400,23 +408,16 @@ class Bench {
     const uint32_t side = cycles_[beat].side;
     result.window = (((side >> kWinStart) & 1u) << 2) | (((side >> kWinLast) & 1u) << 1) |
                     ((side >> kWinAbort) & 1u);
+    // The skew regressor is the same 33-tap differentiator of y_s in both variants
+    auto corrected = [this](int index, int position) { return corrected_y(index, position); };
     for (int k = 0; k < kLanes; k++) {
-      if (kTrimOnly) {
-        const int64_t d = trim_d(beat, k);
-        const int64_t c = coefficient_[beat][k];
-        const int64_t y = saturate(cycles_[beat].y[k] - round_shift(c * d, 22), 16, &reached.sample_clamp);
-        result.y[k] = held_correction(y, d, held_[beat].gain[k], held_[beat].skew[k]);
-        result.d[k] = d;
-      } else {
-        auto corrected = [this](int index, int position) { return corrector_y(index, position); };
-        int64_t sum = 0;
-        for (int i = 1; i <= 16; i++) {
-          const int64_t tap = kStatTap[i - 1] + (fault_ == kTapOff && i == 16 ? 1 : 0);
-          sum += tap * (window(beat, k + i, corrected) - window(beat, k - i, corrected));
-        }
-        result.y[k] = corrector_y(beat, k);
-        result.d[k] = saturate(round_shift(sum, 15), 18, &reached.deriv_clamp);
+      int64_t sum = 0;
+      for (int i = 1; i <= 16; i++) {
+        const int64_t tap = kStatTap[i - 1] + (fault_ == kTapOff && i == 16 ? 1 : 0);
+        sum += tap * (window(beat, k + i, corrected) - window(beat, k - i, corrected));
       }
+      result.y[k] = corrected_y(beat, k);
+      result.d[k] = saturate(round_shift(sum, 15), 18, &reached.deriv_clamp);
     }
     return result;
   }
@@ -515,20 +516,22 @@ int main(int argc, char** argv) {
     return 1;
   }
   if (compared == 0 || reached.sample_clamp == 0 || reached.deriv_clamp == 0 || reached.held_beats == 0 ||
-      (kTrimOnly && reached.takes == 0)) {
+      (kTrimOnly && (reached.takes == 0 || reached.skew_deriv_clamp == 0))) {
     std::printf("sol_front %s seed %llu: FAIL, a case was never reached (beats %llu, y clamps %llu, "
-                "d clamps %llu, held beats %llu, coefficient takes %llu)\n",
+                "d clamps %llu, d_f clamps %llu, held beats %llu, coefficient takes %llu)\n",
                 variant, static_cast<unsigned long long>(seed), static_cast<unsigned long long>(compared / kLanes),
                 static_cast<unsigned long long>(reached.sample_clamp),
                 static_cast<unsigned long long>(reached.deriv_clamp),
+                static_cast<unsigned long long>(reached.skew_deriv_clamp),
                 static_cast<unsigned long long>(reached.held_beats), static_cast<unsigned long long>(reached.takes));
     return 1;
   }
-  std::printf("sol_front %s seed %llu: PASS, %llu beats, %llu y clamps, %llu d clamps, %llu held beats, "
-              "%llu coefficient takes\n",
+  std::printf("sol_front %s seed %llu: PASS, %llu beats, %llu y clamps, %llu d clamps, %llu d_f clamps, "
+              "%llu held beats, %llu coefficient takes\n",
               variant, static_cast<unsigned long long>(seed), static_cast<unsigned long long>(compared / kLanes),
               static_cast<unsigned long long>(reached.sample_clamp),
               static_cast<unsigned long long>(reached.deriv_clamp),
+              static_cast<unsigned long long>(reached.skew_deriv_clamp),
               static_cast<unsigned long long>(reached.held_beats), static_cast<unsigned long long>(reached.takes));
   return 0;
 }

@@ -10,6 +10,7 @@ UNIT_SOL_FRONT_RTL := \
 	$(UNIT_SOL_FRONT_ROOT)/rtl/bdl_solver_pkg.sv \
 	$(UNIT_SOL_FRONT_ROOT)/rtl/bdl_skewfir_csa.sv \
 	$(UNIT_SOL_FRONT_ROOT)/rtl/bdl_stats_sol_correct.sv \
+	$(UNIT_SOL_FRONT_ROOT)/rtl/bdl_stats_sol_diff_lane.sv \
 	$(UNIT_SOL_FRONT_ROOT)/rtl/bdl_stats_sol_diff.sv \
 	$(UNIT_SOL_FRONT_ROOT)/rtl/bdl_stats_sol_front.sv \
 	$(UNIT_SOL_FRONT_ROOT)/dv/checkers/bdl_stats_sol_front_chk.sv
@@ -51,7 +52,8 @@ unit-sol-front: $(UNIT_SOL_FRONT_BIN) $(UNIT_SOL_FRONT_TRIM_BIN)
 	  done; \
 	done
 	@for run in "$(UNIT_SOL_FRONT_BIN) 1" "$(UNIT_SOL_FRONT_BIN) 3" "$(UNIT_SOL_FRONT_BIN) 4" \
-	    "$(UNIT_SOL_FRONT_TRIM_BIN) 1" "$(UNIT_SOL_FRONT_TRIM_BIN) 2" "$(UNIT_SOL_FRONT_TRIM_BIN) 4"; do \
+	    "$(UNIT_SOL_FRONT_TRIM_BIN) 1" "$(UNIT_SOL_FRONT_TRIM_BIN) 2" "$(UNIT_SOL_FRONT_TRIM_BIN) 3" \
+	    "$(UNIT_SOL_FRONT_TRIM_BIN) 4"; do \
 	  set -- $$run; \
 	  if ! $$1 +verilator+rand+reset+2 +seed=1 +cycles=$(UNIT_SOL_FRONT_CYCLES) +fault=$$2 2>&1 | \
 	      grep -q '^FAIL \(beat\|cycle\)'; then \

@@ -12,6 +12,7 @@ bdl_egress.sv
 bdl_stats_acc.sv
 bdl_stats_lane.sv
 bdl_stats_sol_correct.sv
+bdl_stats_sol_diff_lane.sv
 bdl_stats_sol_diff.sv
 bdl_stats_sol_front.sv
 bdl_stats_sol_csa.sv

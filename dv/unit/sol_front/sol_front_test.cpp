@@ -20,9 +20,8 @@ namespace {
 
 constexpr bool kTrimOnly = SOL_FRONT_TRIM_ONLY != 0;
 constexpr int kLanes = 16;
-constexpr int kLatency = kTrimOnly ? 14 : 10;  // tap to front_parts, in cycles
-constexpr int kTakeStage = 6;                 // trim-only coefficient stage
-constexpr int kMinStartGap = 12;              // held values travel 10 stages in trim-only
+constexpr int kLatency = kTrimOnly ? 17 : 9;  // tap to front_parts, in cycles
+constexpr int kTakeStage = 5;                 // trim-only coefficient stage
 
 constexpr std::array<int64_t, 7> kSkewTap = {32210, -15289, 9333, -6174, 4228, -3383, 1648};
 constexpr std::array<int64_t, 16> kStatTap = {32473, -15801, 10064, -7076, 5203, -3903, 2946, -2215,
@@ -37,7 +36,7 @@ constexpr int kRealign = 20;
 constexpr int kMarker = 21;
 
 // Deliberate faults of the reference, to show that the checks fire
-enum Fault { kNoFault = 0, kTruncateSkew = 1, kLateTake = 2, kTapOff = 3, kLateHeld = 4 };
+enum Fault { kNoFault = 0, kTruncateSkew = 1, kLateTake = 2, kTapOff = 3, kEarlyHeld = 4 };
 
 class Random {
  public:
@@ -90,6 +89,7 @@ int64_t sign_extend(uint64_t value, int width) {
 struct Reached {
   uint64_t sample_clamp = 0;
   uint64_t deriv_clamp = 0;
+  uint64_t skew_deriv_clamp = 0;  // trim-only d_f
   uint64_t held_beats = 0;
   uint64_t takes = 0;
 };
@@ -134,8 +134,14 @@ enum class Pattern { kUniform, kSmall, kRails, kTone, kZero, kCount };
 
 class Bench {
  public:
-  Bench(VerilatedContext* context, uint64_t seed, int fault)
-      : dut_(new Vbdl_stats_sol_front(context)), random_(seed), fault_(fault) {}
+  // A start gap below 9 beats or a write to a pending lane breaks the
+  // protocol, which the bound checker must flag.
+  Bench(VerilatedContext* context, uint64_t seed, int fault, int start_gap, bool write_pending)
+      : dut_(new Vbdl_stats_sol_front(context)),
+        random_(seed),
+        fault_(fault),
+        start_gap_(start_gap),
+        write_pending_(write_pending) {}
   ~Bench() { dut_->final(); }
 
   // Runs one stream from reset and returns the number of mismatches
@@ -252,7 +258,7 @@ class Bench {
     if (streaming) {
       if (cycle >= next_start_) {
         in.side |= 1u << kWinStart;
-        next_start_ = cycle + static_cast<int>(random_.range(kMinStartGap, 300));
+        next_start_ = cycle + static_cast<int>(random_.range(start_gap_, start_gap_ + 300));
       } else if (cycle + 1 == next_start_ && random_.chance(700)) {
         in.side |= 1u << kWinLast;
       }
@@ -277,7 +283,7 @@ class Bench {
 
     // Coefficient writes only to lanes with nothing pending, as the trim does
     for (int k = 0; k < kLanes; k++) {
-      if ((!kTrimOnly || !pending_[k]) && random_.chance(60)) {
+      if ((!kTrimOnly || !pending_[k] || write_pending_) && random_.chance(60)) {
         in.write |= static_cast<uint16_t>(1u << k);
         in.write_value[k] = coefficient();
       }
@@ -304,7 +310,7 @@ class Bench {
   // until the next one
   void track_held(int cycle) {
     const Cycle& in = cycles_[cycle];
-    const int source = fault_ == kLateHeld && cycle > 0 ? cycle - 1 : cycle;
+    const int source = fault_ == kEarlyHeld && cycle > 0 ? cycle - 1 : cycle;
     const bool start = in.valid && ((in.side >> kWinStart) & 1u);
     if (start) {
       held_.back().gain = cycles_[source].held_gain;
@@ -367,14 +373,21 @@ class Bench {
     return saturate(y + round_shift(y * gain, 20) - ((skew * d + skew_round) >> 22), 16, &reached.sample_clamp);
   }
 
-  // Corrected samples of a beat, formed once
-  int64_t corrector_y(int beat, int lane) {
+  // Corrected samples y_s of a beat, formed once
+  int64_t corrected_y(int beat, int lane) {
     if (static_cast<int>(corrected_.size()) <= beat) corrected_.resize(static_cast<size_t>(beat) + 1);
     if (!corrected_[beat].first) {
       const Cycle& in = cycles_[beat];
       for (int k = 0; k < kLanes; k++) {
-        corrected_[beat].second[k] =
-            held_correction(in.y[k], in.d[k], held_[beat].gain[k], held_[beat].skew[k]);
+        if (kTrimOnly) {
+          const int64_t d = trim_d(beat, k);
+          const int64_t c = coefficient_[beat][k];
+          const int64_t y = saturate(in.y[k] - round_shift(c * d, 22), 16, &reached.sample_clamp);
+          corrected_[beat].second[k] = held_correction(y, d, held_[beat].gain[k], held_[beat].skew[k]);
+        } else {
+          corrected_[beat].second[k] =
+              held_correction(in.y[k], in.d[k], held_[beat].gain[k], held_[beat].skew[k]);
+        }
       }
       corrected_[beat].first = true;
     }
@@ -387,7 +400,7 @@ class Bench {
     for (int i = 1; i <= 7; i++) {
       sum += kSkewTap[i - 1] * (window(beat, lane + i, raw) - window(beat, lane - i, raw));
     }
-    return saturate(round_shift(sum, 15), 18, &reached.deriv_clamp);
+    return saturate(round_shift(sum, 15), 18, &reached.skew_deriv_clamp);
   }
 
   Expected expected(int beat) {
@@ -395,23 +408,16 @@ class Bench {
     const uint32_t side = cycles_[beat].side;
     result.window = (((side >> kWinStart) & 1u) << 2) | (((side >> kWinLast) & 1u) << 1) |
                     ((side >> kWinAbort) & 1u);
+    // The skew regressor is the same 33-tap differentiator of y_s in both variants
+    auto corrected = [this](int index, int position) { return corrected_y(index, position); };
     for (int k = 0; k < kLanes; k++) {
-      if (kTrimOnly) {
-        const int64_t d = trim_d(beat, k);
-        const int64_t c = coefficient_[beat][k];
-        const int64_t y = saturate(cycles_[beat].y[k] - round_shift(c * d, 22), 16, &reached.sample_clamp);
-        result.y[k] = held_correction(y, d, held_[beat].gain[k], held_[beat].skew[k]);
-        result.d[k] = d;
-      } else {
-        auto corrected = [this](int index, int position) { return corrector_y(index, position); };
-        int64_t sum = 0;
-        for (int i = 1; i <= 16; i++) {
-          const int64_t tap = kStatTap[i - 1] + (fault_ == kTapOff && i == 16 ? 1 : 0);
-          sum += tap * (window(beat, k + i, corrected) - window(beat, k - i, corrected));
-        }
-        result.y[k] = corrector_y(beat, k);
-        result.d[k] = saturate(round_shift(sum, 15), 18, &reached.deriv_clamp);
+      int64_t sum = 0;
+      for (int i = 1; i <= 16; i++) {
+        const int64_t tap = kStatTap[i - 1] + (fault_ == kTapOff && i == 16 ? 1 : 0);
+        sum += tap * (window(beat, k + i, corrected) - window(beat, k - i, corrected));
       }
+      result.y[k] = corrected_y(beat, k);
+      result.d[k] = saturate(round_shift(sum, 15), 18, &reached.deriv_clamp);
     }
     return result;
   }
@@ -461,6 +467,8 @@ class Bench {
   std::unique_ptr<Vbdl_stats_sol_front> dut_;
   Random random_;
   int fault_;
+  int start_gap_;
+  bool write_pending_;
   int errors_ = 0;
   uint64_t compared_ = 0;
 
@@ -492,9 +500,11 @@ int main(int argc, char** argv) {
   const uint64_t seed = plusarg("seed", 1);
   const int cycles = static_cast<int>(plusarg("cycles", 100000));
   const int fault = static_cast<int>(plusarg("fault", kNoFault));
+  const int start_gap = static_cast<int>(plusarg("start_gap", 12));
+  const bool write_pending = plusarg("write_pending", 0) != 0;
 
   // Two streams, the second after a reset in the middle of the first
-  Bench bench(context.get(), seed, fault);
+  Bench bench(context.get(), seed, fault, start_gap, write_pending);
   int errors = bench.run(cycles);
   if (errors == 0) errors = bench.run(cycles);
   const uint64_t compared = bench.compared();
@@ -506,20 +516,22 @@ int main(int argc, char** argv) {
     return 1;
   }
   if (compared == 0 || reached.sample_clamp == 0 || reached.deriv_clamp == 0 || reached.held_beats == 0 ||
-      (kTrimOnly && reached.takes == 0)) {
+      (kTrimOnly && (reached.takes == 0 || reached.skew_deriv_clamp == 0))) {
     std::printf("sol_front %s seed %llu: FAIL, a case was never reached (beats %llu, y clamps %llu, "
-                "d clamps %llu, held beats %llu, coefficient takes %llu)\n",
+                "d clamps %llu, d_f clamps %llu, held beats %llu, coefficient takes %llu)\n",
                 variant, static_cast<unsigned long long>(seed), static_cast<unsigned long long>(compared / kLanes),
                 static_cast<unsigned long long>(reached.sample_clamp),
                 static_cast<unsigned long long>(reached.deriv_clamp),
+                static_cast<unsigned long long>(reached.skew_deriv_clamp),
                 static_cast<unsigned long long>(reached.held_beats), static_cast<unsigned long long>(reached.takes));
     return 1;
   }
-  std::printf("sol_front %s seed %llu: PASS, %llu beats, %llu y clamps, %llu d clamps, %llu held beats, "
-              "%llu coefficient takes\n",
+  std::printf("sol_front %s seed %llu: PASS, %llu beats, %llu y clamps, %llu d clamps, %llu d_f clamps, "
+              "%llu held beats, %llu coefficient takes\n",
               variant, static_cast<unsigned long long>(seed), static_cast<unsigned long long>(compared / kLanes),
               static_cast<unsigned long long>(reached.sample_clamp),
               static_cast<unsigned long long>(reached.deriv_clamp),
+              static_cast<unsigned long long>(reached.skew_deriv_clamp),
               static_cast<unsigned long long>(reached.held_beats), static_cast<unsigned long long>(reached.takes));
   return 0;
 }

@@ -619,7 +619,8 @@ before the sums. u keeps the lane parts before their rounding.
 
 **Sums.** Over the N instants of the window:
 
-* B_k = sum of 256 u u'_k and C_k = sum of 256 u v'_k, 56-bit saturating
+* B_k = sum of 256 u u'_k and C_k = sum of 256 u v'_k, 56-bit, where the
+  products of a beat's two instants enter as one term
 * the Nyquist sums A = sum of (-1)^j u, A_k = sum of 256 (-1)^j u'_k and
   A'_k = sum of 256 (-1)^j v'_k, exact (at most 46 bits), where (-1)^j is
   +1 on even lanes and -1 on odd ones
@@ -631,7 +632,10 @@ the lane parts are transformed for every pattern m = 1 to 8:
   256 u'_k S[mk] + 2^13) >>> 14), and W_m the same of 256 v'_k, with
   C[n] and S[n] the twiddles of n mod 16 below
 * P0_m += abs(Z_m)^2, P1_m += Z_m conj(W_m) (real and imaginary part each),
-  P2_m += abs(W_m)^2, every sum 56-bit saturating
+  P2_m += abs(W_m)^2, every sum 56-bit
+
+A sum of B, C or the moments that leaves the 56-bit range stops on the bound
+that it crossed and takes no further terms in that window.
 
 .. list-table::
    :header-rows: 1

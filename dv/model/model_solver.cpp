@@ -89,13 +89,12 @@ int64_t rounded_term(int64_t operand, int digit) {
   return round_shift(term, kSolverUShift - kSolverOperandDrop - kSolverGuard);
 }
 
-void add_saturating(int64_t& acc, int64_t value, bool& sat) {
+void add_stopping(int64_t& acc, int64_t value, bool& stopped, bool& sat) {
+  if (stopped) return;
   acc += value;
-  if (acc > kAccMax) {
-    acc = kAccMax;
-    sat = true;
-  } else if (acc < kAccMin) {
-    acc = kAccMin;
+  if (acc > kAccMax || acc < kAccMin) {
+    acc = acc > kAccMax ? kAccMax : kAccMin;
+    stopped = true;
     sat = true;
   }
 }
@@ -285,6 +284,11 @@ void ModelState::solver_feed(uint64_t index) {
     stats.alternating_c.fill(0);
     stats.saturated = false;
     stats.moment_saturated = false;
+    stats.b_beat.fill(0);
+    stats.c_beat.fill(0);
+    stats.b_stopped.fill(false);
+    stats.c_stopped.fill(false);
+    stats.moment_stopped = {};
     stats.moments = Moments{};
     stats.moment_count = 0;
     stats.filling.clear();
@@ -305,10 +309,16 @@ void ModelState::solver_feed(uint64_t index) {
   const uint64_t offset = at - stats.first - kSolverMargin;
   for (int part = 0; part < kSolverPerBeat; ++part) {
     const int i = static_cast<int>(offset) * kSolverPerBeat + part;
-    if (i >= stats.instants) return;
+    if (i >= stats.instants) break;
     const bool moment = ((i >> 4) % kSolverMomentEvery) == (i % kSolverMomentEvery);
     solver_instant(at, instant_phase(i), moment);
     ++stats.counted;
+  }
+  for (int k = 0; k < kLanes; ++k) {
+    add_stopping(stats.b[k], stats.b_beat[k], stats.b_stopped[k], stats.saturated);
+    add_stopping(stats.c[k], stats.c_beat[k], stats.c_stopped[k], stats.saturated);
+    stats.b_beat[k] = 0;
+    stats.c_beat[k] = 0;
   }
 }
 
@@ -354,8 +364,8 @@ void ModelState::solver_instant(uint64_t beat, int phase, bool moment) {
   const int64_t sign = (phase & 1) ? -1 : 1;
   stats.alternating_u += sign * total;
   for (int k = 0; k < kLanes; ++k) {
-    add_saturating(stats.b[k], total * u[k], stats.saturated);
-    add_saturating(stats.c[k], total * v[k], stats.saturated);
+    stats.b_beat[k] += total * u[k];
+    stats.c_beat[k] += total * v[k];
     stats.alternating_b[k] += sign * u[k];
     stats.alternating_c[k] += sign * v[k];
   }
@@ -366,10 +376,11 @@ void ModelState::solver_instant(uint64_t beat, int phase, bool moment) {
     int64_t z_re, z_im, w_re, w_im;
     dft(u, m, &z_re, &z_im);
     dft(v, m, &w_re, &w_im);
-    add_saturating(sums.p0[m], z_re * z_re + z_im * z_im, stats.moment_saturated);
-    add_saturating(sums.p1_re[m], z_re * w_re + z_im * w_im, stats.moment_saturated);
-    add_saturating(sums.p1_im[m], z_im * w_re - z_re * w_im, stats.moment_saturated);
-    add_saturating(sums.p2[m], w_re * w_re + w_im * w_im, stats.moment_saturated);
+    auto& stopped = stats.moment_stopped[static_cast<size_t>(m)];
+    add_stopping(sums.p0[m], z_re * z_re + z_im * z_im, stopped[0], stats.moment_saturated);
+    add_stopping(sums.p1_re[m], z_re * w_re + z_im * w_im, stopped[1], stats.moment_saturated);
+    add_stopping(sums.p1_im[m], z_im * w_re - z_re * w_im, stopped[2], stats.moment_saturated);
+    add_stopping(sums.p2[m], w_re * w_re + w_im * w_im, stopped[3], stats.moment_saturated);
   }
   ++stats.moment_count;
 }

@@ -72,6 +72,14 @@ struct SolverStats {
   std::array<int64_t, kLanes> alternating_c{};
   bool saturated = false;         // B or C
   bool moment_saturated = false;
+
+  // A sum that leaves its range stops on the bound it crossed. B and C take
+  // the products of a beat's two instants as one term.
+  std::array<int64_t, kLanes> b_beat{};
+  std::array<int64_t, kLanes> c_beat{};
+  std::array<bool, kLanes> b_stopped{};
+  std::array<bool, kLanes> c_stopped{};
+  std::array<std::array<bool, 4>, kPatterns + 1> moment_stopped{};
   Moments moments{};
   int moment_count = 0;
 

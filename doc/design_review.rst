@@ -316,9 +316,9 @@ Review of the out-of-band solver
 
 The per-pattern out-of-band solver replaces the lane-wise out-of-band loops.
 Its plan was reviewed in the same way before any work on it. The fixes below
-are built and measured in the transaction model (see the residual filter
-note). The solver is not yet in the RTL, so no top-level test covers these
-rows yet, and the open ones are in the README known issues.
+were first measured in the transaction model (see the residual filter note)
+and are now built in the RTL, where the top-level tests compare every beat
+with the model. The open ones are in the README known issues.
 
 .. list-table::
    :header-rows: 1
@@ -337,7 +337,7 @@ rows yet, and the open ones are in the README known issues.
        instant used, with no decimated stage, and H = G * G stays below
        -55 dB under 3.2 GHz (-59.8 dB worst)
      - ``make model-study MODEL_STUDY_ARGS="--filter"``, which fails on a
-       missed budget, and the model's residual-skew runs
+       missed budget, and ``solver_residual`` and ``solver_drift`` (long)
    * - With one lane held 300 fs short at a code limit, the pattern
        transform pulled lanes 1, 9 and 13 to 280 to 293 fs and the others to
        133 fs rms
@@ -348,15 +348,16 @@ rows yet, and the open ones are in the README known issues.
        form passes the held-lane run (140 to 170 fs with the statistics'
        own differentiator), and a spread of +-4 ps ends at 77.89 fs even with
        no lane held
-     - open, listed in the known issues (model held-lane runs)
+     - open, listed in the known issues. ``solver_held_lane`` (long) and
+       ``solver_overrange``
    * - In trim-only the DTC residual reached the solver with no noise, so the
        signs never reversed and the codes changed 127 to 155 times in 1,000
        windows
      - serious
      - the trim-only statistics path applies c_k = T_k - q_k Q to its own d,
        off the output path, and the code follows T_k by the window rule
-     - model runs with ``--trim-only``: 3 to 5 code changes in the last 215
-       windows on seeds 1 to 3
+     - ``solver_trim_noise`` and ``solver_trim_tone`` (long), which count
+       code changes after convergence
    * - Moments from one window of sparse samples could not steer pattern 1,
        whose det(M_1) is about 0.001 of P0 P2, and convergence took about
        1,000 windows
@@ -364,16 +365,19 @@ rows yet, and the open ones are in the README known issues.
      - a leaky average of the moments with a time constant of 64 windows,
        cleared by a restart or a mode change, and fallback for the first 8
        windows after a clear
-     - model residual-skew runs on nine seeds, windows to 10 fs reported.
-       Seeds 4 and 8 missed until the statistics took a 33-tap
-       differentiator of their own, which the residual filter note explains
+     - ``solver_residual`` (long, seeds 1 to 3, windows to 10 fs reported)
+       and the model's runs on nine seeds. Seeds 4 and 8 missed until the
+       statistics took a 33-tap differentiator of their own, which the
+       residual filter note explains. Trim-only stalled on seed 2 with the
+       skew filter's 15-tap d and takes the 33-tap one as well
    * - The solver's work did not fit a 512-beat gap at L_apply = 127 on one
        multiplier
      - minor
-     - two multipliers, about 150 cycles of work by estimate, and the gap
-       kept at 512 plus 0 to 511 dithered beats
-     - not yet covered. The readiness assertion will cover it once the
-       solver is in the RTL
+     - two multipliers, and the solve starts on the bank copy, beside the
+       in-band evaluation. It ends 252 cycles after the copy, 52 cycles
+       ahead of the decision at L_apply = 127 and a 512-beat gap
+     - the readiness assertion in every run, ``solver_readiness``, and the
+       margin computed by ``unit-loop``
    * - B_k taken from r at decimated instants was not the gradient that the
        moments describe, because the instants fell on two lanes only
      - minor
@@ -382,3 +386,21 @@ rows yet, and the open ones are in the README known issues.
        the energy whose Hessian the moments sample
      - the model's gradient check (``--check=20``): 3.6e-4 against a
        finite-difference gradient, 3.8 % for the moment prediction
+   * - A signal between 3.2 GHz and Nyquist passes G and is taken for
+       mismatch images. On a -1 dBFS tone at 3.55 GHz, patterns 1 to 7
+       passed the pattern tests and the gain error grew from 12078 to 17838
+       ppm rms in the model
+     - serious
+     - FRZ_GUARD freezes gain and skew in the solver modes when the energy of
+       u exceeds the total AC power (a ratio of about 31 on that tone, 2.2 at
+       3.25 GHz and at most 0.011 from the largest mismatch images)
+     - ``solver_nyquist``, ``freeze_nyquist``
+   * - With the reset gears and P2_SHIFT = 12, hybrid mode on a tone let
+       pattern 1 pass its tests on the tone's own images and walk away (1970
+       fs on seed 2, spurs at -36.1 dBFS)
+     - serious
+     - P2_SHIFT = 10 at reset, which keeps every tone case within target in
+       the model and costs the noise target on two of nine seeds (11.03 and
+       11.01 fs)
+     - ``skew_converge``, ``spur_sweep_skew`` and ``model-acquire`` tone runs.
+       The noise misses are in the known issues

@@ -1,6 +1,6 @@
 # Badalona-TIADC
 
-Release 1.0.
+Release 1.1: release 1.0 with the out-of-band solver of gain and skew.
 
 Background calibration engine for a 16-way time-interleaved 12-bit converter at
 7.2 GS/s. Every cycle of one 450 MHz clock the engine takes one code from each
@@ -18,10 +18,10 @@ coefficient changes land on exact sample indices. Registers sit on APB4.
                   | events                         (corrector only)     |       |
                   |    ^   |           ^                ^               v       |
                   |    |   |           |                |            stats      |
-                  |    |   |           +---- loop ------+--- trim   (windowed   |  dtc_code[16x7]
-                  |    |   +--- fire --> (sequencer,       (q, c,    sums, B, C)|  dtc_update[16]
-                  |    |                  offset, gain,     DTC  -------------->|
-                  |    |                  skew error)       strobes)            |
+                  |    |   |           +---- loop ------+--- trim   (lane sums, |  dtc_code[16x7]
+                  |    |   +--- fire --> (sequencer,       (q, c,    G at two  |  dtc_update[16]
+                  |    |                  offset loop,      DTC      instants, |
+                  |    |                  solver)           strobes) B, C, M)  |
                   |    +--- regs <------------------------------ snapshot       |
  APB4 <---------->|       (shadows, commit, status,           (1024 beats,     |--> irq
                   |        read-back)                          raw or output)   |
@@ -39,18 +39,31 @@ coefficient changes land on exact sample indices. Registers sit on APB4.
   differentiator across beat boundaries, built from signed-digit terms and a
   carry-save tree, and a per-lane 16-bit coefficient.
 - Windowed, double-buffered 56-bit saturating statistics per lane: sum, power,
-  adjacent-lane mean-square difference, skew sensitivity, overrange count and,
-  in the corrector, the out-of-band correlations B and C through a 41-tap
-  residual filter.
-- Sign-LMS offset and gain loops referenced to lane 0, with step gears, leak,
-  midrange re-centering of gain, saturating integrators and seven
-  qualification rules, on a window schedule with a pseudo-random gap.
-- A skew loop in both variants on the running sum of the adjacent-lane
-  mean-square differences. The corrector integrates the total skew, hands
-  whole DTC steps over to the DTC without a step at the output, and can run
-  gain and skew from the out-of-band correlations instead (OOB_MODE). Trim-only
-  moves the DTC codes with a bracket-and-hold rule that does not hunt between
-  two codes.
+  adjacent-lane mean-square difference, skew sensitivity and overrange count.
+- Out-of-band statistics in both variants: a 193-tap residual filter G,
+  modulated to Nyquist and written in signed digits, evaluated at full rate
+  at two instants of every beat on an aligned history, split into lane parts
+  for the corrected output and for a 33-tap skew regressor of the statistics'
+  own. They give the gradients B_k and C_k of the guard-band energy, its
+  Nyquist sums and the moments of every lane pattern. Trim-only applies its
+  fine correction c = T - qQ to its statistics path, off the output path.
+- An out-of-band solver per lane pattern (hybrid mode, the reset default):
+  16-point transforms of B and C on two multipliers, a leaky moment average,
+  pattern tests, one sign step per real degree of freedom in the direction of
+  the Newton step, the inverse transform by constant twiddles, and a fallback
+  to the in-band errors for patterns that the guard band cannot resolve. The
+  loop keeps the corrections it wants beyond the clamps and applies the held
+  part in the statistics path. Statistics-only and out-of-band-only modes are
+  selected by CAL_CTRL.MODE.
+- Sign-LMS offset loop referenced to lane 0, and in statistics-only mode the
+  lane-wise gain and skew loops of release 1.0, with step gears, leak,
+  midrange re-centering, saturating integrators and eight qualification
+  rules (FRZ_GUARD stops the solver on a signal in the guard band), on a
+  window schedule with a pseudo-random gap.
+- The total skew is integrated and whole DTC steps are handed over to the DTC
+  without a step at the output. Trim-only codes follow the total by the same
+  window rule, and in statistics-only mode by a bracket-and-hold rule that
+  does not hunt between two codes.
 - 64-bit sample timebase with SYSREF capture, one-shot and continuous
   realignment, and timestamp markers in TUSER.
 - Shadowed coefficients and configuration with dirty bits, committed

@@ -791,6 +791,17 @@ cycle, and UPDATE_DROPPED on the stop cycle that drops the update.
    * - FRZ_OFS_DELTA
      - the offset gear is final, a previous value is held, and for some lane
        k = 1 to 15, abs(dm_k - dm'_k) > OFS_DELTA << w
+   * - FRZ_GUARD
+     - MODE is not statistics-only and the sum of OOB_B_k over the lanes
+       (exact) > sum of P_k
+
+FRZ_GUARD compares the energy of the residual u with the total AC power.
+Both are in the scale of the statistics, in which a signal that G passes
+whole gives a ratio of about 32, so the rule holds when a signal of more than
+about 1/32 of the input power lies between 3.2 GHz and Nyquist. Mismatch
+images at the largest injected errors stay below 0.02, and a -1 dBFS tone at
+3.25 GHz gives about 2. The solver would take such a signal for images. Its
+status bit is 21 and its counter GUARD_COUNT sits at 0x074.
 
 The maxima and minima of the spread rules are taken over the lanes with
 OVR_k = 0 (with no such lane both spreads are zero), so a lane stuck at a rail
@@ -921,7 +932,7 @@ vector x at pattern m is X_m = ((sum of x_k C[mk] + 2^13) >>> 14) + i ((-sum
 of x_k S[mk] + 2^13) >>> 14), with the twiddles of Solver statistics.
 
 **Freezes.** Gain is frozen when GAIN_EN is clear or any of FRZ_OVR,
-FRZ_SAT, FRZ_POWER, FRZ_PWR_SPREAD and FRZ_MEAN_SPREAD holds. Skew is frozen
+FRZ_SAT, FRZ_POWER, FRZ_PWR_SPREAD, FRZ_MEAN_SPREAD and FRZ_GUARD holds. Skew is frozen
 by the same reasons and by FRZ_SENS. An overrange on any lane freezes both
 on every lane, because the clipped samples enter every pattern. FRZ_SAT
 includes flags 4 and 5 of the solver statistics.
@@ -1417,6 +1428,11 @@ HI word of those returns the latch.
      - RO
      - 0
      - [14:0] bit i for the configuration register at 0x080 + 4i
+   * - 0x074
+     - GUARD_COUNT
+     - RO
+     - 0
+     - [15:0] saturating count of FRZ_GUARD windows
    * - 0x078
      - SOLVER_STATUS
      - RO
@@ -1655,6 +1671,9 @@ Status and counters
    * - 20
      - SNAP_CANCELLED
      - a snapshot capture cancelled by a realignment
+   * - 21
+     - FRZ_GUARD
+     - the freeze reason held on a completed window
 
 Writing 1 to a status bit clears it. When a bit is set and cleared on the same
 cycle, the set wins. ``irq`` is high at the edge E_c when STATUS AND IRQ_EN was

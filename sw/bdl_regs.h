@@ -53,6 +53,7 @@
 #define BDL_COMMIT_MIN_LEAD 1024u
 
 /* OUT-OF-BAND SOLVER STATUS */
+#define BDL_GUARD_COUNT 0x074u
 #define BDL_SOLVER_STATUS 0x078u
 #define BDL_SOLVER_FALLBACK(m) (1u << (m)) /* pattern m = 1 to 8 */
 #define BDL_SOLVER_FALLBACK_MASK 0x1FEu
@@ -185,5 +186,6 @@
 #define BDL_ST_RESTART_REFUSED (1u << 18)
 #define BDL_ST_SNAP_DONE (1u << 19)
 #define BDL_ST_SNAP_CANCELLED (1u << 20)
+#define BDL_ST_FRZ_GUARD (1u << 21)
 
 #endif

@@ -204,7 +204,7 @@ void ModelState::record_view() {
   for (int i = 0; i < kCounters; ++i) {
     seen.counters[i] = counters_[i];
     seen.counters_fixed[i] = counter_ambiguity_[i].mask(t);
-    if (seen.unposted && i < 7) seen.counters_fixed[i] &= ~(counters_[i] ^ (counters_[i] + 1));
+    if (seen.unposted && (i < 7 || i == kCntFrzGuard)) seen.counters_fixed[i] &= ~(counters_[i] ^ (counters_[i] + 1));
   }
 
   seen.l_apply = static_cast<uint32_t>(l_apply_);
@@ -318,8 +318,8 @@ bool ModelState::read_register(uint16_t addr, uint32_t* data, uint32_t* mask, in
     *data = seen.shadow_config[(addr - 0x080) >> 2];
     return true;
   }
-  if (addr >= 0x0C0 && addr < 0x0C0 + 4 * kCounters) {
-    const int index = (addr - 0x0C0) >> 2;
+  if ((addr >= 0x0C0 && addr < 0x0C0 + 4 * kBlockCounters) || addr == 0x074) {
+    const int index = addr == 0x074 ? static_cast<int>(kCntFrzGuard) : (addr - 0x0C0) >> 2;
     *data = seen.counters[index];
     *mask = seen.counters_fixed[index];
     return true;

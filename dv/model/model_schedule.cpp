@@ -275,6 +275,18 @@ void ModelState::run_loops(const CompletingWindow& window, uint64_t first, uint6
     if (old_count < 0xFFFF) ++counters_[kCntFrzOvr + i];
     counter_ambiguity_[kCntFrzOvr + i].note(old_count, counters_[kCntFrzOvr + i], first, deadline);
   }
+
+  // Energy in the guard band above the total AC power is a signal there, not
+  // mismatch images, so the solver must not take it
+  __int128 guard_energy = 0;
+  for (const LaneStats& lane : bank_) guard_energy += lane.oob_b;
+  const bool frz_guard = solver_active() && guard_energy > power_sum;
+  if (frz_guard) {
+    reason_bits |= kStFrzGuard;
+    const uint32_t old_count = counters_[kCntFrzGuard];
+    if (old_count < 0xFFFF) ++counters_[kCntFrzGuard];
+    counter_ambiguity_[kCntFrzGuard].note(old_count, counters_[kCntFrzGuard], first, deadline);
+  }
   if (reason_bits != 0) status_.set_within(reason_bits, first, deadline, true, false);
 
   if (window.discard) return;
@@ -324,7 +336,7 @@ void ModelState::run_loops(const CompletingWindow& window, uint64_t first, uint6
     const int gear_slack = static_cast<int>(config_field(kSolverCfg, 20, 4));
     const bool gain_final =
         (cal_ctrl & 2u) == 0 || gain_gear_.exp <= static_cast<int>(config_field(kGainStep, 8, 5)) + gear_slack;
-    const bool common = frz_ovr || frz_sat || frz_power || frz_pwr_spread || frz_mean_spread;
+    const bool common = frz_ovr || frz_sat || frz_power || frz_pwr_spread || frz_mean_spread || frz_guard;
     const bool gain_frozen = (cal_ctrl & 2u) == 0 || common;
     const bool skew_frozen = common || frz_sens;
     limit |= run_solver(window, power, gain_frozen, skew_frozen, gain_final, overrange, first, deadline);

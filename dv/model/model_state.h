@@ -11,8 +11,9 @@ namespace bdl {
 // CONSTANTS
 constexpr uint64_t kNever = ~0ull;
 constexpr int kConfigRegs = 15;
-constexpr int kCounters = 10;
-constexpr int kStatusBits = 21;
+constexpr int kCounters = 11;
+constexpr int kBlockCounters = 10;  // at 0x0C0, the last counter sits at 0x074
+constexpr int kStatusBits = 22;
 constexpr uint32_t kStatusMask = (1u << kStatusBits) - 1;
 constexpr uint64_t kCycleMask = (1ull << 60) - 1;
 constexpr int kLatencyCorrector = 16;
@@ -72,17 +73,19 @@ enum StatusBit : uint32_t {
   kStApbErr = 1u << 17,
   kStRestartRefused = 1u << 18,
   kStSnapDone = 1u << 19,
-  kStSnapCancelled = 1u << 20
+  kStSnapCancelled = 1u << 20,
+  kStFrzGuard = 1u << 21
 };
 constexpr int kFreezeShift = 3;  // freeze reasons sit at status bits 3 to 9
 constexpr uint32_t kStFreezeAll = 0x7Fu << kFreezeShift;
-constexpr uint32_t kStWindowResult = kStAccSat | kStIntLimit | kStFreezeAll | kStWindowDone;
+constexpr uint32_t kStWindowResult = kStAccSat | kStIntLimit | kStFreezeAll | kStFrzGuard | kStWindowDone;
 
 enum Counter {
   kCntFrzOvr = 0,
   kCntUpdateDropped = 7,
   kCntRealign = 8,
-  kCntCommitCancelled = 9
+  kCntCommitCancelled = 9,
+  kCntFrzGuard = 10
 };
 
 enum TuserBit : uint32_t {

@@ -441,9 +441,11 @@ void test_offset_window(bool trim_only) {
   }
   bench.run_to(6100);
 
-  // Constant lanes: P_k = 0, so only FRZ_POWER and FRZ_OVR hold
+  // Constant lanes: P_k = 0, so FRZ_POWER and FRZ_OVR hold, and the lane
+  // pattern puts its energy in the guard band (FRZ_GUARD)
   expect_eq(bench.read(kWindowCount), 1, name + " WINDOW_COUNT");
-  expect_eq(bench.read(kStatus), (1u << 14) | (1u << 5) | (1u << 3), name + " STATUS");
+  expect_eq(bench.read(kStatus), (1u << 21) | (1u << 14) | (1u << 5) | (1u << 3), name + " STATUS");
+  expect_eq(bench.read(0x074), 1, name + " GUARD_COUNT");
   expect_eq(bench.read(kCounter + 4 * 0), 1, name + " FRZ_OVR counter");
   expect_eq(bench.read(kCounter + 4 * 2), 1, name + " FRZ_POWER counter");
   expect_eq(bench.read(kCounter + 4 * 4), 0, name + " FRZ_MEAN_SPREAD counter");

@@ -28,6 +28,7 @@ constexpr uint16_t kDirtyGain = 0x064;
 constexpr uint16_t kDirtySkew = 0x068;
 constexpr uint16_t kDirtyDtc = 0x06C;
 constexpr uint16_t kDirtyCfg = 0x070;
+constexpr uint16_t kGuardCount = 0x074;
 constexpr uint16_t kSolverStatus = 0x078;
 
 // Shadowed configuration
@@ -174,6 +175,7 @@ constexpr int kStApbErr = 17;
 constexpr int kStRestartRefused = 18;
 constexpr int kStSnapDone = 19;
 constexpr int kStSnapCancelled = 20;
+constexpr int kStFrzGuard = 21;
 
 // TUSER
 constexpr int kTuserMarker = 16;

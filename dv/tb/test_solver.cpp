@@ -422,41 +422,35 @@ TB_TEST(solver_zero) {
   }
 }
 
-// A tone near Nyquist in hybrid mode. The in-band skew error is frozen by
-// FRZ_SENS, so no total skew may move. A single tone must make every pattern
-// fall back, so the gain loop runs on the lane variances and its error may
-// not grow.
+// A tone near Nyquist in hybrid mode. It lies in the guard band, so
+// FRZ_GUARD freezes gain and skew on every window, and FRZ_SENS holds as
+// well. No gain and no total skew may move.
 TB_TEST(solver_nyquist) {
   inject_mismatch(bench);
   bench.adc.tones = {{coherent(3.55e9), -1.0, 0.1}};
   UpdateWatch watch(bench);
   bench.hardware_reset();
   const ActiveCoefficients start = read_trim(bench, kResetQ);
-  const double initial = gain_rms(bench, start) * 1e6;
-  const uint32_t count = read_counter(bench, reg::kCntFrzSens);
+  const uint32_t sens = read_counter(bench, reg::kCntFrzSens);
+  const uint32_t guard = bench.read(reg::kGuardCount);
   const int updates = static_cast<int>(bench.options().integer("updates", 40));
-  double worst = 0.0;
-  uint32_t fallback = reg::kFallbackAll;
   for (int w = 0; w < updates; ++w) {
     watch.next_update();
     const ActiveCoefficients active = read_trim(bench, kResetQ);
     for (int k = 0; k < kLanes; ++k) {
-      bench.check(active.total[k] == start.total[k], "lane " + std::to_string(k) + " total skew moved");
+      const std::string lane = "lane " + std::to_string(k);
+      bench.check(active.total[k] == start.total[k], lane + " total skew moved");
+      bench.check(active.gain[k] == start.gain[k], lane + " gain moved");
     }
-    worst = std::max(worst, gain_rms(bench, active) * 1e6);
-    fallback &= reg::fallback_of(bench.read(reg::kSolverStatus));
   }
-  const uint32_t frozen = read_counter(bench, reg::kCntFrzSens) - count;
-  bench.figure("initial_gain_ppm", initial, 1);
-  bench.figure("worst_gain_ppm", worst, 1);
-  bench.figure("fell_back_always", hex(fallback, 3));
-  bench.figure("frz_sens_windows", std::to_string(frozen));
+  const uint32_t guard_windows = bench.read(reg::kGuardCount) - guard;
+  const uint32_t sens_windows = read_counter(bench, reg::kCntFrzSens) - sens;
+  bench.figure("frz_guard_windows", std::to_string(guard_windows));
+  bench.figure("frz_sens_windows", std::to_string(sens_windows));
+  bench.check((read_status(bench) >> reg::kStFrzGuard) & 1u, "FRZ_GUARD not set");
   bench.check((read_status(bench) >> reg::kStFrzSens) & 1u, "FRZ_SENS not set");
-  bench.check(frozen + 1 >= static_cast<uint32_t>(updates), "FRZ_SENS not counted on every window");
-  bench.check(fallback == reg::kFallbackAll,
-              "patterns " + hex(reg::kFallbackAll & ~fallback, 3) + " were solved on a tone at 3.55 GHz");
-  bench.check(worst <= initial, "gain error grew from " + std::to_string(initial) + " to " +
-                                    std::to_string(worst) + " ppm rms on a tone at 3.55 GHz");
+  bench.check(guard_windows + 1 >= static_cast<uint32_t>(updates), "FRZ_GUARD not counted on every window");
+  bench.check(sens_windows + 1 >= static_cast<uint32_t>(updates), "FRZ_SENS not counted on every window");
 }
 
 // A tone at 7 fs/32 in hybrid mode folds onto DC or Nyquist in every lane:

@@ -33,11 +33,12 @@ module bdl_loop
     input  logic            [ ACC_W-1:0] stats_loop_rd_data,
     input  logic                         stats_loop_window_done,
 
-    output logic                  loop_stats_sol_rd_en,
-    output logic [SOL_ADDR_W-1:0] loop_stats_sol_rd_addr,
-    input  logic [     ACC_W-1:0] stats_loop_sol_rd_data,
-    input  logic                  stats_loop_sol_valid,
-    input  logic [           1:0] stats_loop_sol_sat,
+    output logic                   loop_stats_sol_rd_en,
+    output logic [ SOL_ADDR_W-1:0] loop_stats_sol_rd_addr,
+    input  logic [      ACC_W-1:0] stats_loop_sol_rd_data,
+    input  logic                   stats_loop_sol_valid,
+    input  logic [            1:0] stats_loop_sol_sat,
+    input  logic [GUARD_SUM_W-1:0] stats_loop_sol_b_sum,
 
     output logic [LANES-1:0][SOL_HELD_W-1:0] loop_stats_held_gain,
     output logic [LANES-1:0][SOL_HELD_W-1:0] loop_stats_held_skew,
@@ -57,6 +58,7 @@ module bdl_loop
     input  logic          [LANES-1:0][SKEW_INT_W-1:0] trim_loop_total,
 
     output bdl_frz_t                  loop_regs_frz,
+    output logic                      loop_regs_frz_guard,
     output logic                      loop_regs_int_limit,
     output logic                      loop_regs_update_dropped,
     output logic     [SOL_PATTERNS:1] loop_regs_fallback,
@@ -92,6 +94,7 @@ module bdl_loop
   // WINDOW EVALUATION
   logic eval_int_done;
   bdl_frz_t eval_int_frz;
+  logic eval_int_frz_guard;
   logic [LANES-1:0] eval_int_ofs_up;
   logic [LANES-1:0] eval_int_ofs_down;
   logic [LANES-1:0] eval_int_gain_up;
@@ -132,8 +135,10 @@ module bdl_loop
       .loop_stats_rd_lane    (eval_stats_rd_lane),
       .loop_stats_rd_field   (eval_stats_rd_field),
       .stats_loop_rd_data    (stats_loop_rd_data),
+      .stats_loop_sol_b_sum  (stats_loop_sol_b_sum),
       .eval_int_done         (eval_int_done),
       .eval_int_frz          (eval_int_frz),
+      .eval_int_frz_guard    (eval_int_frz_guard),
       .eval_int_lane_ovr     (eval_int_lane_ovr),
       .eval_int_ofs_up       (eval_int_ofs_up),
       .eval_int_ofs_down     (eval_int_ofs_down),
@@ -171,7 +176,9 @@ module bdl_loop
 
   // FREEZE REASONS OF THE SOLVER
   // Any overrange freezes gain and skew of every lane, because it spoils
-  // every pattern. Fallback skew steps wait for the gain gear to come within
+  // every pattern, and so does a guard band holding more energy than the
+  // whole window, because the solver would take that signal for mismatch
+  // images. Fallback skew steps wait for the gain gear to come within
   // GEAR_SLACK of final, not for final itself, because the solver's gain gear
   // runs far longer than the lane-wise loop's.
   logic frz_common;
@@ -182,7 +189,7 @@ module bdl_loop
   logic [EXP_W-1:0] int_solver_gain_exp;
 
   assign frz_common = eval_int_frz.ovr || eval_int_frz.sat || eval_int_frz.power ||
-      eval_int_frz.pwr_spread || eval_int_frz.mean_spread;
+      eval_int_frz.pwr_spread || eval_int_frz.mean_spread || eval_int_frz_guard;
   assign eval_solver_gain_frozen = !regs_cal_cfg.gain_en || frz_common;
   assign eval_solver_skew_frozen = frz_common || eval_int_frz.sens;
   assign eval_solver_gain_final = !regs_cal_cfg.gain_en ||
@@ -426,6 +433,7 @@ module bdl_loop
   assign loop_trim_restart = seq_restart;
 
   assign loop_regs_frz = eval_int_done ? eval_int_frz : '0;
+  assign loop_regs_frz_guard = eval_int_done && eval_int_frz_guard;
 
   // INT_LIMIT
   assign loop_regs_int_limit = int_regs_int_limit || (solver_int_limit && solver_issue);

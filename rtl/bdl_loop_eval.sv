@@ -17,13 +17,15 @@ module bdl_loop_eval
     input logic                  int_eval_delta_store,
     input logic                  int_eval_delta_forget,
 
-    output logic                         loop_stats_rd_en,
-    output logic            [LANE_W-1:0] loop_stats_rd_lane,
-    output bdl_stat_field_e              loop_stats_rd_field,
-    input  logic            [ ACC_W-1:0] stats_loop_rd_data,
+    output logic                              loop_stats_rd_en,
+    output logic            [     LANE_W-1:0] loop_stats_rd_lane,
+    output bdl_stat_field_e                   loop_stats_rd_field,
+    input  logic            [      ACC_W-1:0] stats_loop_rd_data,
+    input  logic            [GUARD_SUM_W-1:0] stats_loop_sol_b_sum, // E_G, signed
 
     output logic                          eval_int_done,
     output bdl_frz_t                      eval_int_frz,
+    output logic                          eval_int_frz_guard,
     output logic     [LANES-1:0]          eval_int_ofs_up,       // offset sign +1
     output logic     [LANES-1:0]          eval_int_ofs_down,     // offset sign -1
     output logic     [LANES-1:0]          eval_int_gain_up,      // gain sign +1
@@ -426,11 +428,15 @@ module bdl_loop_eval
   power_t power_spread;
   logic [TOTAL_HALF_W:0] floor_low;  // total P - floor
   logic [TOTAL_HALF_W:0] sens_low;  // total S - limit
+  logic [TOTAL_HALF_W:0] guard_low;  // total P - E_G
+  logic [TOTAL_HALF_W:0] guard_high;
+  logic guard_negative;
   logic [HALF_W:0] spread_low;  // limit - spread
   logic frz_mean_spread;
   logic frz_power;
   logic frz_sens;
   logic frz_pwr_spread;
+  logic frz_guard;
   logic [TOTAL_HALF_W:0] floor_high;
   logic [TOTAL_HALF_W:0] sens_high;
   logic [HALF_W:0] spread_high;
@@ -464,6 +470,9 @@ module bdl_loop_eval
       };
       floor_low <= {1'b0, power_total[TOTAL_HALF_W-1:0]} - {1'b0, floor_limit[TOTAL_HALF_W-1:0]};
       sens_low <= {1'b0, sens_total[TOTAL_HALF_W-1:0]} - {1'b0, sens_limit[TOTAL_HALF_W-1:0]};
+      guard_low <= {1'b0, power_total[TOTAL_HALF_W-1:0]} -
+          {1'b0, stats_loop_sol_b_sum[TOTAL_HALF_W-1:0]};
+      guard_negative <= stats_loop_sol_b_sum[GUARD_SUM_W-1];
     end
     if (final_valid[2]) begin
       floor_high <= {1'b0, power_total[TOTAL_POWER_W-1:TOTAL_HALF_W]} -
@@ -471,12 +480,16 @@ module bdl_loop_eval
           (TOTAL_HALF_W + 1)'(floor_low[TOTAL_HALF_W]);
       sens_high <= {1'b0, sens_total[TOTAL_POWER_W-1:TOTAL_HALF_W]} -
           {1'b0, sens_limit[TOTAL_POWER_W-1:TOTAL_HALF_W]} - (TOTAL_HALF_W + 1)'(sens_low[TOTAL_HALF_W]);
+      guard_high <= {1'b0, power_total[TOTAL_POWER_W-1:TOTAL_HALF_W]} -
+          {1'b0, stats_loop_sol_b_sum[GUARD_SUM_W-1:TOTAL_HALF_W]} -
+          (TOTAL_HALF_W + 1)'(guard_low[TOTAL_HALF_W]);
       spread_low <= {1'b0, spread_limit[HALF_W-1:0]} - {1'b0, power_spread[HALF_W-1:0]};
     end
     if (final_valid[3]) begin
       frz_power <= floor_high[TOTAL_HALF_W];
       frz_sens <= sens_high[TOTAL_HALF_W];
       frz_pwr_spread <= power_seen && spread_high[HALF_W];
+      frz_guard <= solver_mode && !guard_negative && guard_high[TOTAL_HALF_W];
     end
   end
 
@@ -508,6 +521,7 @@ module bdl_loop_eval
       eval_int_sat_sum <= sat_sum;
       eval_int_sat_gain <= sat_gain;
       eval_solver_variance <= variance;
+      eval_int_frz_guard <= frz_guard;
     end
   end
 

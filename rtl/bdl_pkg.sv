@@ -54,6 +54,7 @@ package bdl_pkg;
   localparam int WIN_LOG2_MIN = 12;
   localparam int WIN_LOG2_MAX = 24;
   localparam int WIN_LOG2_W = 5;
+  localparam int GUARD_SUM_W = ACC_W + LANE_W;  // sum of the sixteen B_k, or of the lane powers
 
   typedef enum logic [2:0] {
     STAT_SUM   = 3'd0,
@@ -132,10 +133,10 @@ package bdl_pkg;
   } bdl_step_cfg_t;
 
   typedef enum logic [1:0] {
-    MODE_STATISTICS = 2'd0,
-    MODE_HYBRID     = 2'd1,
+    MODE_STATISTICS  = 2'd0,
+    MODE_HYBRID      = 2'd1,
     MODE_OUT_OF_BAND = 2'd2,
-    MODE_RESERVED   = 2'd3  // acts as MODE_HYBRID
+    MODE_RESERVED    = 2'd3   // acts as MODE_HYBRID
   } bdl_cal_mode_e;
 
   typedef struct packed {
@@ -203,7 +204,8 @@ package bdl_pkg;
   localparam int ST_RESTART_REFUSED = 18;
   localparam int ST_SNAP_DONE = 19;
   localparam int ST_SNAP_CANCELLED = 20;
-  localparam int STATUS_W = 21;
+  localparam int ST_FRZ_GUARD = 21;
+  localparam int STATUS_W = 22;
 
   // REGISTER MAP
   localparam int APB_ADDR_W = 16;
@@ -255,7 +257,8 @@ package bdl_pkg;
   localparam logic [15:0] REG_SOLVER_CFG = 16'h00B8;
   localparam int CFG_REGS = 15;
 
-  // Out-of-band solver status, read-only
+  // Out-of-band solver status and guard band freezes, read-only
+  localparam logic [15:0] REG_GUARD_COUNT = 16'h0074;
   localparam logic [15:0] REG_SOLVER_STATUS = 16'h0078;
 
   // Freeze and event counters, 16-bit saturating, read-only

@@ -71,6 +71,7 @@ module bdl_regs
     input  logic                         stats_regs_acc_sat,
 
     input bdl_frz_t                  loop_regs_frz,
+    input logic                      loop_regs_frz_guard,
     input logic                      loop_regs_int_limit,
     input logic                      loop_regs_update_dropped,
     input logic                      trim_regs_int_limit,
@@ -152,7 +153,7 @@ module bdl_regs
       (ONE_WORD << REG_SYSREF_CAPT_HI[7:2]) | (ONE_WORD << REG_DIRTY_OFS[7:2]) |
       (ONE_WORD << REG_DIRTY_GAIN[7:2]) | (ONE_WORD << REG_DIRTY_SKEW[7:2]) |
       (ONE_WORD << REG_DIRTY_DTC[7:2]) | (ONE_WORD << REG_DIRTY_CFG[7:2]) |
-      (ONE_WORD << REG_SOLVER_STATUS[7:2]) | COUNTER_WORDS |
+      (ONE_WORD << REG_GUARD_COUNT[7:2]) | (ONE_WORD << REG_SOLVER_STATUS[7:2]) | COUNTER_WORDS |
       (ONE_WORD << REG_SNAP_STATUS[7:2]) | (ONE_WORD << REG_SNAP_FIRST_LO[7:2]) |
       (ONE_WORD << REG_SNAP_FIRST_HI[7:2]);
 
@@ -541,6 +542,7 @@ module bdl_regs
   word_t solver_status_read;
   logic [STATUS_W-1:0] irq_enable;
   logic [COUNTERS-1:0][COUNT_W-1:0] count_read;
+  logic [COUNT_W-1:0] guard_count;
 
   // The flop values themselves are read only by the register checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -574,6 +576,7 @@ module bdl_regs
       .stats_regs_window_done  (stats_regs_window_done),
       .stats_regs_acc_sat      (stats_regs_acc_sat),
       .loop_regs_frz           (loop_regs_frz),
+      .loop_regs_frz_guard     (loop_regs_frz_guard),
       .loop_regs_int_limit     (loop_regs_int_limit),
       .loop_regs_update_dropped(loop_regs_update_dropped),
       .trim_regs_int_limit     (trim_regs_int_limit),
@@ -599,6 +602,7 @@ module bdl_regs
       .irq_enable              (irq_enable),
       .event_count             (event_count),
       .count_read              (count_read),
+      .guard_count             (guard_count),
       .window_count            (window_count),
       .irq                     (irq)
   );
@@ -637,6 +641,7 @@ module bdl_regs
     control_word[REG_DIRTY_SKEW[7:2]] = word_t'(regs_dirty_skew);
     control_word[REG_DIRTY_DTC[7:2]] = word_t'(regs_dirty_dtc);
     control_word[REG_DIRTY_CFG[7:2]] = word_t'(regs_dirty_cfg);
+    control_word[REG_GUARD_COUNT[7:2]] = word_t'(guard_count);
     control_word[REG_SOLVER_STATUS[7:2]] = solver_status_read;
     for (int i = 0; i < CFG_REGS; i++) begin
       control_word[int'(REG_CAL_CTRL[7:2])+i] = cfg_shadow_word[i];

@@ -13,6 +13,7 @@ module bdl_regs_status
     input logic                      stats_regs_window_done,
     input logic                      stats_regs_acc_sat,
     input bdl_frz_t                  loop_regs_frz,
+    input logic                      loop_regs_frz_guard,
     input logic                      loop_regs_int_limit,
     input logic                      loop_regs_update_dropped,
     input logic                      trim_regs_int_limit,
@@ -43,6 +44,7 @@ module bdl_regs_status
     output logic [      STATUS_W-1:0]              irq_enable,
     output logic [      COUNTERS-1:0][COUNT_W-1:0] event_count,
     output logic [      COUNTERS-1:0][COUNT_W-1:0] count_read,
+    output logic [       COUNT_W-1:0]              guard_count,
     output logic [WINDOW_COUNT_W-1:0]              window_count,
     output logic                                   irq
 );
@@ -83,6 +85,7 @@ module bdl_regs_status
     status_set[ST_SNAP_READ_ERR] = snap_read_error_event;
     status_set[ST_SNAP_DONE] = snap_regs_evt_done;
     status_set[ST_SNAP_CANCELLED] = snap_regs_evt_cancelled;
+    status_set[ST_FRZ_GUARD] = loop_regs_frz_guard;
   end
 
   always_comb begin
@@ -152,6 +155,15 @@ module bdl_regs_status
     for (int i = 0; i < COUNTERS; i++) begin
       count_read[i] = event_count[i];
       if (EARLY_COUNT[i] && count_event[i] && !count_full[i]) count_read[i] = count_plus[i];
+    end
+  end
+
+  // GUARD BAND COUNTER
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      guard_count <= '0;
+    end else if (loop_regs_frz_guard && guard_count != '1) begin
+      guard_count <= guard_count + COUNT_W'(1);
     end
   end
 

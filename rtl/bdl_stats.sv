@@ -5,33 +5,34 @@ module bdl_stats
 #(
     parameter bit TRIM_ONLY = 1'b0
 ) (
-    input  logic                                             clk,
-    input  logic                                             rst_n,
-    input  logic                                             egress_stats_valid,
-    input  bdl_beat_t                                        egress_stats_beat,
-    input  bdl_side_t                                        egress_stats_side,
-    input  deriv_t          [     LANES-1:0]                 egress_stats_deriv,
-    input  logic            [     LANES-1:0]                 trim_skewfir_c_wr,
-    input  logic            [     LANES-1:0][    SKEW_W-1:0] trim_skewfir_c_val,
-    output logic            [     LANES-1:0]                 skewfir_trim_c_pending,
-    input  logic            [     LANES-1:0][SOL_HELD_W-1:0] loop_stats_held_gain,
-    input  logic            [     LANES-1:0][SOL_HELD_W-1:0] loop_stats_held_skew,
-    input  logic            [WIN_LOG2_W-1:0]                 regs_stats_win_log2,
-    input  logic                                             loop_stats_rd_en,
-    input  logic            [    LANE_W-1:0]                 loop_stats_rd_lane,
-    input  bdl_stat_field_e                                  loop_stats_rd_field,
-    output logic            [     ACC_W-1:0]                 stats_loop_rd_data,
-    input  logic                                             regs_stats_rd_en,
-    input  logic            [    LANE_W-1:0]                 regs_stats_rd_lane,
-    input  bdl_stat_field_e                                  regs_stats_rd_field,
-    output logic            [     ACC_W-1:0]                 stats_regs_rd_data,
-    input  logic                                             loop_stats_sol_rd_en,
-    input  logic            [SOL_ADDR_W-1:0]                 loop_stats_sol_rd_addr,
-    output logic            [     ACC_W-1:0]                 stats_loop_sol_rd_data,
-    output logic                                             stats_loop_sol_valid,
-    output logic            [           1:0]                 stats_loop_sol_sat,
-    output logic                                             stats_loop_window_done,
-    output logic                                             stats_regs_acc_sat
+    input  logic                                              clk,
+    input  logic                                              rst_n,
+    input  logic                                              egress_stats_valid,
+    input  bdl_beat_t                                         egress_stats_beat,
+    input  bdl_side_t                                         egress_stats_side,
+    input  deriv_t          [      LANES-1:0]                 egress_stats_deriv,
+    input  logic            [      LANES-1:0]                 trim_skewfir_c_wr,
+    input  logic            [      LANES-1:0][    SKEW_W-1:0] trim_skewfir_c_val,
+    output logic            [      LANES-1:0]                 skewfir_trim_c_pending,
+    input  logic            [      LANES-1:0][SOL_HELD_W-1:0] loop_stats_held_gain,
+    input  logic            [      LANES-1:0][SOL_HELD_W-1:0] loop_stats_held_skew,
+    input  logic            [ WIN_LOG2_W-1:0]                 regs_stats_win_log2,
+    input  logic                                              loop_stats_rd_en,
+    input  logic            [     LANE_W-1:0]                 loop_stats_rd_lane,
+    input  bdl_stat_field_e                                   loop_stats_rd_field,
+    output logic            [      ACC_W-1:0]                 stats_loop_rd_data,
+    input  logic                                              regs_stats_rd_en,
+    input  logic            [     LANE_W-1:0]                 regs_stats_rd_lane,
+    input  bdl_stat_field_e                                   regs_stats_rd_field,
+    output logic            [      ACC_W-1:0]                 stats_regs_rd_data,
+    input  logic                                              loop_stats_sol_rd_en,
+    input  logic            [ SOL_ADDR_W-1:0]                 loop_stats_sol_rd_addr,
+    output logic            [      ACC_W-1:0]                 stats_loop_sol_rd_data,
+    output logic                                              stats_loop_sol_valid,
+    output logic            [            1:0]                 stats_loop_sol_sat,
+    output logic            [GUARD_SUM_W-1:0]                 stats_loop_sol_b_sum,
+    output logic                                              stats_loop_window_done,
+    output logic                                              stats_regs_acc_sat
 );
 
   typedef struct packed {
@@ -189,7 +190,8 @@ module bdl_stats
       .sol_swap              (sol_swap),
       .sol_swap_sat          (sol_swap_sat),
       .sol_bank_b            (sol_bank_b),
-      .sol_bank_c            (sol_bank_c)
+      .sol_bank_c            (sol_bank_c),
+      .stats_loop_sol_b_sum  (stats_loop_sol_b_sum)
   );
 
   // LANES

@@ -27,10 +27,11 @@ module bdl_stats_sol
     output logic                  stats_loop_sol_valid,
     output logic [           1:0] stats_loop_sol_sat,
 
-    output logic                        sol_swap,
-    output logic [      1:0]            sol_swap_sat,
-    output logic [LANES-1:0][ACC_W-1:0] sol_bank_b,
-    output logic [LANES-1:0][ACC_W-1:0] sol_bank_c
+    output logic                              sol_swap,
+    output logic [            1:0]            sol_swap_sat,
+    output logic [      LANES-1:0][ACC_W-1:0] sol_bank_b,
+    output logic [      LANES-1:0][ACC_W-1:0] sol_bank_c,
+    output logic [GUARD_SUM_W-1:0]            stats_loop_sol_b_sum
 );
 
   // STATISTICS PATH
@@ -101,7 +102,8 @@ module bdl_stats_sol
       .sol_swap              (sol_swap),
       .sol_swap_sat          (sol_swap_sat),
       .sol_bank_b            (sol_bank_b),
-      .sol_bank_c            (sol_bank_c)
+      .sol_bank_c            (sol_bank_c),
+      .stats_loop_sol_b_sum  (stats_loop_sol_b_sum)
   );
 
 endmodule

@@ -20,7 +20,8 @@ module bdl_stats_sol_sums
     output logic sol_swap,  // the bank takes a window this cycle
     output logic [1:0] sol_swap_sat,  // flags the bank takes
     output logic [LANES-1:0][ACC_W-1:0] sol_bank_b,
-    output logic [LANES-1:0][ACC_W-1:0] sol_bank_c
+    output logic [LANES-1:0][ACC_W-1:0] sol_bank_c,
+    output logic [GUARD_SUM_W-1:0] stats_loop_sol_b_sum  // signed sum of the bank's B_k
 );
 
   localparam int INSTANTS_W = WIN_LOG2_MAX + 1;
@@ -303,6 +304,69 @@ module bdl_stats_sol_sums
     if (loop_stats_sol_rd_en) begin
       stats_loop_sol_rd_data <= bank_written ? read_word(loop_stats_sol_rd_addr) : '0;
     end
+  end
+
+  // GUARD BAND SUM
+  // The tree runs on the live B sums, which are still for the last 119 beats
+  // of a window, so the total of the bank is ready when the bank takes the
+  // window. The output keeps loading for the depth of the tree after the
+  // copy, which corrects the total of a window that closed early.
+  localparam int GUARD_LOW_W = 28;
+  localparam int GUARD_NODE_W = GUARD_SUM_W - GUARD_LOW_W;
+  localparam int GUARD_DEPTH = LANE_W + 2;  // leaves, four levels and the carry stage
+  localparam int SETTLE_W = 3;
+
+  logic [SETTLE_W-1:0] settle_left;
+  logic guard_run;
+  logic guard_load;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle_left <= '0;
+    end else if (sol_swap) begin
+      settle_left <= SETTLE_W'(GUARD_DEPTH);
+    end else if (settle_left != '0) begin
+      settle_left <= settle_left - SETTLE_W'(1);
+    end
+  end
+
+  assign guard_run  = window_open || settle_left != '0;
+  assign guard_load = sol_swap || settle_left != '0;
+
+  // Node n adds nodes 2n and 2n + 1, and the leaves 16 to 31 hold the lanes.
+  // Each 60-bit sum is kept as a 28-bit low part and a signed high part, and
+  // the low carries are added to the high part after the root.
+  logic [2*LANES-1:1][GUARD_NODE_W-1:0] low_node;
+  logic [2*LANES-1:1][GUARD_NODE_W-1:0] high_node;
+  logic [GUARD_SUM_W-1:0] guard_total;
+
+  logic [LANES-1:0][ACC_W-1:0] live_b;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      live_b[lane] = product_word(b_sum[lane], b_sat[lane], b_negative[lane]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (guard_run) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        low_node[LANES+lane]  <= GUARD_NODE_W'(live_b[lane][GUARD_LOW_W-1:0]);
+        high_node[LANES+lane] <= GUARD_NODE_W'($signed(live_b[lane][ACC_W-1:GUARD_LOW_W]));
+      end
+      for (int node = 1; node < LANES; node++) begin
+        low_node[node]  <= low_node[2*node] + low_node[2*node+1];
+        high_node[node] <= high_node[2*node] + high_node[2*node+1];
+      end
+      guard_total <= {
+        high_node[1] + GUARD_NODE_W'(low_node[1][GUARD_NODE_W-1:GUARD_LOW_W]),
+        low_node[1][GUARD_LOW_W-1:0]
+      };
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (guard_load) stats_loop_sol_b_sum <= guard_total;
   end
 
   // The instant count gives the phase, and the checker compares it with the

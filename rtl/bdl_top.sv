@@ -81,6 +81,7 @@ module bdl_top
   logic [ACC_W-1:0] stats_loop_sol_rd_data;
   logic stats_loop_sol_valid;
   logic [1:0] stats_loop_sol_sat;
+  logic [GUARD_SUM_W-1:0] stats_loop_sol_b_sum;
   logic [LANES-1:0][SOL_HELD_W-1:0] loop_stats_held_gain;
   logic [LANES-1:0][SOL_HELD_W-1:0] loop_stats_held_skew;
   // The corrector takes its pending flags from the skew filter
@@ -147,6 +148,7 @@ module bdl_top
   logic [LANES-1:0] loop_trim_strobe_next;
   logic loop_trim_restart;
   bdl_frz_t loop_regs_frz;
+  logic loop_regs_frz_guard;
   logic loop_regs_int_limit;
   logic loop_regs_update_dropped;
   logic [SOL_PATTERNS:1] loop_regs_fallback;
@@ -316,6 +318,7 @@ module bdl_top
       .stats_loop_sol_rd_data(stats_loop_sol_rd_data),
       .stats_loop_sol_valid  (stats_loop_sol_valid),
       .stats_loop_sol_sat    (stats_loop_sol_sat),
+      .stats_loop_sol_b_sum  (stats_loop_sol_b_sum),
       .loop_stats_held_gain  (loop_stats_held_gain),
       .loop_stats_held_skew  (loop_stats_held_skew),
       .trim_skewfir_c_wr     (trim_skewfir_c_wr),
@@ -354,6 +357,7 @@ module bdl_top
       .stats_loop_sol_rd_data  (stats_loop_sol_rd_data),
       .stats_loop_sol_valid    (stats_loop_sol_valid),
       .stats_loop_sol_sat      (stats_loop_sol_sat),
+      .stats_loop_sol_b_sum    (stats_loop_sol_b_sum),
       .loop_stats_held_gain    (loop_stats_held_gain),
       .loop_stats_held_skew    (loop_stats_held_skew),
       .loop_front_ofs_wr       (loop_front_ofs_wr),
@@ -369,6 +373,7 @@ module bdl_top
       .loop_trim_restart       (loop_trim_restart),
       .trim_loop_total         (trim_loop_total),
       .loop_regs_frz           (loop_regs_frz),
+      .loop_regs_frz_guard     (loop_regs_frz_guard),
       .loop_regs_int_limit     (loop_regs_int_limit),
       .loop_regs_update_dropped(loop_regs_update_dropped),
       .loop_regs_fallback      (loop_regs_fallback),
@@ -470,6 +475,7 @@ module bdl_top
       .stats_regs_window_done  (stats_loop_window_done),
       .stats_regs_acc_sat      (stats_regs_acc_sat),
       .loop_regs_frz           (loop_regs_frz),
+      .loop_regs_frz_guard     (loop_regs_frz_guard),
       .loop_regs_int_limit     (loop_regs_int_limit),
       .loop_regs_update_dropped(loop_regs_update_dropped),
       .loop_regs_fallback      (loop_regs_fallback),

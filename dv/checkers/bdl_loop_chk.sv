@@ -53,6 +53,10 @@ module bdl_loop_chk
 
     input logic solver_start,
     input logic solver_ready,
+    input logic solver_gain_frozen,
+    input logic solver_skew_frozen,
+    input logic frz_guard,
+    input logic regs_frz_guard,
     input logic solver_owed,
     input logic solver_gain_wr,
     input logic solver_cmd_valid,
@@ -499,6 +503,19 @@ module bdl_loop_chk
   a_solver_one_run :
   assert property (@(posedge clk) disable iff (!rst_n) solver_start |-> !solver_owed);
 
+  // GUARD BAND
+  // The rule is left out of statistics-only windows, and it freezes gain and
+  // skew of the solver in the window it is raised.
+  a_guard_mode :
+  assert property (@(posedge clk) disable iff (!rst_n) eval_done && frz_guard |-> solver_mode);
+
+  a_guard_reported :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_frz_guard == (eval_done && frz_guard));
+
+  a_guard_freezes_solver :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      solver_ready && frz_guard |-> solver_gain_frozen && solver_skew_frozen);
+
   // COVERAGE
   c_abort :
   cover property (@(posedge clk) disable iff (!rst_n) win_abort_next);
@@ -521,56 +538,63 @@ module bdl_loop_chk
   c_solver_restart_in_run :
   cover property (@(posedge clk) disable iff (!rst_n) restart && solver_owed);
 
+  c_guard_in_run :
+  cover property (@(posedge clk) disable iff (!rst_n) solver_ready && frz_guard);
+
 
 endmodule
 
 bind bdl_loop bdl_loop_chk #(
     .TRIM_ONLY(TRIM_ONLY)
 ) u_loop_chk (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .win_log2        (regs_cal_cfg.win_log2),
-    .l_apply         (regs_l_apply),
-    .win_start_next  (loop_tb_win_start_next),
-    .win_last_next   (loop_tb_win_last_next),
-    .win_abort_next  (loop_tb_win_abort_next),
-    .upd_land_next   (loop_tb_upd_land_next),
-    .stop_next       (tb_loop_stop_next),
-    .resume_next     (tb_loop_resume_next),
-    .resume_lead     (tb_loop_resume_lead),
-    .restart_next    (regs_loop_restart_next),
-    .ofs_wr          (loop_front_ofs_wr),
-    .gain_wr         (loop_front_gain_wr),
-    .ofs_pending     (front_loop_ofs_pending),
-    .gain_pending    (front_loop_gain_pending),
-    .decide          (loop_trim_decide),
-    .restart         (loop_trim_restart),
-    .update_dropped  (loop_regs_update_dropped),
-    .window_done     (stats_loop_window_done),
-    .window_complete (seq_window_complete),
-    .window_owed     (int_window_owed),
-    .eval_busy       (eval_busy),
-    .ofs_write       (u_integrator.update_valid[2]),
-    .ofs_sum         (u_integrator.ofs_sum_s3),
-    .ofs_new         (u_integrator.ofs_new),
-    .gain_sum        (u_integrator.gain_sum_s3),
-    .gain_new        (u_integrator.gain_new),
-    .eval_done       (eval_int_done),
-    .skew_idle       (skew_idle),
-    .skew_owed       (skew_owed),
-    .cmd_valid       (loop_trim_cmd_valid),
-    .cmd             (loop_trim_cmd),
-    .strobe_next     (loop_trim_strobe_next),
-    .eval_read       (eval_stats_rd_en),
-    .skew_read       (skew_stats_rd_en),
-    .msd_valid       (eval_skew_msd_valid),
-    .msd_first       (eval_skew_msd_first),
-    .solver_mode     (eval_solver_mode),
-    .solver_start    (eval_solver_start),
-    .solver_ready    (eval_solver_ready),
-    .solver_owed     (solver_owed),
-    .solver_gain_wr  (solver_int_gain_wr),
-    .solver_cmd_valid(solver_trim_cmd_valid),
-    .skew_cmd_valid  (skew_trim_cmd_valid),
-    .int_idle        (!int_busy)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .win_log2          (regs_cal_cfg.win_log2),
+    .l_apply           (regs_l_apply),
+    .win_start_next    (loop_tb_win_start_next),
+    .win_last_next     (loop_tb_win_last_next),
+    .win_abort_next    (loop_tb_win_abort_next),
+    .upd_land_next     (loop_tb_upd_land_next),
+    .stop_next         (tb_loop_stop_next),
+    .resume_next       (tb_loop_resume_next),
+    .resume_lead       (tb_loop_resume_lead),
+    .restart_next      (regs_loop_restart_next),
+    .ofs_wr            (loop_front_ofs_wr),
+    .gain_wr           (loop_front_gain_wr),
+    .ofs_pending       (front_loop_ofs_pending),
+    .gain_pending      (front_loop_gain_pending),
+    .decide            (loop_trim_decide),
+    .restart           (loop_trim_restart),
+    .update_dropped    (loop_regs_update_dropped),
+    .window_done       (stats_loop_window_done),
+    .window_complete   (seq_window_complete),
+    .window_owed       (int_window_owed),
+    .eval_busy         (eval_busy),
+    .ofs_write         (u_integrator.update_valid[2]),
+    .ofs_sum           (u_integrator.ofs_sum_s3),
+    .ofs_new           (u_integrator.ofs_new),
+    .gain_sum          (u_integrator.gain_sum_s3),
+    .gain_new          (u_integrator.gain_new),
+    .eval_done         (eval_int_done),
+    .skew_idle         (skew_idle),
+    .skew_owed         (skew_owed),
+    .cmd_valid         (loop_trim_cmd_valid),
+    .cmd               (loop_trim_cmd),
+    .strobe_next       (loop_trim_strobe_next),
+    .eval_read         (eval_stats_rd_en),
+    .skew_read         (skew_stats_rd_en),
+    .msd_valid         (eval_skew_msd_valid),
+    .msd_first         (eval_skew_msd_first),
+    .solver_mode       (eval_solver_mode),
+    .solver_start      (eval_solver_start),
+    .solver_ready      (eval_solver_ready),
+    .solver_gain_frozen(eval_solver_gain_frozen),
+    .solver_skew_frozen(eval_solver_skew_frozen),
+    .frz_guard         (eval_int_frz_guard),
+    .regs_frz_guard    (loop_regs_frz_guard),
+    .solver_owed       (solver_owed),
+    .solver_gain_wr    (solver_int_gain_wr),
+    .solver_cmd_valid  (solver_trim_cmd_valid),
+    .skew_cmd_valid    (skew_trim_cmd_valid),
+    .int_idle          (!int_busy)
 );

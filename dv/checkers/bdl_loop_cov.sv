@@ -8,6 +8,7 @@ module bdl_loop_cov
 
     input bdl_cal_cfg_t              regs_cal_cfg,
     input bdl_frz_t                  loop_regs_frz,
+    input logic                      loop_regs_frz_guard,
     input logic                      loop_regs_update_dropped,
     input logic                      eval_int_done,
     input logic          [LANES-1:0] eval_int_lane_ovr,
@@ -69,6 +70,10 @@ module bdl_loop_cov
   cover property (@(posedge clk) loop_regs_frz.pwr_spread);
   c_frz_ofs_delta :
   cover property (@(posedge clk) loop_regs_frz.ofs_delta);
+  c_frz_guard :
+  cover property (@(posedge clk) loop_regs_frz_guard);
+  c_frz_guard_alone :
+  cover property (@(posedge clk) loop_regs_frz_guard && loop_regs_frz == '0);
   c_ovr_one_lane :
   cover property (@(posedge clk) eval_int_done && $onehot(
       eval_int_lane_ovr
@@ -169,6 +174,7 @@ bind bdl_loop bdl_loop_cov u_bdl_loop_cov (
     .rst_n                   (rst_n),
     .regs_cal_cfg            (regs_cal_cfg),
     .loop_regs_frz           (loop_regs_frz),
+    .loop_regs_frz_guard     (loop_regs_frz_guard),
     .loop_regs_update_dropped(loop_regs_update_dropped),
     .eval_int_done           (eval_int_done),
     .eval_int_lane_ovr       (eval_int_lane_ovr),

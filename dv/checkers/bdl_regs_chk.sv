@@ -52,6 +52,7 @@ module bdl_regs_chk
     input logic                      stats_regs_window_done,
     input logic                      stats_regs_acc_sat,
     input bdl_frz_t                  loop_regs_frz,
+    input logic                      loop_regs_frz_guard,
     input logic                      loop_regs_int_limit,
     input logic                      loop_regs_update_dropped,
     input logic                      trim_regs_int_limit,
@@ -67,6 +68,7 @@ module bdl_regs_chk
     input logic [STATUS_W-1:0]       status_value,
     input logic [STATUS_W-1:0]       irq_enable,
     input logic [COUNTERS-1:0][15:0] event_count,
+    input logic [        15:0]       guard_count,
     input logic [        31:0]       window_count
 );
 
@@ -227,6 +229,7 @@ module bdl_regs_chk
   logic [STATUS_W-1:0] status_read_prev;
   logic [SOL_PATTERNS:1] fallback_prev;
   logic [LANES-1:0] held_prev;
+  logic [15:0] guard_count_prev;
   logic commit_busy_prev;
   logic [2:0] realign_history;  // cycles t-2, t-3 and t-4 at E_t
   logic [L_APPLY_W-1:0] l_apply_resp;
@@ -274,6 +277,10 @@ module bdl_regs_chk
       done_read && addr == REG_SOLVER_STATUS |->
       prdata == {held_prev, 7'd0, fallback_prev, 1'b0});
 
+  a_guard_count_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_read && addr == REG_GUARD_COUNT |-> prdata == APB_DATA_W'(guard_count_prev));
+
   a_stats_read_at_start :
   assert property (@(posedge clk) disable iff (!rst_n)
       regs_stats_rd_en |-> transfer_start && !pwrite && stats_mapped);
@@ -302,6 +309,7 @@ module bdl_regs_chk
   logic arm_clear_check;
   logic [STATUS_W-1:0] status_next;
   logic [COUNTERS-1:0][15:0] count_next;
+  logic [15:0] guard_count_next;
   logic [31:0] window_count_next;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -579,6 +587,7 @@ module bdl_regs_chk
     status_set[ST_RESTART_REFUSED] = pslverr && pwrite && addr == REG_CTRL;
     status_set[ST_SNAP_DONE] = snap_regs_evt_done;
     status_set[ST_SNAP_CANCELLED] = snap_regs_evt_cancelled;
+    status_set[ST_FRZ_GUARD] = loop_regs_frz_guard;
   end
 
   assign status_clear = (write_taken && addr == REG_STATUS) ? STATUS_W'(pwdata & byte_mask) : '0;
@@ -614,6 +623,10 @@ module bdl_regs_chk
   a_counters :
   assert property (@(posedge clk) disable iff (!rst_n) tracking |-> event_count == count_next);
 
+  a_guard_counter :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tracking |-> guard_count == guard_count_next);
+
   a_window_count :
   assert property (@(posedge clk) disable iff (!rst_n)
       tracking |-> window_count == window_count_next);
@@ -648,6 +661,7 @@ module bdl_regs_chk
     for (int i = 0; i < COUNTERS; i++) begin
       count_next[i] <= event_count[i] + 16'(count_event[i] && event_count[i] != '1);
     end
+    guard_count_next <= guard_count + 16'(loop_regs_frz_guard && guard_count != '1);
     window_count_next <= window_count + 32'(stats_regs_window_done);
     irq_next <= |((status_value | status_early) & irq_enable);
 
@@ -658,6 +672,7 @@ module bdl_regs_chk
     status_read_prev <= status_value | status_early;
     fallback_prev <= loop_regs_fallback;
     held_prev <= loop_regs_held;
+    guard_count_prev <= guard_count;
     commit_busy_prev <= commit_busy;
     l_apply_resp <= regs_l_apply;
     commit_n_resp <= regs_tb_commit_n;

@@ -134,6 +134,8 @@ module bdl_regs_cov
   cover property (@(posedge clk) write_done && word_addr == REG_SOLVER_CFG && !pslverr);
   c_solver_status_read :
   cover property (@(posedge clk) read_done && word_addr == REG_SOLVER_STATUS && !pslverr);
+  c_guard_count_read :
+  cover property (@(posedge clk) read_done && word_addr == REG_GUARD_COUNT && !pslverr);
 
 endmodule
 

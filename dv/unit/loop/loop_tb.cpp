@@ -104,6 +104,7 @@ int sgn(i128 v) { return v > 0 ? 1 : (v < 0 ? -1 : 0); }
 struct Bank {
   i64 sum[kLanes];
   u64 power[kLanes], msd[kLanes], sens[kLanes], ovr[kLanes], sat[kLanes];
+  i64 guard;  // E_G, the sum of the solver's B_k, 60 bits signed
 };
 
 // LOOP REFERENCE
@@ -114,6 +115,7 @@ struct Gear {
 struct Outcome {
   unsigned frz;
   bool limit;
+  bool guard;
 };
 
 // What the solver is handed at its start
@@ -231,7 +233,8 @@ struct Loops {
     const bool frz_delta = ofs_gear.exp <= c.ofs.final_exp && delta_held && drift;
     const unsigned frz = any_ovr | any_sat << 1 | frz_power << 2 | frz_sens << 3 | frz_mean << 4 |
                          frz_spread << 5 | frz_delta << 6;
-    const bool common = any_ovr || any_sat || frz_power || frz_spread || frz_mean;
+    const bool frz_guard = solver && i128(b.guard) > sum_p;
+    const bool common = any_ovr || any_sat || frz_power || frz_spread || frz_mean || frz_guard;
     SolverInputs& in = solver_inputs;
     in.gain_frozen = !c.gain_en || common;
     in.skew_frozen = common || frz_sens;
@@ -245,7 +248,7 @@ struct Loops {
       for (int k = 0; k < kLanes; k++) in.variance[k] = p[k] - p[0];
     }
     commands.clear();
-    if (!apply) return {frz, false};
+    if (!apply) return {frz, false, frz_guard};
 
     bool limit = false, ofs_adv = false, gain_adv = false;
     const bool skew_after_gain = !c.gain_en || gain_gear.exp <= c.gain.final_exp;
@@ -305,7 +308,7 @@ struct Loops {
       for (int k = 1; k < kLanes; k++) delta_prev[k] = delta[k];
       delta_held = true;
     }
-    return {frz, limit};
+    return {frz, limit, frz_guard};
   }
 };
 
@@ -315,9 +318,10 @@ struct Loops {
 // every freeze reason.
 struct Generator {
   std::mt19937_64 rng;
+  std::mt19937_64 guard_rng;  // its own stream, so that the other fields stay as they were
   double mean[kLanes], level;
 
-  explicit Generator(u64 seed) : rng(seed) {
+  explicit Generator(u64 seed) : rng(seed), guard_rng(seed * 13 + 5) {
     for (auto& m : mean) m = uniform(-400, 400);
     level = 4.0e6;
   }
@@ -354,7 +358,31 @@ struct Generator {
       b.ovr[k] = chance(0.01) ? rng() % 100 + 1 : 0;
       b.sat[k] = chance(0.01) ? 1u << (rng() % 6) : 0;
     }
+    b.guard = draw_guard(b, w);
     return b;
+  }
+
+  // E_G mostly well below the total power P, as mismatch images leave it,
+  // then on either side of P by one, far above it, or far negative.
+  i64 draw_guard(const Bank& b, unsigned w) {
+    i128 total = 0;
+    for (int k = 0; k < kLanes; k++) {
+      const i128 m = b.sum[k];
+      total += i128(b.power[k]) - ((m * m) >> w);
+    }
+    const i128 top = (i128(1) << 59) - 1;
+    const double ratio = std::uniform_real_distribution<>(0, 1)(guard_rng);
+    i128 guard;
+    if (ratio < 0.6) {
+      guard = i128(double(total) * (ratio / 30 - 0.01));
+    } else if (ratio < 0.75) {
+      guard = total + i128(guard_rng() % 3) - 1;
+    } else if (ratio < 0.95) {
+      guard = i128(double(total) * (1.5 + 40 * (ratio - 0.75)));
+    } else {
+      guard = -top + i128(guard_rng() % 1000);
+    }
+    return i64(std::min(guard, top));
   }
 };
 
@@ -386,6 +414,7 @@ struct Coverage {
   unsigned gear_moves = 0, leaks = 0, kept = 0, start_aborts = 0;
   unsigned skew_commands = 0, skew_zero = 0, recentres = 0, skew_gear_moves = 0, handovers = 0;
   unsigned wide_errors = 0, solver_windows = 0, solver_starts = 0, solver_discards = 0;
+  unsigned guards = 0;  // windows frozen for the guard band
   unsigned command_span = 0;  // most cycles from the bank copy to a command
   unsigned start_span = 0;  // most cycles from the bank copy to the evaluation's ready
   unsigned solver_span = 0;  // most cycles from the bank copy to the solver's end
@@ -549,6 +578,7 @@ void run_phase(Vbdl_loop& dut, u64 seed, Coverage& cov) {
   bool owed = false, owed_discard = false;
   Outcome want{};
   unsigned seen_frz = 0;
+  bool seen_guard = false;
   bool seen_limit = false;
   i64 commit_write_at = -100;
   u64 rd_data = 0;
@@ -626,6 +656,7 @@ void run_phase(Vbdl_loop& dut, u64 seed, Coverage& cov) {
     dut.tb_fire = ev.fire;
     dut.stats_loop_window_done = c == done_at;
     dut.stats_loop_rd_data = rd_data;
+    dut.stats_loop_sol_b_sum = u64(bank.guard) & ((1ULL << 60) - 1);
     drive_config(dut, now_cfg);
     uint32_t po = 0, pg = 0;
     for (int k = 0; k < kLanes; k++) {
@@ -696,10 +727,12 @@ void run_phase(Vbdl_loop& dut, u64 seed, Coverage& cov) {
 
     // Freeze reasons and INT_LIMIT of the window under evaluation
     seen_frz |= dut.loop_regs_frz;
+    seen_guard |= dut.loop_regs_frz_guard;
     seen_limit |= dut.loop_regs_int_limit;
     if (c == check_at) {
       expect(!solver_owed, c, "solver never ready");
       expect(seen_frz == want.frz, c, "freeze reasons");
+      expect(seen_guard == want.guard, c, "guard band freeze");
       expect(seen_limit == want.limit, c, "INT_LIMIT");
       expect(seen_commands == ref.commands, c, "skew commands");
       if (!(seen_commands == ref.commands) && errors < 20) {
@@ -723,6 +756,7 @@ void run_phase(Vbdl_loop& dut, u64 seed, Coverage& cov) {
       if (seen_frz != want.frz && errors < 20)
         std::printf("  frz %02x want %02x\n", seen_frz, want.frz);
       cov.frz |= want.frz;
+      cov.guards += want.guard;
       cov.limits += want.limit;
       evaluated++;
     }
@@ -826,6 +860,7 @@ void run_phase(Vbdl_loop& dut, u64 seed, Coverage& cov) {
       cov.windows++;
       check_at = c + 260;
       seen_frz = 0;
+      seen_guard = false;
       seen_limit = false;
       seen_commands.clear();
       owed = false;
@@ -851,9 +886,9 @@ int main(int argc, char** argv) {
   dut->final();
   std::printf(
       "windows %u, restarts %u, commits %u, aborts %u (%u on a start), drops %u, landings while "
-      "stopped %u, limits %u, gear moves %u, leaks %u, reasons %02x\n",
+      "stopped %u, limits %u, gear moves %u, leaks %u, reasons %02x, guard band freezes %u\n",
       cov.windows, cov.restarts, cov.commits, cov.aborts, cov.start_aborts, cov.drops, cov.kept,
-      cov.limits, cov.gear_moves, cov.leaks, cov.frz);
+      cov.limits, cov.gear_moves, cov.leaks, cov.frz, cov.guards);
   std::printf(
       "skew commands %u (%u with sign 0, %u past 57 bits), solver windows %u, starts %u (%u "
       "discarded, ready %u cycles after the copy at most), re-centerings %u, skew gear moves %u, "
@@ -870,6 +905,7 @@ int main(int argc, char** argv) {
                        cov.kept > 0 && cov.start_aborts > 0 && cov.skew_commands > 0 &&
                        cov.skew_zero > 0 && cov.wide_errors > 0 &&
                        cov.solver_windows > 0 && cov.solver_starts > 0 && cov.recentres > 0 &&
+                       cov.guards > 0 &&
                        cov.skew_gear_moves > 0 &&
                        cov.handovers > 0;
   if (!covered) std::printf("coverage goal missed\n");

@@ -138,14 +138,18 @@ TB_TEST(cal_converge) {
 }
 
 // Interleaving spurs on -1 dBFS tones from 100 MHz to 3.2 GHz after
-// convergence, against the target and the bound from the residual mismatch
+// convergence, against the target and the bound from the residual mismatch.
+// In hybrid mode the skew steps start once the gain gear is within GEAR_SLACK
+// of final, while the gain is still coarse, so the totals walk off zero. The
+// sweep therefore waits until the reset skew gear has made its seven steps of
+// 32 windows.
 TB_TEST(spur_sweep) {
   inject_mismatch(bench);
   bench.adc.tones = {{coherent(1.3e9), -1.0, 0.0}};
   bench.hardware_reset();
   acquisition_gears(bench);
   converge(bench, static_cast<int>(bench.options().integer("windows", 160)));
-  wait_windows(bench, 8);
+  wait_windows(bench, static_cast<uint32_t>(bench.options().integer("settle", 224)));
 
   const double step = (3.2e9 - 100e6) / 7;
   double worst = -200.0, worst_mhz = 0.0;

@@ -51,6 +51,9 @@ void set_gears(Bench& bench, Gears gears) {
   bench.write(reg::kGainGear, 6);
   bench.write(reg::kSkewStep, step_register(gears.skew_start, gears.skew_final));
   bench.write(reg::kSkewGear, static_cast<uint32_t>(gears.skew_gear));
+  if (gears.statistics_only) {
+    bench.write(reg::kCalCtrl, (reg::kCalCtrlReset & ~reg::kModeMask) | reg::kModeStatistics);
+  }
   const CommitTicket ticket = commit_now(bench);
   bench.check(ticket.accepted, "gear commit refused");
   finish_commit(bench, ticket);
@@ -59,6 +62,7 @@ void set_gears(Bench& bench, Gears gears) {
   std::snprintf(text, sizeof text, "w12/%d-%d/g%d", gears.skew_start, gears.skew_final,
                 gears.skew_gear);
   bench.figure("skew_gears", text);
+  bench.figure("cal_mode", gears.statistics_only ? "statistics" : "hybrid");
 }
 
 // UPDATE WATCH
@@ -201,6 +205,29 @@ constexpr int kSkewLog = 8192;        // input cycles of skew history
 constexpr int kDiffTap[7] = {32210, -15289, 9333, -6174, 4228, -3383, 1648};
 
 double step_units(int exponent) { return std::ldexp(1.0, exponent - 12); }
+
+// Largest difference between the steps of two lanes in one update, in steps.
+// The statistics loop moves every lane by one step at most, and lane 0 not at
+// all. The solver steps each lane by the inverse transform of its signs, so
+// the worst pair takes every sign against the other lane's twiddles.
+double lane_step_spread(bool solver) {
+  if (!solver) return 2.0;
+  constexpr int kCos[8] = {16384, 15137, 11585, 6270, 0, -6270, -11585, -15137};
+  auto cosine = [&](int n) { return n % 16 < 8 ? kCos[n % 8] : -kCos[n % 8]; };
+  auto sine = [&](int n) { return cosine((n + 12) % 16); };
+  int worst = 0;
+  for (int i = 0; i < kLanes; ++i) {
+    for (int j = 0; j < kLanes; ++j) {
+      int sum = 0;
+      for (int m = 1; m <= 8; ++m) {
+        sum += std::abs(cosine(m * i) - cosine(m * j));
+        if (m < 8) sum += std::abs(sine(m * i) - sine(m * j));
+      }
+      worst = std::max(worst, sum);
+    }
+  }
+  return worst / 16384.0;
+}
 
 // SKEW DRIFT
 
@@ -408,10 +435,12 @@ void handover_run(Bench& bench, int l_apply) {
   UpdateWatch watch(bench);
   bench.hardware_reset();
   set_l_apply(bench, l_apply);
+  const bool hybrid = bench.options().has("mode") && bench.options().args.at("mode") == "hybrid";
   Gears gears;
   gears.skew_start = 22;
   gears.skew_final = 18;
   gears.skew_gear = 8;
+  gears.statistics_only = !hybrid;
   set_gears(bench, gears);
   bench.figure("l_apply", std::to_string(l_apply));
 
@@ -430,8 +459,11 @@ void handover_run(Bench& bench, int l_apply) {
   drift.move(5, bench.adc.lane[5].skew_fs + 1e6, rate);
   drift.move(12, bench.adc.lane[12].skew_fs - 1e6, rate);
 
+  // A handover keeps q Q + c, so the total moves only by the update's own
+  // steps and the midrange, which lies between the smallest and largest step
   HandoverCheck rules;
-  rules.total_bound = 2.0 * step_units(gears.skew_final) + 2.0;
+  rules.total_bound = lane_step_spread(hybrid) * step_units(gears.skew_final) + 2.0;
+  bench.figure("handover_bound_units", rules.total_bound, 0);
   HandoverLog log;
   double worst_rms = 0.0, final_rms = 0.0;
   const int windows = static_cast<int>(bench.options().integer("windows", 128));
@@ -456,9 +488,9 @@ void handover_run(Bench& bench, int l_apply) {
 
 }  // namespace
 
-// Statistics-mode skew acquisition from reset values, with no configuration
-// write, from 2 ps with offsets, gains and DTC step errors on a -1 dBFS tone.
-// Trim-only resolves one DTC step, so it is expected to miss 10 fs.
+// Skew acquisition from the reset configuration, with no register write, from
+// 2 ps with offsets, gains and DTC step errors on a -1 dBFS tone. Trim-only
+// resolves one DTC step, so it is expected to miss 10 fs.
 TB_TEST(skew_converge) {
   Mismatch limits;
   inject(bench, limits);
@@ -476,9 +508,10 @@ TB_TEST(skew_converge) {
                                                " windows");
 }
 
-// Spurs after convergence in statistics-only mode with the gears of the first
-// release, with offsets, gains and skews at their limits. The reset mode is
-// hybrid, whose solver gears need more windows on a tone.
+// Spurs after convergence from the reset configuration, with offsets, gains
+// and skews at their limits. On a single tone every pattern falls back, and
+// at the final skew step of the reset gears the lanes at 2 ps take about 1300
+// windows to arrive.
 TB_TEST(spur_sweep_skew) {
   Mismatch limits;
   limits.at_limits = true;
@@ -486,16 +519,8 @@ TB_TEST(spur_sweep_skew) {
   bench.adc.tones = {{coherent(1.3e9), -1.0, 0.0}};
   UpdateWatch watch(bench);
   bench.hardware_reset();
-  bench.write(reg::kCalCtrl, reg::kCalCtrlReset & ~reg::kModeMask);
-  bench.write(reg::kGainStep, 0x0C18);
-  bench.write(reg::kGainGear, 8);
-  bench.write(reg::kSkewStep, 0x0C18);
-  bench.write(reg::kSkewGear, 16);
-  const CommitTicket ticket = commit_now(bench);
-  bench.check(ticket.accepted, "statistics-only commit refused");
-  finish_commit(bench, ticket);
   const Convergence result =
-      converge_skew(bench, watch, static_cast<int>(bench.options().integer("windows", 240)));
+      converge_skew(bench, watch, static_cast<int>(bench.options().integer("windows", 1400)));
   bench.figure("skew_rms_fs", result.rms_fs, 2);
   bench.observer = nullptr;
 
@@ -562,7 +587,9 @@ TB_TEST(skew_bowed) {
 // Every update pushes c against its clamp and hands over one code until the
 // gear brings the step inside the digital range. Each update must keep the
 // code read back equal to the DTC, move a code by at most one, and strobe it
-// L_apply ahead, and the loop must still converge.
+// L_apply ahead, and the loop must still converge. The test runs in
+// statistics-only mode, because the solver in hybrid mode multiplies the step
+// through its inverse transform.
 TB_TEST(skew_large_step) {
   Mismatch limits;
   inject(bench, limits);
@@ -574,6 +601,7 @@ TB_TEST(skew_large_step) {
   gears.skew_start = 31;
   gears.skew_final = 12;
   gears.skew_gear = 8;
+  gears.statistics_only = true;
   set_gears(bench, gears);
   clear_status(bench);
 
@@ -604,7 +632,9 @@ TB_TEST(skew_large_step) {
                                            " windows");
 }
 
-// Drift faster than specified, so that a short run sees several handovers
+// Drift faster than specified, so that a short run sees several handovers.
+// The handover tests run in statistics-only mode, or in hybrid mode with
+// +mode=hybrid, where each update moves the totals by more.
 TB_TEST(handover_drift) { handover_run(bench, 0); }
 
 // The longest apply latency with the shortest window

@@ -33,6 +33,7 @@ struct Gears {
   int skew_start = 24;
   int skew_final = 12;
   int skew_gear = 16;
+  bool statistics_only = false;  // MODE 0 in the same commit
 };
 
 uint32_t step_register(int start, int final_exp);

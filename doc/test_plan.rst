@@ -97,7 +97,7 @@ Tests in the suite
      - the solve and the trim commands in the shortest gap at L_apply = 127
    * - ``spur_sweep``
      - spurs on -1 dBFS tones from 100 MHz to 3.2 GHz against -78 dBFS and
-       the analytic bound
+       the analytic bound, once the skew gear has reached its final step
    * - ``spur_open_loop``
      - measured spurs of an uncorrected mismatch match the prediction
    * - ``skew_commit``
@@ -112,7 +112,7 @@ Tests in the suite
    * - ``acc_saturation`` (long)
      - MSD saturation at 2^24-beat windows, with its flag and freeze
    * - ``skew_converge``
-     - statistics-mode skew acquisition from reset values on a -1 dBFS tone
+     - skew acquisition from the reset configuration on a -1 dBFS tone
        from 2 ps (lane 0 at +2 ps, lane 6 at -2 ps) with offsets, gains and
        DTC step errors, to under 10 fs rms
    * - ``spur_sweep_skew``
@@ -122,8 +122,8 @@ Tests in the suite
      - the bowed profile t_k = 20 k (16 - k) fs, to under 10 fs rms in the
        corrector and every lane within one DTC step of lane 0 in trim-only
    * - ``skew_large_step`` (corrector)
-     - acquisition from 2 ps with a start exponent of 31, with every update
-       checked against the harness
+     - acquisition from 2 ps with a start exponent of 31 in statistics-only
+       mode, with every update checked against the harness
    * - ``trim_settle`` (trim-only)
      - a stationary tone with every lane between two codes, where each code
        settles on the nearer one and then stays
@@ -132,9 +132,10 @@ Tests in the suite
        restart keeps every code and strobes nothing
    * - ``handover_drift``
      - handovers on a 3.2 GHz tone under skew drift, each with q Q + c held
-       and no output step
+       and no output step, in statistics-only mode and (with
+       ``+mode=hybrid``) in hybrid mode
    * - ``handover_lapply127``
-     - the same at L_apply = 127 with 4096-beat windows
+     - the same at L_apply = 127 with 4096-beat windows, in both modes
    * - ``handover_limits``
      - a lane driven past code +63, held there with c clamped, and brought
        back through zero to -64 as the drift reverses
@@ -239,7 +240,20 @@ knows the injected skews, the DTC codes in effect and their step errors:
 
 At every handover we check that the code moved by one, that the strobe came
 exactly L_apply cycles ahead of the update beat, and that q Q + c moved by no
-more than two loop steps (the lane's own step and the midrange). We also
+more than the update itself can move it. The update adds a step s_k to every
+lane and subtracts the new midrange, which lies between the smallest and the
+largest s_k, so the bound is the largest difference between two lanes' steps
+plus 2 units for the floors:
+
+- statistics-only mode: two loop steps, because s_k is -1, 0 or +1 step
+  and lane 0 does not move
+- hybrid mode: s_k comes from the inverse transform of the pattern signs,
+  and the worst pair of lanes (0 and 1) can differ by the sum over m of
+  abs(C[mi] - C[mj]) + abs(S[mi] - S[mj]), which is 229824 / 16384 = 14.03
+  steps (900 units at the final exponent of 18)
+
+A handover that left c uncompensated would move q Q + c by Q = 1510 units,
+above both bounds. We also
 compute, independently of the model, the corrected tone that the lane would
 give if its state before the handover had held. A sine, cosine and constant
 are fitted to the output error against it over the 512 beats on each side of
@@ -266,16 +280,18 @@ lanes near a threshold hand over back and forth on most updates.
      - skew gears (WIN_LOG2, START/FINAL_EXP, GEAR_WINDOWS)
      - figures
    * - ``skew_converge``, ``spur_sweep_skew``, ``skew_bowed``
-     - reset values (12, 24/12, 16), ``skew_bowed`` with GAIN_EN clear
+     - reset values (12, 22/15, 32), ``skew_bowed`` in statistics-only mode
+       with GAIN_EN clear
      - ``skew_rms_fs``, ``skew_peak_fs``, ``skew_windows`` (first update
        after which the residual stayed under 10 fs), ``worst_spur_dbfs``,
        ``target_miss``, ``worst_against_lane0_fs``
    * - ``skew_large_step``
-     - 12, 31/12, 8
+     - 12, 31/12, 8, statistics-only mode
      - ``handovers``, ``worst_abs_c``, ``skew_rms_fs``
    * - ``handover_drift``, ``handover_lapply127``
-     - 12, 22/18, 8
+     - 12, 22/18, 8, statistics-only or hybrid mode
      - ``handovers``, ``handover_jump_lsb``, ``handover_total_units``,
+       ``handover_bound_units``,
        ``handover_physical_fs``, ``drift_rms_fs`` (worst over the drift),
        ``drift_final_rms_fs``
    * - ``handover_limits``
@@ -285,7 +301,7 @@ lanes near a threshold hand over back and forth on most updates.
      - reset values
      - ``far_handovers``, ``q_commit_jump_lsb``
    * - ``trim_settle``, ``trim_events``
-     - reset values, GAIN_EN clear
+     - reset values, statistics-only mode with GAIN_EN clear
      - ``last_move_window``, ``worst_against_lane0_fs``, ``held_windows``,
        ``commit_return_updates``, ``restart_strobes``
 
@@ -295,11 +311,28 @@ A spur above its analytic bound fails the test, and so does a spur above
 The skew error of lane k is the running sum of the MSD deviations from
 lane 1 to lane k, which is proportional to the skew of lane k against
 lane 0. Every lane therefore sees its own error, and a 2 ps acquisition
-from reset values ends well inside 10 fs. The skew loop waits for the final
-gain gear, which the reset gears reach after 96 windows. The acquisition
-tests write no configuration register and run 240 windows.
+from reset values ends well inside 10 fs.
 
-In ``skew_large_step`` the step of 2^31 integrator LSBs pushes c against its
+The acquisition tests write no configuration register, so they run in hybrid
+mode. On a single tone every pattern falls back, and its skew signs come from
+the running-sum errors once the gain exponent is within GEAR_SLACK of its
+final value, which the reset gain gears reach after 96 windows. The reset
+skew gear then takes seven steps of 32 windows down to its final exponent of
+15. ``skew_converge`` runs 240 windows. ``spur_sweep_skew`` runs 1400,
+because with every lane at 2 ps the residual falls by only about 0.2 fs rms a
+window at the final step, and on seed 1 it is under 10 fs from window 1250
+on.
+
+``spur_sweep`` injects no skew, but in hybrid mode the totals move as soon as
+the gain exponent is within GEAR_SLACK of final, while the gain error still
+reads as a false skew. The sweep therefore waits 224 windows after the offset
+and gain have converged, which brings the skew gear to its final step and
+the totals back. With the 8 windows of release 1.0 the transaction model
+gives 51 spurs above -78 dBFS on seed 1 of the corrector (worst -57.9 dBFS).
+
+``skew_large_step`` checks the sign loop of statistics-only mode. In hybrid
+mode the solver steps each lane by up to 14 times the gear step, so the
+test commits MODE = 0 with its gears. The step of 2^31 integrator LSBs pushes c against its
 clamp on every update until the gear brings it inside the digital range,
 and the trim then hands over one code an update. Every update is checked
 as a handover (one code, strobed L_apply ahead, read back as the DTC holds

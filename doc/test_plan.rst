@@ -404,7 +404,10 @@ updates later and hold for 8 more.
 
 ``skew_converge`` and ``spur_sweep_skew`` run on trim-only as well, against
 the same targets. The 10 fs target is expected to miss, and the miss is
-listed in ``dv/known_failures.txt`` with its figure.
+listed in ``dv/known_failures.txt`` with its figure. In hybrid mode
+trim-only has no bracket-and-hold, so on a tone a lane between two codes
+keeps moving between them, and ``spur_sweep_skew`` misses -78 dBFS by about
+1 dB. That miss is listed as well.
 
 .. list-table::
    :header-rows: 1
@@ -414,16 +417,20 @@ listed in ``dv/known_failures.txt`` with its figure.
      - corrector
      - trim-only
    * - ``skew_converge``, 240 windows
-     - 0.90 fs rms (0.74 on seed 3)
-     - 15.1 fs rms
-   * - ``spur_sweep_skew``, worst spur
-     - -98.8 dBFS, residual 0.86 fs rms
-     - -81.2 dBFS, residual 12.3 fs rms
+     - 4.16 fs rms, under 10 fs from window 196
+     - 18.4 fs rms
+   * - ``spur_sweep_skew``, 1400 windows, worst spur
+     - -100.1 dBFS, residual 0.64 fs rms
+     - -77.0 dBFS (two images of the 3.2 GHz tone)
    * - ``skew_bowed``, 120 windows
-     - 1.08 fs rms
+     - 2.99 fs rms
      - 24.4 fs worst against lane 0
    * - ``skew_large_step``, 280 windows
-     - 0.54 fs rms, 1124 handovers, abs(c) up to 31258
+     - 0.56 fs rms, 1124 handovers, abs(c) up to 31258
+     -
+   * - ``handover_drift``, hybrid mode
+     - 43 handovers, q Q + c moved by up to 621 units against 900, output
+       step up to 0.861 LSB
      -
    * - ``trim_settle``
      -

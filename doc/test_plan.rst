@@ -601,18 +601,9 @@ The unit testbench counts the following and fails when one is missed:
   ``gain_saturation``
 
 At the top level ``solver_held_lane`` reads the held lane in SOLVER_STATUS,
-and ``solver_zero``, ``solver_nyquist`` and ``solver_fs32`` expect every
-pattern in FALLBACK.
-
-Runs on the model alone
-~~~~~~~~~~~~~~~~~~~~~~~
-
-``dv/tb/model_top`` puts the transaction model behind the ports of
-``bdl_top``, so the top-level tests can run before the RTL is built
-(``make -f Makefile -f dv/tb/model_top/model_top.mk tb-model``, runs with
-``+compare=0``). Its DTC port is one cycle late and its wait states follow
-the address alone, so it checks the tests and their targets, not the
-timing.
+``solver_zero`` and ``solver_fs32`` expect every pattern in FALLBACK, and
+``solver_nyquist`` expects FRZ_GUARD and FRZ_SENS on every window with no
+gain or total skew moving.
 
 Formal proofs
 -------------

@@ -569,9 +569,8 @@ cycles. Trim-only is held to the same targets and reports its floor of
      - FRZ_POWER on every window, nothing moves, no strobe after E_1, every
        pattern falls back and the solver sums read zero
    * - ``solver_nyquist``
-     - a -1 dBFS tone at 3.55 GHz: FRZ_SENS on every window, no total moves,
-       every pattern falls back, and the gain error never grows past its
-       value at reset
+     - a -1 dBFS tone at 3.55 GHz: FRZ_GUARD and FRZ_SENS on every window
+       and counted, and no gain and no total moves
    * - ``solver_fs32``
      - a tone at 7 fs/32: FRZ_PWR_SPREAD holds gain and skew, and every
        pattern falls back

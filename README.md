@@ -149,19 +149,13 @@ than its testbench. The report is `build/coverage/report.txt`.
 | bdl_loop | 737 of 737 | 400 of 400 |
 | bdl_skewfir | 95 of 95 | 45 of 45 |
 | bdl_trim | 428 of 428 | 389 of 389 |
-| bdl_timebase | 200 of 200 | 75 of 76 |
-| bdl_regs (with bdl_snap) | 488 of 488 | 446 of 446 |
+| bdl_timebase | 187 of 187 | 69 of 69 |
+| bdl_regs (with bdl_snap) | 481 of 481 | 437 of 437 |
 | bdl_egress | 24 of 24 | 15 of 15 |
 | target | 90 % | 90 % |
 
-Of the 150 cover points, 149 are hit. The miss, accumulator saturation, is
+Of the 149 cover points, 148 are hit. The miss, accumulator saturation, is
 in the known issues.
-
-The bdl_timebase and bdl_regs rows and the cover points were counted before
-the commit lead check moved into bdl_timebase. That change removed the
-timebase branch for an access started before cycle 0, which was the branch
-left unreached, and moved the six refusal cover points of bdl_timebase_cov
-to five in bdl_regs_cov (149 in all). Coverage has not been measured since.
 
 `dv/coverage/exclusions.txt` leaves out constant functions, which run only
 during elaboration, and two branches that cannot occur at the shipped
@@ -228,6 +222,11 @@ SYN_UNIT=bdl_skewfir`), bdl_skewfir takes 87,344 cells. The out-of-band
 correlations add about 90,000 cells to the corrector's bdl_stats, and the
 trim-only bracket-and-hold adds about 26,000 to its bdl_trim.
 
+The table was taken before the commit lead check moved from bdl_regs into
+bdl_timebase. The layout run below synthesizes bdl_timebase alone to 4,546
+cells after the move, against 4,696 before, and the two full variants have
+not been synthesized since.
+
 ### Place and route
 
 `make pnr` runs the stock ORFS flow on ASAP7 from `syn/config.mk` and
@@ -245,12 +244,12 @@ violation and no negative setup or hold slack at either corner at 450 MHz.
 | unit | cells after synthesis | setup WC | hold WC | setup BC | hold BC | result |
 | --- | --- | --- | --- | --- | --- | --- |
 | bdl_snap | 5,646 (four of them RAM macros) | 363.5 ps | 84.1 ps | 652.3 ps | 3.0 ps | routed, no DRC violation, met |
-| bdl_timebase | 4,696 | 79.2 ps | 85.0 ps | 521.5 ps | 38.5 ps | routed, no DRC violation, met |
+| bdl_timebase | 4,546 | 169.7 ps | 79.5 ps | 552.4 ps | 35.7 ps | routed, no DRC violation, met (after the lead check moved into it) |
 | bdl_front_lane | 2,741 | 302.9 ps | 60.6 ps | 981.7 ps | 28.3 ps | routed, no DRC violation, met |
 | bdl_skewfir_lane | 5,629 | 696.6 ps | 60.8 ps | 1176.5 ps | 29.7 ps | routed, no DRC violation, met |
 | bdl_egress | 2,218 | 786.6 ps | 102.6 ps | 1206.4 ps | 50.7 ps | routed, no DRC violation, met |
 | bdl_reset_sync | 5 | 1372.8 ps | 73.7 ps | 1470.5 ps | 34.0 ps | routed, no DRC violation, met |
-| bdl_regs | 15,871 | 171.8 ps | 72.4 ps | 567.6 ps | 32.2 ps | routed, no DRC violation, met (second attempt, after the APB responses moved to flops) |
+| bdl_regs | 15,871 | 171.8 ps | 72.4 ps | 567.6 ps | 32.2 ps | routed, no DRC violation, met (second attempt, after the APB responses moved to flops, before the lead check moved out of it) |
 | bdl_stats_lane | 7,766 | 356.9 ps | 105.5 ps | 999.0 ps | 46.9 ps | routed, no DRC violation, met (earlier run) |
 | bdl_trim | 41,057 | 305 ps after global routing | | | | placed and globally routed, detailed routing not finished (earlier run) |
 | bdl_stats_oob_slice, bdl_loop | | | | | | not run |
@@ -258,8 +257,10 @@ violation and no negative setup or hold slack at either corner at 450 MHz.
 Every row but the last three was routed under the present config and SDC
 (`make pnr SYN_PNR_UNITS=<unit> SYN_CORES=2`, two units side by side), each
 on its first attempt, and bdl_regs on its second after an earlier run did not
-finish routing. The minimum input delay includes 10 % of the period for the
-clock tree of the launching unit, and hold is repaired with 20 ps to spare.
+finish routing. bdl_timebase was routed again on one core (`SYN_CORES=1`)
+once the commit lead check had moved into it. The minimum input delay
+includes 10 % of the period for the clock tree of the launching unit, and
+hold is repaired with 20 ps to spare.
 bdl_snap keeps only 3.0 ps of hold at BC on the write data into its RAM
 macros, because detailed routing took back about 17 ps of the margin that
 hold repair left after global routing. The bdl_stats units, bdl_loop and
@@ -361,11 +362,11 @@ of the present RTL (331,583 cells) has not been simulated at gate level.
   under the present config and SDC with every net routed, no DRC violation
   and positive slack at both corners. bdl_snap keeps only 3.0 ps of hold at
   BC, and bdl_front_lane, bdl_regs and bdl_timebase keep less than 15 % of
-  the period (302.9 ps, 171.8 ps and 79.2 ps of setup slack at WC, on paths
+  the period (302.9 ps, 171.8 ps and 169.7 ps of setup slack at WC, on paths
   from ports that the SDC budgets at 30 % of the period). The bdl_timebase
-  and bdl_regs layouts are from before the commit lead check moved into
-  bdl_timebase, and the bdl_timebase path ended in the commit refusal output
-  that has since been removed.
+  path runs from SYSREF_PERIOD through the realignment to the count read by
+  the registers. The bdl_regs layout is from before the commit lead check
+  moved out of it and has not been rerun.
   bdl_stats_oob_slice, bdl_loop and bdl_trim wait for the out-of-band
   solver, and bdl_loop (about 45,000 cells) is past 40,000 with no reduced
   size.

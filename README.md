@@ -127,24 +127,38 @@ is given in parentheses.
 | latency, after every reset and SYSREF realignment (`passthrough`) | 16 cycles corrector, 6 cycles trim-only | exactly 16 and 6 | `make test` |
 | APB responses and irq from flops, with reads in and just after a realignment, commits armed one to three cycles after one, and the first access after reset (`apb_realign_reads`, `apb_commit_after_realign`, `apb_first_access`, `apb_irq`, `apb_back_to_back`, `apb_window_end`) | equal to the model on every edge, both variants | as specified | `make test` |
 | zero coefficients (`passthrough`) | output equals code x 16 on every beat | exact passthrough | `make test` |
-| worst interleaving spur, offset and gain mismatch, 8 tones at -1 dBFS from 100 MHz to 3.2 GHz, acquisition gears programmed (`spur_sweep`) | -100.2 dBFS corrector, -94.4 dBFS trim-only | -78 dBFS | `make test` |
-| worst spur with offsets, gains and skews (+-2 ps) at their limits, statistics mode (`spur_sweep_skew`) | -98.8 dBFS corrector, -81.2 dBFS trim-only, every spur within its analytic bound | -78 dBFS | `make test` |
-| residual skew on a -1 dBFS tone from +-2 ps, statistics mode (`skew_converge`) | 0.90 fs rms corrector (under 10 fs from window 160, about 780,000 cycles), 15.1 fs rms trim-only | 10 fs rms | `make test` |
-| residual skew on white noise band-limited to 3.2 GHz, 2^21 cycles, skews, gains and offsets injected (`oob_residual`) | corrector 705 fs rms in statistics mode (reset default, seed 3), 883 and 985 fs rms in out-of-band mode (seeds 2 and 4); trim-only 1284 fs rms | 10 fs rms | `make test-long` |
-| residual skew under a drift of 1 fs per 2^16 cycles on noise, after 2^21 cycles (`oob_drift`) | corrector 705 fs rms worst in statistics mode, 861 fs rms in out-of-band mode; trim-only 1211 fs rms | 15 fs | `make test-long` |
-| output step at a trim handover, 3.2 GHz tone under drift, corrector (`handover_drift`, `handover_lapply127`) | 0.37 LSB worst over 16 handovers, 0.35 LSB over 15 with L_apply = 127 | under 1 LSB | `make test` |
-| handover under the specified drift of 1 fs per 2^16 cycles, 3.2 GHz tone, corrector (`handover_drift` seed 2) | 17 handovers, 0.35 LSB worst step, residual 18.4 fs rms worst over the run and 2.5 fs rms at its end | under 1 LSB | `make test-long` |
-| offset and gain acquisition from +-20 LSB and +-2 %, lane 0 at +2 % and lane 9 at -2 % (`cal_converge`) | within bound after 44 (offset) and 52 (gain) windows, 0.020 LSB rms and 8.8 ppm rms left | | `make test` |
-| residual skew, bowed profile 20 k (16 - k) fs (`skew_bowed`) | 1.08 fs rms corrector, 15.2 fs rms trim-only | | `make test` |
-| acquisition with the largest start step, 2^31 (`skew_large_step`, corrector) | 0.54 fs rms, 1124 handovers | | `make test` |
-| trim-only code between two DTC steps (`trim_settle`) | last code move on update 9, no strobe over the next 40 updates | no hunting | `make test` |
+| worst interleaving spur, offset and gain mismatch, 8 tones at -1 dBFS from 100 MHz to 3.2 GHz, acquisition gears programmed (`spur_sweep`) | -96.6 dBFS corrector, -99.3 dBFS trim-only | -78 dBFS | `make test` |
+| worst spur with offsets, gains and skews (+-2 ps) at their limits, 1400 windows (`spur_sweep_skew`) | -100.1 dBFS corrector (0.64 fs rms), every spur within its analytic bound; -77.0 dBFS trim-only | -78 dBFS | `make test` |
+| residual skew on a -1 dBFS tone from +-2 ps, 240 windows (`skew_converge`) | 4.16 fs rms corrector, 18.4 fs rms trim-only | 10 fs rms | `make test` |
+| residual skew on white noise band-limited to 3.2 GHz, 2^21 cycles, skews, gains and offsets injected (`solver_residual`, seeds 1 to 3) | corrector 7.50, 8.13 and 6.82 fs rms (under 10 fs from window 397, 309 and 372 of 431), gain error 210, 164 and 166 ppm rms; trim-only 15.31, 13.61 and 16.12 fs rms | 10 fs rms | `make test-long` |
+| residual skew under a drift of 1 fs per 2^16 cycles on the same noise, worst after 2^21 cycles (`solver_drift`, seeds 1 to 3) | corrector 12.13, 11.08 and 9.61 fs rms; trim-only 28.78 fs rms (seed 1) | 15 fs | `make test-long` |
+| output step at a trim handover, 3.2 GHz tone under drift, corrector (`handover_drift`, `handover_lapply127`) | statistics-only mode 0.37 LSB worst over 17 handovers, 0.35 LSB over 15 with L_apply = 127; hybrid 0.86 LSB over 43 and 0.85 LSB over 24 | under 1 LSB | `make test` |
+| handover under the specified drift of 1 fs per 2^16 cycles, 3.2 GHz tone, corrector, statistics-only mode (`handover_drift` seed 2, release 1.0 figure) | 17 handovers, 0.35 LSB worst step, residual 18.4 fs rms worst over the run and 2.5 fs rms at its end | under 1 LSB | `make test-long` |
+| offset and gain acquisition from +-20 LSB and +-2 %, lane 0 at +2 % and lane 9 at -2 % (`cal_converge`) | within bound after 48 (offset) and 132 (gain) windows, 0.028 LSB rms and 47.4 ppm rms left | | `make test` |
+| residual skew, bowed profile 20 k (16 - k) fs, statistics-only mode (`skew_bowed`) | 2.99 fs rms corrector, 15.2 fs rms trim-only | | `make test` |
+| acquisition with the largest start step, 2^31, statistics-only mode (`skew_large_step`, corrector) | 0.56 fs rms, 1124 handovers | | `make test` |
+| tone at 3.55 GHz in hybrid mode (`solver_nyquist`) | FRZ_GUARD and FRZ_SENS on all 40 windows, no gain or skew moved | loops freeze near Nyquist | `make test` |
+| solver run time from the statistics bank copy, L_apply = 127, 512-beat gap (`unit-loop`, `solver_readiness`) | 252 cycles, 52 cycles ahead of the decision | ready by X - L_apply - 1 | `make unit`, `make test` |
+| trim-only code between two DTC steps, statistics-only mode (`trim_settle`) | last code move on update 9, no strobe over the next 40 updates | no hunting | `make test` |
+| trim-only code between two DTC steps on noise, hybrid mode (`solver_trim_noise`) | 18.31 fs rms, no code change over 40 updates after 2^21 cycles | no hunting | `make test-long` |
 | false gain pattern, tones not coherent with the windows (`gap_dither`, `gap_dither_alias_10`, `gap_dither_alias_20`) | 63 ppm, 34 ppm, 32 ppm | | `make test` |
 
 Trim-only has no digital part to hand over, so each of its code moves is an
 uncompensated step of one DTC step at the output. The handover runs drift at
-16 fs per 2^16 cycles to get handovers in a short run. `spur_sweep` programs
-acquisition gears (windows of 4096 beats, offset and gain start exponents of
-18 and 24, a gear step every 6 windows) to keep its run short.
+16 fs per 2^16 cycles to get handovers in a short run, and bound the change
+of q Q + c at a handover by the largest difference of two lanes' steps in
+one update (2 steps in statistics-only mode, 14.03 in hybrid). `spur_sweep`
+programs acquisition gears for offset and gain (windows of 4096 beats, start
+exponents of 18 and 24, a gear step every 6 windows) and then waits 224
+windows for the reset skew gear to reach its final step.
+
+The transaction model alone gives the residual skew of the reset
+configuration on nine seeds of the study's noise (`make model-study
+MODEL_STUDY_ARGS="--seed=N --drift=1 --drift-cycles=2097152"`): 6.88, 9.89,
+9.48, 11.03, 5.76, 6.82, 5.54, 8.92 and 11.01 fs rms after 2^21 cycles, and
+14.33, 11.49, 15.06, 13.24, 11.81, 10.18, 11.57, 10.20 and 11.76 fs rms worst
+under drift. The residual filter note has these runs and the forms that were
+not taken.
 
 ### Coverage
 
@@ -208,7 +222,8 @@ and m13 are waived with their reasons in the table. `make ci` runs all 30 rows
 ### Synthesis
 
 `make synth` (ASAP7, 2,222 ps, slow corner after synthesis, data pins
-only) gives the following for the shipped RTL. With PRDATA, PREADY, PSLVERR
+only) gave the following for release 1.0, before the solver. Neither
+variant has been synthesized whole since. With PRDATA, PREADY, PSLVERR
 and irq driven from flops, the path from the realignment to PRDATA (19 ps
 and 65 ps before) is gone, and the worst path of either variant runs from
 the APB address into the loop sequencer.
@@ -231,9 +246,31 @@ A unit's slack is that of the paths ending in it, so paths from ports and
 other units are counted in the unit they reach. The target is no negative
 setup slack at the slow corner, and every path of both variants also keeps
 more than 15 % of the period (333 ps). Synthesized alone (`make synth
-SYN_UNIT=bdl_skewfir`), bdl_skewfir takes 87,344 cells. The out-of-band
-correlations add about 90,000 cells to the corrector's bdl_stats, and the
-trim-only bracket-and-hold adds about 26,000 to its bdl_trim.
+SYN_UNIT=bdl_skewfir`), bdl_skewfir takes 87,344 cells. In release 1.0 the
+lane-wise out-of-band correlations took about 90,000 cells of the
+corrector's bdl_stats, and the trim-only bracket-and-hold about 26,000 of
+its bdl_trim.
+
+With the solver, bdl_stats was synthesized alone for the corrector
+(`make synth SYN_UNIT=bdl_stats SYN_VARIANTS=corrector`). The table below
+gives that run and the split of its cells, which is estimated from generic
+gate counts per module, since the mapped netlist is flat.
+
+| part of bdl_stats | cells | worst setup slack |
+| --- | --- | --- |
+| whole unit, first attempt | 732,948 | -180 ps, on the held correction of the statistics path |
+| statistics-path front (33-tap regressor about 155,000, held multiplies about 60,000) | about 220,000 | |
+| lane-part engine (history, signed-digit class sums, rotation) | about 220,000 | +926 ps |
+| products, B, C and Nyquist sums | about 130,000 | +461 ps |
+| moment engine | about 55,000 | +385 ps |
+| lane statistics and their bank | about 90,000 | +335 ps |
+| control, bank and read port | about 20,000 | +664 ps |
+
+The front was then given a register at its input and synthesized alone
+(`make synth SYN_UNIT=bdl_stats_sol_front`): 185,436 cells and +668 ps for
+the corrector, 277,880 cells and +574 ps for trim-only, whose front forms
+both the 15-tap and the 33-tap differentiator. The study's estimate for the
+lane parts and products was about 245,000 cells against about 350,000 here.
 
 The table was taken before the commit lead check moved from bdl_regs into
 bdl_timebase. The layout run below synthesizes bdl_timebase alone to 4,546
@@ -262,10 +299,8 @@ violation and no negative setup or hold slack at either corner at 450 MHz.
 | bdl_skewfir_lane | 5,629 | 696.6 ps | 60.8 ps | 1176.5 ps | 29.7 ps | routed, no DRC violation, met |
 | bdl_egress | 2,218 | 786.6 ps | 102.6 ps | 1206.4 ps | 50.7 ps | routed, no DRC violation, met |
 | bdl_reset_sync | 5 | 1372.8 ps | 73.7 ps | 1470.5 ps | 34.0 ps | routed, no DRC violation, met |
-| bdl_regs | 15,871 | 171.8 ps | 72.4 ps | 567.6 ps | 32.2 ps | routed, no DRC violation, met (second attempt, after the APB responses moved to flops, before the lead check moved out of it) |
-| bdl_stats_lane | 7,766 | 356.9 ps | 105.5 ps | 999.0 ps | 46.9 ps | routed, no DRC violation, met (earlier run) |
-| bdl_trim | 41,057 | 305 ps after global routing | | | | placed and globally routed, detailed routing not finished (earlier run) |
-| bdl_stats_oob_slice, bdl_loop | | | | | | not run |
+| bdl_regs | 14,607 | 201.1 ps | 80.2 ps | 577.3 ps | 33.8 ps | routed, no DRC violation, met (after the lead check moved out of it, before the solver registers) |
+| bdl_stats lane and solver modules, bdl_loop, bdl_trim | | | | | | not run since the solver |
 
 Every row but the last three was routed under the present config and SDC
 (`make pnr SYN_PNR_UNITS=<unit> SYN_CORES=2`, two units side by side), each
@@ -276,9 +311,8 @@ includes 10 % of the period for the clock tree of the launching unit, and
 hold is repaired with 20 ps to spare.
 bdl_snap keeps only 3.0 ps of hold at BC on the write data into its RAM
 macros, because detailed routing took back about 17 ps of the margin that
-hold repair left after global routing. The bdl_stats units, bdl_loop and
-bdl_trim change with the out-of-band solver, so their layouts wait for it, and
-the bdl_stats_lane and bdl_trim rows are from the earlier SDC and config.
+hold repair left after global routing. bdl_regs was routed again on two
+cores once the lead check had moved out of it.
 
 ### Gate level
 
@@ -296,60 +330,61 @@ state against the transaction model.
 | netlist | run | build | peak memory | run time | result |
 | --- | --- | --- | --- | --- | --- |
 | corrector, 520,894 cells | `make gate-reset GATE_VARIANT=corrector` | 101 s | 5.9 GB | 894 s | every control output (TVALID, TUSER, the DTC port, PREADY, PSLVERR, irq) and TDATA known from the assertion of `rst_n`, before the first edge, through 1100 edges after release, and the five accesses as specified |
+| corrector, 520,894 cells | `make gate-test GATE_VARIANT=corrector GATE_JOBS=2` | 34 min (2 jobs) | 8.9 GB | 40 s | `passthrough` passes, 58,187 beats compared with the model |
 | trim-only, 333,581 cells, before the APB responses moved to flops | `make gate-reset` | 68 s | 3.6 GB | 600 s | every control output and TDATA known from the assertion of `rst_n` through 1100 edges after release |
 | trim-only, 333,581 cells, before the APB responses moved to flops | `make gate-test` | 29 min (3 jobs) | 4.9 GB | 31 s | `passthrough` passes, 58,184 beats compared with the model |
 
-`make gate-test` on the corrector netlist failed to link after 68 minutes
-of build, because the gate build still carried the coverage flags and the
-coverage writer, which needs the DPI scope of a cover module that the gate
-build does not bind. Both are now left out of it, and the same flags and
-sources link on the RTL top, but the netlist build has not been rerun. The trim-only binary also passed `reg_reset_values`, `reg_random`,
-`reset_midtraffic`, `snap_immediate` and `trim_events`. The trim-only netlist
-of the present RTL (331,583 cells) has not been simulated at gate level.
+The corrector's `make gate-test` ran on the release 1.0 netlist of the
+commit before the commit lead check moved (yosys Liberty mapping 183 s and
+5.6 GB, verilation 535 s and 8.9 GB, C++ build 1322 s on 2 jobs). The
+trim-only binary also passed `reg_reset_values`, `reg_random`,
+`reset_midtraffic`, `snap_immediate` and `trim_events`. No netlist with the
+solver has been simulated at gate level.
 
 ## Known issues
 
-- The residual-skew target of 10 fs rms on band-limited noise within 2^21
-  cycles is missed in both modes and both variants (corrector 705 fs rms in
-  statistics mode and 883 to 985 fs rms in out-of-band mode, trim-only
-  1284 fs rms, `oob_residual` in `make test-long`), and so is the drift
-  target of 15 fs (705, 861 and 1211 fs rms, `oob_drift`). In statistics
-  mode the variance-matching gain error on noise (about 2700 ppm rms at the
-  reset gears) reads as false skew. In out-of-band mode the band above
-  3.2 GHz hardly sees the lane patterns m = 7 and 8, and sees only one
-  combination of gain and skew for the others, so the gain loop follows the
-  skew error. Statistics mode stays the reset default of both variants.
-  The per-pattern out-of-band solver that is to replace the lane-wise
-  out-of-band mode is built in the transaction model only, and reached only
-  from its study driver (`make model-study`). With the skew filter's d as
-  the skew regressor it missed on seeds 4 (12.99 fs) and 8 (1412.85 fs). With
-  a 33-tap differentiator of its own in the statistics path, every seed of
-  nine ends at 5.87 to 9.76 fs rms after 2^21 cycles and under 13.21 fs
-  under drift, seed 9 by only 0.24 fs. Spreads of +-3.5 ps and more are not
-  acquired (36.83 to 77.89 fs, 140 to 170 fs with a lane held at a code
-  limit), and a pattern-1 error of 1061 fs rms or more can stall. The
-  statistics cost about 850 multiplies a beat, or about 245,000 cells by
-  estimate in a signed-digit form with the extra differentiator. The guard
-  band bounds any estimator at 2.5 fs rms per lane. The figures and their
-  commands are in `doc/residual_filter.rst`.
-- Trim-only misses the 10 fs target on a tone (`skew_converge` trim_only,
-  15.1 fs rms on seed 1 and 12.3 fs on seed 3), because one DTC step of
-  50 fs leaves 14.4 fs rms at best.
+- The residual-skew target is met by the RTL on seeds 1 to 3 of
+  `solver_residual` and the drift target on seeds 1 to 3 of `solver_drift`
+  (`make test-long`), but the model's nine-seed study of the reset
+  configuration misses 10 fs on seeds 4 and 9 (11.03 and 11.01 fs rms) and
+  15 fs under drift on seed 3 (15.06 fs rms). P2_SHIFT = 12 met both targets
+  on all seeds but seed 6 (10.76 fs), and failed the tone cases (1970 fs on
+  seed 2), so the reset value is 10. The margin of the noise target rests on
+  pattern 1, whose det(M_1) is about 0.001 of P0 P2.
+- On a -10 dBFS tone at 1.3 GHz over noise (`solver_mixed`, long) the
+  corrector ends at 31.89 fs rms and trim-only at 40.74 fs rms after 2^21
+  cycles, against 10 fs. The tone's images take patterns out of the solve
+  while the noise still drives the others.
+- With one lane's skew past the DTC code range the other lanes end at
+  154.95 fs rms (`solver_held_lane`, long). The held part is applied in the
+  statistics path, but the pattern transform still couples the held lane to
+  the rest. Removing it through the moments was worse in the model.
+- Trim-only misses the skew targets, because one DTC step of 50 fs leaves
+  14.4 fs rms at best: 15.31, 13.61 and 16.12 fs rms on noise, 28.78 fs under
+  drift, 18.4 fs rms on a tone (`skew_converge` trim_only) and -77.0 dBFS for
+  the worst skew spur (`spur_sweep_skew` trim_only).
+- Trim-only hunts on a tone in the solver modes. Every pattern falls back,
+  the in-band errors come from the output, which carries no fine correction,
+  and no bracket-and-hold rule runs there (23 code changes in 40 updates in
+  `solver_trim_tone`, long). On noise the codes hold (`solver_trim_noise`).
+  Computing the in-band statistics of trim-only on its statistics path is
+  the candidate fix.
+- The output step at a handover is 0.86 LSB in hybrid mode against the
+  1 LSB limit (`handover_drift +mode=hybrid`), because a solver step moves a
+  lane by up to 14 skew steps in one update.
 - In trim-only a sign reversal caused by noise while a lane seeks can leave
   it one code from its best code, and a calibration restart makes every lane
   step once toward its other code and back (30 strobes in `trim_events`),
-  each an uncompensated step of about 50 fs.
-- The skew loop waits until the gain gear is final, so from reset it starts
-  only after about 96 windows.
+  each an uncompensated step of about 50 fs. Both concern statistics-only
+  mode.
+- In statistics-only mode the skew loop waits until the gain gear is final,
+  which with the reset gears takes 288 windows. Tests of that mode commit
+  the release 1.0 gears.
 - When the skew step exceeds 2 TRIM_WIN - Q, lanes near the window hand over
-  back and forth on most updates (3180 handovers in `handover_limits`).
+  back and forth on most updates (3728 handovers in `handover_limits`).
   Bounding every lane's change of T per update to 2 TRIM_WIN - Q was tried
-  and not taken. At the reset TRIM_WIN and Q it allows about 16 fs an
-  update, which left `skew_converge` at 712 fs rms after 240 windows, and
-  with re-centering moving every lane by up to the same bound, lanes near a
-  threshold still handed over 167 times after settling in a directed test.
-  A bound of about half the gap between the thresholds, applied only after
-  acquisition, is the next candidate.
+  in release 1.0 and not taken, and the solver's steps are neither bounded
+  nor checked against TRIM_WIN.
 - Statistics-mode gain calibration is biased by tones whose lane alias is
   slow compared with the window. Close to a multiple of fs/16 the mean-spread
   rule freezes the gain loop (`gap_dither_slow_alias`). The probes at 10 and
@@ -378,18 +413,25 @@ of the present RTL (331,583 cells) has not been simulated at gate level.
   the period (302.9 ps, 171.8 ps and 169.7 ps of setup slack at WC, on paths
   from ports that the SDC budgets at 30 % of the period). The bdl_timebase
   path runs from SYSREF_PERIOD through the realignment to the count read by
-  the registers. The bdl_regs layout is from before the commit lead check
-  moved out of it and has not been rerun.
-  bdl_stats_oob_slice, bdl_loop and bdl_trim wait for the out-of-band
-  solver, and bdl_loop (about 45,000 cells) is past 40,000 with no reduced
-  size.
-- The out-of-band statistics cost about 90,000 cells in the corrector for a
-  mode that misses its target and is not the default.
-- `make gate-test` has not passed on the corrector netlist (its first build
-  failed to link, see Gate level), and the
-  trim-only netlist of the present RTL has not been simulated at gate
-  level. Its last gate-level runs were on the netlist from before the APB
-  responses moved to flops.
+  the registers. The bdl_timebase and bdl_regs layouts are of the register
+  file before the solver's registers and the guard-band counter were added.
+  The units that the solver changed (the bdl_stats lane and solver modules,
+  bdl_loop with bdl_loop_solver, and bdl_trim) have not been laid out.
+- The out-of-band statistics are large. Synthesized alone, the corrector's
+  bdl_stats came to 732,948 cells with -180 ps of setup slack at the slow
+  corner, all on the held correction of the statistics path (`make synth
+  SYN_UNIT=bdl_stats SYN_VARIANTS=corrector`, first attempt). A register
+  was then added at the input of that path, and the path's unit alone meets
+  timing (185,436 cells, +668 ps, trim-only 277,880 cells, +574 ps), but
+  bdl_stats has not been synthesized whole again. The 33-tap regressor alone
+  is about 110,000 cells. Neither variant has been synthesized whole with
+  the solver, and the new units have not been laid out.
+- The statistics-path front keeps its own copy of the 33-tap taps, which the
+  generated `bdl_solver_taps_pkg` also holds.
+- The gate-level runs are of release 1.0 netlists, from before the solver.
+  The corrector netlist passed `make gate-reset` and `make gate-test`, and
+  the trim-only netlist of the present release 1.0 RTL has not been
+  simulated at gate level.
 - The SDC adds 10 % of the period to the minimum input delay for the clock
   tree of the launching unit, with its reason in the file.
 - `make test-long` holds the runs over a minute or two (2^21-cycle noise

@@ -7,7 +7,7 @@ import sys
 from collections import defaultdict
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-from run_tests import load_suite  # noqa: E402
+from run_tests import load_suite, run_tag  # noqa: E402
 
 UNITS = {
     "bdl_front": ["bdl_front.sv", "bdl_front_lane.sv"],
@@ -154,8 +154,8 @@ def main():
     # Every run of the suite must have written data with the present binary
     runs = load_suite(args.suite_file, args.suite)
     data = []
-    for name, variant, seed, _ in runs:
-        path = os.path.join(args.out, f"{name}.{variant}.{seed}", "coverage.dat")
+    for name, variant, seed, extra in runs:
+        path = os.path.join(args.out, run_tag(name, variant, seed, extra), "coverage.dat")
         if not os.path.exists(path):
             fail(f"no coverage data from {name} {variant} seed {seed} ({path}), run make test")
         if os.path.getmtime(path) < os.path.getmtime(binaries[variant]):

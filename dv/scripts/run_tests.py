@@ -39,9 +39,16 @@ def load_known(path):
     return known
 
 
+# Folder of one run. Runs that differ only in their plusargs get folders of
+# their own, so that neither overwrites the other's log and coverage data.
+def run_tag(name, variant, seed, extra):
+    words = [name, variant, seed] + [arg.lstrip("+").replace("=", "-") for arg in extra]
+    return ".".join(words)
+
+
 def run(binary, out, timeout, job):
     name, variant, seed, extra = job
-    tag = f"{name}.{variant}.{seed}"
+    tag = run_tag(name, variant, seed, extra)
     folder = os.path.join(out, tag)
     os.makedirs(folder, exist_ok=True)
     command = [binary, f"+test={name}", f"+seed={seed}", f"+out={folder}",

@@ -188,10 +188,12 @@ Tests in the suite
        setup phase on the last synchronizer edge: ARM is refused because
        COMMIT_N is zero, and NOW arms at 16 (1036) and lands there
    * - ``cover_leak``
-     - offset and gain leak shifts of 6 and 10. With every lane alike the
-       first window only leaks lanes 1 to 15, and the coefficients are
-       checked against a calculation of the leak and the gain midrange.
-       Twenty windows of acquisition with the same leaks follow
+     - offset and gain leak shifts of 6 and 10 in statistics-only mode. With
+       every lane alike the first window only leaks lanes 1 to 15, and the
+       coefficients are checked against a calculation of the leak and the
+       gain midrange. Twenty windows of acquisition with the same leaks
+       follow. With ``+mode=hybrid`` (seed 2) the same checks apply to the
+       solver, which leaks its wanted gains by the same rule
    * - ``cover_trim_hold_zero`` (trim-only)
      - with TRIM_HOLD = 0 a held lane whose skew moves by 1.5 steps leaves
        hold on the first counting window and settles on its new code
@@ -222,7 +224,15 @@ Tests in the suite
        skew step of 2^31 saturates T and c stays clamped at 32767
    * - ``cover_gain_saturation``
      - gains committed to both ends of the range that the loop drives
-       further out, so the integrators and then the gain midrange saturate
+       further out in statistics-only mode, so the integrators and then the
+       gain midrange saturate. With ``+mode=hybrid`` (seed 2) the solver
+       drives them, and the applied gains must saturate at the same ends
+   * - ``cover_load_saturation``
+     - hybrid mode with GAIN_EN clear and the skew gear held at 2^30, so a
+       solve moves the wanted totals far past 32 bits and the solver's loads
+       saturate. INT_LIMIT must be set by the first two solves, and on each
+       of the next 24 updates every lane held in SOLVER_STATUS must have its
+       c within Q of a clamp limit
 
 Skew loop and handover
 ----------------------

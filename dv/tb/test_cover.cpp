@@ -65,6 +65,25 @@ void busy_lanes(Bench& bench, double offset, double gain) {
   bench.adc.tones = {{coherent(1.3e9), -2.0, 0.0}};
 }
 
+// MODE 0 with the gain and skew gears of release 1.0. The lane-wise gain
+// loop runs only in this mode. The writes go out with the test's own first
+// commit, which must follow.
+void statistics_only(Bench& bench) {
+  bench.write(reg::kCalCtrl, (reg::kCalCtrlReset & ~reg::kModeMask) | reg::kModeStatistics);
+  bench.write(reg::kGainStep, 0x0C18);
+  bench.write(reg::kGainGear, 8);
+  bench.write(reg::kSkewStep, 0x0C18);
+  bench.write(reg::kSkewGear, 16);
+}
+
+// Statistics-only unless +mode=hybrid
+void choose_mode(Bench& bench) {
+  const Options& options = bench.options();
+  const bool hybrid = options.has("mode") && options.args.at("mode") == "hybrid";
+  if (!hybrid) statistics_only(bench);
+  bench.figure("cal_mode", hybrid ? "hybrid" : "statistics");
+}
+
 }  // namespace
 
 // CALIBRATION RESTART WHILE A RESTART IS PENDING
@@ -173,7 +192,9 @@ TB_TEST(cover_first_access_commit) {
 // on the first window the lane errors are zero and lanes 1 to 15 only leak.
 // The result is computed here from the leak, the gain midrange and the
 // integrator fraction. An acquisition with the same leaks then runs for
-// twenty windows against the model.
+// twenty windows against the model. The test runs in statistics-only mode,
+// and with +mode=hybrid in hybrid mode, where the solver leaks its wanted
+// gains by the same rule and falls back with zero signs on the first window.
 TB_TEST(cover_leak) {
   const int offset_leak = 6, gain_leak = 10;
   const int32_t offset = 1000, gain = 20000;
@@ -184,6 +205,7 @@ TB_TEST(cover_leak) {
     in.code.fill(code);
   };
   bench.hardware_reset();
+  choose_mode(bench);
   for (int k = 0; k < kLanes; ++k) {
     bench.write(reg::shadow_ofs(k), static_cast<uint32_t>(offset));
     bench.write(reg::shadow_gain(k), static_cast<uint32_t>(gain));
@@ -601,16 +623,72 @@ TB_TEST(cover_skew_saturation) {
   bench.check(bit(read_status(bench), reg::kStIntLimit), "INT_LIMIT not set");
 }
 
+// SATURATION OF A SOLVER LOAD
+// Hybrid mode with GAIN_EN clear, so the gain gear counts as final and the
+// patterns that fall back take skew signs from the first solve. The skew gear
+// is held at 2^30, which moves the wanted totals by several times 2^31 on one
+// solve, so the loaded totals saturate at 32 bits and c clamps. A held lane
+// is one whose wanted total the trim cannot reach, so its c must end within
+// one handover (Q) of a clamp limit.
+TB_TEST(cover_load_saturation) {
+  for (int k = 0; k < kLanes; ++k) {
+    bench.adc.lane[k].skew_fs = bench.random().uniform(-500.0, 500.0);
+    bench.adc.lane[k].noise_rms = 0.3;
+  }
+  bench.adc.tones = {{coherent(1.3e9), -1.0, 0.0}};
+  UpdateWatch watch(bench);
+  bench.hardware_reset();
+  const int exponent = static_cast<int>(bench.options().integer("skew_exp", 30));
+  bench.write(reg::kCalCtrl, reg::kCalCtrlReset & ~reg::kGainEn);
+  bench.write(reg::kSkewStep, step_register(exponent, exponent));
+  bench.write(reg::kSkewGear, 0);
+  const CommitTicket ticket = commit_now(bench);
+  bench.check(ticket.accepted, "commit refused");
+  finish_commit(bench, ticket);
+  clear_status(bench);
+
+  // First solves
+  watch.next_update();
+  watch.next_update();
+  bench.check(bit(read_status(bench), reg::kStIntLimit), "INT_LIMIT not set by the first solves");
+
+  // Held lanes against their clamps
+  const int windows = static_cast<int>(bench.options().integer("windows", 24));
+  uint32_t held_any = 0;
+  int limit_updates = 0;
+  for (int w = 0; w < windows; ++w) {
+    clear_status(bench);
+    watch.next_update();
+    limit_updates += bit(read_status(bench), reg::kStIntLimit);
+    const uint32_t held = reg::held_of(bench.read(reg::kSolverStatus));
+    held_any |= held;
+    const ActiveCoefficients active = read_trim(bench, kResetQ);
+    for (int k = 0; k < kLanes; ++k) {
+      if (!bit(held, k)) continue;
+      const int32_t c = active.digital[k];
+      bench.check(c >= 32767 - kResetQ || c <= -32768 + kResetQ,
+                  "update " + std::to_string(w) + ": held lane " + std::to_string(k) + " at code " +
+                      std::to_string(active.code[k]) + " with c " + std::to_string(c));
+    }
+  }
+  bench.figure("held_lanes", hex(held_any, 4));
+  bench.figure("int_limit_updates", std::to_string(limit_updates));
+  bench.check(held_any != 0, "no lane held");
+}
+
 // SATURATION IN THE GAIN RE-CENTERING
 // Lane 2 is committed to the top of the gain range and needs more gain, and
 // lane 7 to the bottom and needs less. Both integrators saturate on the
 // update, the midrange is then -1, and subtracting it saturates lane 2 again.
+// With +mode=hybrid the solver's wanted gains run past the range instead and
+// the applied gains saturate at the same ends.
 TB_TEST(cover_gain_saturation) {
   for (int k = 0; k < kLanes; ++k) bench.adc.lane[k].noise_rms = 0.3;
   bench.adc.lane[2].gain = -0.04;
   bench.adc.lane[7].gain = 0.04;
   bench.adc.tones = {{coherent(1.3e9), -3.0, 0.0}};
   bench.hardware_reset();
+  choose_mode(bench);
   bench.write(reg::shadow_gain(2), 0x7FFF);
   bench.write(reg::shadow_gain(7), 0x8000);
   const CommitTicket ticket = commit_now(bench);

@@ -228,9 +228,9 @@ Tests in the suite
        gain midrange saturate. With ``+mode=hybrid`` (seed 2) the solver
        drives them, and the applied gains must saturate at the same ends
    * - ``cover_load_saturation``
-     - hybrid mode with GAIN_EN clear and the skew gear held at 2^30, so a
-       solve moves the wanted totals far past 32 bits and the solver's loads
-       saturate. INT_LIMIT must be set by the first two solves, and on each
+     - hybrid mode with GAIN_EN clear and the skew gear held at 2^30, so
+       the wanted totals run past 32 bits within a few solves and the loop
+       saturates the totals it loads. INT_LIMIT must be set by the first two solves, and on each
        of the next 24 updates every lane held in SOLVER_STATUS must have its
        c within Q of a clamp limit
 
@@ -796,6 +796,14 @@ No pragma in the RTL switches coverage off.
      - c clamped by a commit, a restart and an update, T saturated by the
        midrange and by a lane update, a commit loading every lane, and a
        nonzero skew leak
+     - ``bdl_trim_cov``
+   * - ``c_load``, ``c_load_clamped``, ``c_load_at_code_max``,
+       ``c_load_at_code_min``, ``c_load_clamped_at_code_limit``,
+       ``c_solver_handover``, ``c_load_saturated``
+     - solver loads of a total, clamped, at each code limit, and followed by
+       a handover. ``c_load_saturated`` cannot be reached, because the loop
+       saturates a total to 32 bits before it loads it (listed in
+       ``dv/known_failures.txt``)
      - ``bdl_trim_cov``
    * - ``c_seek_*``, ``c_hold_*``, ``c_recentre_up``, ``c_recentre_down``
      - the trim-only seek and hold rules: a step away, entering hold, a

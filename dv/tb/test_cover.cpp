@@ -626,8 +626,8 @@ TB_TEST(cover_skew_saturation) {
 // SATURATION OF A SOLVER LOAD
 // Hybrid mode with GAIN_EN clear, so the gain gear counts as final and the
 // patterns that fall back take skew signs from the first solve. The skew gear
-// is held at 2^30, which moves the wanted totals by several times 2^31 on one
-// solve, so the loaded totals saturate at 32 bits and c clamps. A held lane
+// is held at 2^30, which carries the wanted totals past 32 bits within a few
+// solves, so the loop saturates the loaded totals and c clamps. A held lane
 // is one whose wanted total the trim cannot reach, so its c must end within
 // one handover (Q) of a clamp limit.
 TB_TEST(cover_load_saturation) {

@@ -28,6 +28,10 @@ TOP_CFLAGS = "-O1 -std=c++17 -I$(CURDIR)/dv/tb -I$(CURDIR)/dv/model"
 UNIT_STATS_VFLAGS = ("UNIT_STATS_VFLAGS=--cc --exe -j 1 --assert -O3 -Wno-SYNCASYNCNET "
                      "--x-initial unique --x-assign unique --top-module bdl_stats "
                      "--Mdir $(UNIT_STATS_BUILD) -o Vtb_stats -CFLAGS \"-O1 -std=c++17\" " + SPLIT)
+UNIT_STATS_SUMS_VFLAGS = ("UNIT_STATS_SUMS_VFLAGS=--cc --exe -j 1 --assert -O3 -Wno-SYNCASYNCNET "
+                          "--x-initial unique --x-assign unique --top-module bdl_stats_sol_sums "
+                          "--Mdir $(UNIT_STATS_BUILD)/sums -o Vtb_sol_sums "
+                          "-CFLAGS \"-O1 -std=c++17\" " + SPLIT)
 UNIT_TIMEBASE_VFLAGS = ("UNIT_TIMEBASE_VFLAGS=--cc --exe -j 1 --assert -O3 -Wno-fatal "
                         "-Wno-SYNCASYNCNET --x-initial unique --x-assign unique "
                         "--top-module bdl_timebase --Mdir $(UNIT_TIMEBASE_BUILD) -o Vtb_timebase "
@@ -46,6 +50,18 @@ SKEWFIR_VERILATE = (["verilator", "--cc", "--exe", "-j", "1", "--assert",
                     ["rtl/bdl_pkg.sv", "rtl/bdl_skewfir_csa.sv", "rtl/bdl_skewfir_lane.sv",
                      "rtl/bdl_skewfir.sv", "dv/checkers/bdl_skewfir_chk.sv",
                      "dv/unit/skewfir/skewfir_test.cpp"])
+
+# Unit targets whose recipes verilate and compile in one step. Their binaries
+# are built in full for every mutant, before the target runs them.
+FULL_BUILDS = {
+    "unit-sol-front": ["{folder}/build/unit-sol-front/corrector/Vtb_sol_front",
+                       "{folder}/build/unit-sol-front/trim_only/Vtb_sol_front"],
+    "unit-sol-parts": ["{folder}/build/unit-sol-parts/Vtb_sol_parts"],
+    "unit-loop-solver": ["{folder}/build/unit-loop-solver/corrector/Vtb_loop_solver",
+                         "{folder}/build/unit-loop-solver/trim_only/Vtb_loop_solver"],
+    "unit-solver": ["build/unit-solver/corrector/Vbdl_loop_solver_tb",
+                    "build/unit-solver/trim_only/Vbdl_loop_solver_tb"],
+}
 
 
 def make(*arguments):
@@ -68,7 +84,10 @@ def binaries(test, root):
         return [(make(UNIT_STATS_VFLAGS, "{folder}/build/unit-stats/Vtb_stats"),
                  "build/unit-stats", []),
                 (make(UNIT_STATS_VFLAGS, "{folder}/build/unit-stats/trim_only/Vtb_stats"),
-                 "build/unit-stats/trim_only", [make(UNIT_STATS_VFLAGS, test)])]
+                 "build/unit-stats/trim_only", []),
+                (make(UNIT_STATS_SUMS_VFLAGS, "{folder}/build/unit-stats/sums/Vtb_sol_sums"),
+                 "build/unit-stats/sums",
+                 [make(UNIT_STATS_VFLAGS, UNIT_STATS_SUMS_VFLAGS, test)])]
     if test == "unit-timebase":
         return [(make(UNIT_TIMEBASE_VFLAGS, "{folder}/build/unit-timebase/Vtb_timebase"),
                  "build/unit-timebase", []),
@@ -76,6 +95,8 @@ def binaries(test, root):
                  "build/unit-timebase/narrow", [make(UNIT_TIMEBASE_VFLAGS, test)])]
     if test == "unit-skewfir":
         return [(SKEWFIR_VERILATE, "build/unit/skewfir", [make(test)])]
+    if test in FULL_BUILDS:
+        return [(make("UNIT_SOL_FRONT_JOBS=1", *FULL_BUILDS[test]), None, [make(test)])]
     name, variant, seed = test.split(".")
     return [(["make", "--no-print-directory", "TB_JOBS=1", f"TB_VFLAGS={TOP_VFLAGS}",
               f"TB_CFLAGS={TOP_CFLAGS}", f"build/tb/{variant}/Vbdl_top"], f"build/tb/{variant}",
@@ -192,6 +213,8 @@ def share_objects(base, mdir):
 def build(folder, verilate, mdir, log, base, jobs):
     # Verilate, put in the shared objects, and compile the rest. Verilator
     # makes only the last level of its folder.
+    if mdir is None:
+        return shell([part.format(folder=folder) for part in verilate], folder, log) == 0
     os.makedirs(os.path.join(folder, mdir), exist_ok=True)
     if shell([part.format(folder=folder) for part in verilate], folder, log) != 0:
         return False
@@ -264,7 +287,7 @@ def build_base(root, out, key, test, jobs):
         os.remove(log)
     start = time.time()
     ok = all(build(folder, verilate, mdir, log, None, jobs)
-             for verilate, mdir, _ in binaries(test, root))
+             for verilate, mdir, _ in binaries(test, root) if mdir)
     return ok, time.time() - start
 
 

@@ -11,10 +11,16 @@ from run_tests import load_suite  # noqa: E402
 
 UNITS = {
     "bdl_front": ["bdl_front.sv", "bdl_front_lane.sv"],
-    "bdl_stats": ["bdl_stats.sv", "bdl_stats_acc.sv", "bdl_stats_lane.sv", "bdl_stats_oob.sv",
-                  "bdl_stats_oob_slice.sv"],
+    "bdl_stats": ["bdl_stats.sv", "bdl_stats_acc.sv", "bdl_stats_lane.sv", "bdl_stats_sol.sv",
+                  "bdl_stats_sol_acc.sv", "bdl_stats_sol_class.sv", "bdl_stats_sol_correct.sv",
+                  "bdl_stats_sol_csa.sv", "bdl_stats_sol_diff.sv", "bdl_stats_sol_diff_lane.sv",
+                  "bdl_stats_sol_front.sv", "bdl_stats_sol_history.sv", "bdl_stats_sol_lane.sv",
+                  "bdl_stats_sol_moment.sv", "bdl_stats_sol_parts.sv", "bdl_stats_sol_sums.sv"],
     "bdl_loop": ["bdl_loop.sv", "bdl_loop_eval.sv", "bdl_loop_integrator.sv", "bdl_loop_seq.sv",
-                 "bdl_loop_skew.sv", "bdl_loop_square.sv"],
+                 "bdl_loop_skew.sv", "bdl_loop_square.sv", "bdl_loop_solver.sv",
+                 "bdl_loop_solver_engines.sv", "bdl_loop_solver_mac.sv",
+                 "bdl_loop_solver_moments.sv", "bdl_loop_solver_steps.sv",
+                 "bdl_loop_solver_vector.sv"],
     "bdl_skewfir": ["bdl_skewfir.sv", "bdl_skewfir_csa.sv", "bdl_skewfir_lane.sv"],
     "bdl_trim": ["bdl_trim.sv", "bdl_trim_seek.sv"],
     "bdl_timebase": ["bdl_timebase.sv"],
@@ -25,7 +31,12 @@ UNITS = {
 }
 
 # Files of the variant lists that hold no logic of a unit
-NOT_MEASURED = {"bdl_pkg.sv", "bdl_oob_taps_pkg.sv", "bdl_stats_oob_pkg.sv", "fakeram7_256x256.sv"}
+NOT_MEASURED = {"bdl_pkg.sv", "bdl_solver_pkg.sv", "bdl_solver_taps_pkg.sv", "fakeram7_256x256.sv"}
+
+# The out-of-band solver is counted in its unit, and its files are also
+# reported on their own so that the older logic of the unit does not hide
+# them. These rows do not fail the report.
+PARTS = ("bdl_stats_sol", "bdl_loop_solver")
 
 # Files with instances and continuous assignments only, which line coverage
 # does not instrument. Each is checked to hold no process.
@@ -128,6 +139,11 @@ def load_known_misses(path):
     return known
 
 
+def part_of(name):
+    return next((part for part in PARTS if name.startswith(part + ".") or
+                 name.startswith(part + "_")), None)
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -199,16 +215,19 @@ def main():
             problems.append(f"exclusion {name}:{first} matches no coverage point")
 
     totals = {unit: [0, 0, 0, 0] for unit in UNITS}
+    shares = {part: [0, 0, 0, 0] for part in PARTS}
     holes = []
     dropped = defaultdict(int)
     for name, unit in sorted(unit_of.items()):
+        counted = [totals[unit]] + ([shares[part_of(name)]] if part_of(name) else [])
         for number, count in sorted(lines.get(name, {}).items()):
             kind = excluded_kind(excluded, name, number)
             if kind:
                 dropped[kind + " lines"] += 1
                 continue
-            totals[unit][1] += 1
-            totals[unit][0] += count > 0
+            for total in counted:
+                total[1] += 1
+                total[0] += count > 0
             if count == 0:
                 holes.append(f"{unit} {name}:{number} line")
         for key, count in sorted(branches.get(name, {}).items()):
@@ -216,20 +235,25 @@ def main():
             if kind:
                 dropped[kind + " branches"] += 1
                 continue
-            totals[unit][3] += 1
-            totals[unit][2] += count > 0
+            for total in counted:
+                total[3] += 1
+                total[2] += count > 0
             if count == 0:
                 holes.append(f"{unit} {name}:{key[0]} branch {key[1]}.{key[2]}")
 
-    report = [f"{'unit':14} {'lines':>15} {'branches':>15}  result"]
-    for unit, (line_hit, line_total, branch_hit, branch_total) in totals.items():
-        line_pct, branch_pct = percent(line_hit, line_total), percent(branch_hit, branch_total)
-        ok = line_pct >= TARGET and branch_pct >= TARGET
+    def row(label, line_hit, line_total, branch_hit, branch_total):
+        return (f"{label:16} {line_hit:5}/{line_total:<5} {percent(line_hit, line_total):5.1f}% "
+                f"{branch_hit:5}/{branch_total:<5} {percent(branch_hit, branch_total):5.1f}%")
+
+    report = [f"{'unit':16} {'lines':>15} {'branches':>15}  result"]
+    for unit, counts in totals.items():
+        ok = percent(*counts[:2]) >= TARGET and percent(*counts[2:]) >= TARGET
         if not ok:
             problems.append(f"{unit} under {TARGET:.0f} %")
-        report.append(f"{unit:14} {line_hit:5}/{line_total:<5} {line_pct:5.1f}% "
-                      f"{branch_hit:5}/{branch_total:<5} {branch_pct:5.1f}%  "
-                      f"{'ok' if ok else 'UNDER TARGET'}")
+        report.append(row(unit, *counts) + f"  {'ok' if ok else 'UNDER TARGET'}")
+        for part in PARTS:
+            if unit_of.get(part + ".sv") == unit:
+                report.append(row(f"  {part}*", *shares[part]) + "  part of the unit")
     report.append("")
     report.append(f"cover points: {sum(1 for count in points.values() if count)} of "
                   f"{len(points)} hit")

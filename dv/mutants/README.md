@@ -52,7 +52,10 @@ compiles only the few files that hold the changed module and links. When a
 generated header differs (m18 changes one), nothing is shared and the
 mutant is built in full, with the jobs of an unchanged build. The full loop
 unit is built and run before the trim-only one, which is built only when the
-first run passes.
+first run passes. The recipes of `unit-sol-front`, `unit-sol-parts`,
+`unit-loop-solver` and `unit-solver` verilate and compile in one step, so a
+row on one of them builds its binaries in full before the target runs. A
+build error there is still told apart from a kill.
 
 A top-level row now builds in about 20 s after the shared build, against
 200 s or more for a build of its own, and a loop row in about 3 s against

@@ -11,8 +11,10 @@ UNIT_STATS_RTL := \
 	$(UNIT_STATS_ROOT)/rtl/bdl_stats_acc.sv \
 	$(UNIT_STATS_ROOT)/rtl/bdl_stats_lane.sv \
 	$(UNIT_STATS_ROOT)/rtl/bdl_stats_sol_correct.sv \
+	$(UNIT_STATS_ROOT)/rtl/bdl_stats_sol_diff_lane.sv \
 	$(UNIT_STATS_ROOT)/rtl/bdl_stats_sol_diff.sv \
 	$(UNIT_STATS_ROOT)/rtl/bdl_stats_sol_front.sv \
+	$(UNIT_STATS_ROOT)/rtl/bdl_stats_sol_csa.sv \
 	$(UNIT_STATS_ROOT)/rtl/bdl_stats_sol_history.sv \
 	$(UNIT_STATS_ROOT)/rtl/bdl_stats_sol_class.sv \
 	$(UNIT_STATS_ROOT)/rtl/bdl_stats_sol_parts.sv \

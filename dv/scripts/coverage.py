@@ -40,7 +40,7 @@ PARTS = ("bdl_stats_sol", "bdl_loop_solver")
 
 # Files with instances and continuous assignments only, which line coverage
 # does not instrument. Each is checked to hold no process.
-NO_PROCESS = {"bdl_top.sv"}
+NO_PROCESS = {"bdl_top.sv", "bdl_stats_sol.sv"}
 
 KINDS = ("unreachable", "uncounted")
 
@@ -242,10 +242,10 @@ def main():
                 holes.append(f"{unit} {name}:{key[0]} branch {key[1]}.{key[2]}")
 
     def row(label, line_hit, line_total, branch_hit, branch_total):
-        return (f"{label:16} {line_hit:5}/{line_total:<5} {percent(line_hit, line_total):5.1f}% "
+        return (f"{label:18} {line_hit:5}/{line_total:<5} {percent(line_hit, line_total):5.1f}% "
                 f"{branch_hit:5}/{branch_total:<5} {percent(branch_hit, branch_total):5.1f}%")
 
-    report = [f"{'unit':16} {'lines':>15} {'branches':>15}  result"]
+    report = [f"{'unit':18} {'lines':>15} {'branches':>15}  result"]
     for unit, counts in totals.items():
         ok = percent(*counts[:2]) >= TARGET and percent(*counts[2:]) >= TARGET
         if not ok:

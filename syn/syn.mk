@@ -7,11 +7,18 @@ SYN_VARIANTS ?= corrector trim_only
 SYN_FILELIST ?=
 
 # bdl_front, bdl_skewfir and bdl_stats are laid out as one lane module each,
-# which keeps every layout well below 40,000 cells. Their shared control is
-# timed with the whole unit by make synth.
+# which keeps every layout well below 40,000 cells. The solver statistics are
+# laid out as their lane modules (front correction, differentiator lane, G
+# class, history and sums lane) and the solver of bdl_loop as its engines,
+# moments and vector modules. Their shared control is timed with the whole
+# unit by make synth.
 SYN_PNR_UNITS ?= bdl_reset_sync bdl_timebase bdl_front_lane bdl_skewfir_lane bdl_egress \
-	bdl_stats_lane bdl_stats_sol_lane bdl_stats_sol_moment bdl_loop bdl_trim bdl_regs bdl_snap
-SYN_PNR_MISSING ?=
+	bdl_stats_lane bdl_stats_sol_correct bdl_stats_sol_diff_lane bdl_stats_sol_class \
+	bdl_stats_sol_history bdl_stats_sol_lane bdl_loop_solver_engines bdl_loop_solver_moments \
+	bdl_loop_solver_vector bdl_trim bdl_regs bdl_snap
+
+# Past 40,000 cells with no smaller layout unit yet, so make pnr fails on them
+SYN_PNR_MISSING ?= bdl_stats_sol_moment bdl_loop_solver_steps bdl_loop
 
 syn_filelist = $(abspath $(or $(SYN_FILELIST),rtl/bdl_$(1).f))
 

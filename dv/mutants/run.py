@@ -214,7 +214,11 @@ def build(folder, verilate, mdir, log, base, jobs):
     # Verilate, put in the shared objects, and compile the rest. Verilator
     # makes only the last level of its folder.
     if mdir is None:
-        return shell([part.format(folder=folder) for part in verilate], folder, log) == 0
+        command = [part.format(folder=folder) for part in verilate]
+        for target in command[len(make()):]:
+            if "/" in target and "=" not in target:
+                os.makedirs(os.path.dirname(os.path.join(folder, target)), exist_ok=True)
+        return shell(command, folder, log) == 0
     os.makedirs(os.path.join(folder, mdir), exist_ok=True)
     if shell([part.format(folder=folder) for part in verilate], folder, log) != 0:
         return False

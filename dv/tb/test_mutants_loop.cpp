@@ -118,6 +118,9 @@ TB_TEST(mutants_gain_limit) {
   bench.adc.lane[2].gain = -0.036;
   bench.adc.tones = {{coherent(1.3e9), -3.0, 0.0}};
   bench.hardware_reset();
+
+  // The lane-wise gain loop and its clamp run in statistics-only mode
+  bench.write(reg::kCalCtrl, 0x0C0F);
   bench.write(reg::kGainStep, (20u << 8) | 24u);
   bench.write(reg::kGainGear, 0);
   bench.write(reg::kQualShift, (2u << 8) | 6u);

@@ -15,8 +15,8 @@ constexpr int kOperandDrop = 2;
 constexpr int kTermShift = 6;
 constexpr int kGuard = 4;
 
-// Statistics differentiators at 2^-15: the corrector's own 33-tap one and
-// trim-only's 15-tap one, taps 1 to L
+// Differentiators at 2^-15, taps 1 to L: the statistics' own 33-tap one, and
+// the skew filter's 15-tap one with which trim-only removes c
 constexpr std::array<int64_t, 16> kStatDiffTap = {32473, -15801, 10064, -7076, 5203, -3903, 2946, -2215,
                                                   1648,  -1204,  859,   -591,  389,  -239,  130,  -42};
 constexpr std::array<int64_t, 7> kTrimDiffTap = {32210, -15289, 9333, -6174, 4228, -3383, 1648};
@@ -73,6 +73,7 @@ class Chain {
     d_.push_back(trim_only_ ? Row{} : beat.deriv);
     if (trim_only_) {
       if (index >= 1) trim_path(index - 1);
+      if (index >= 2) derivative(index - 2, view(y_, index - 2), kStatDiffTap.data(), int(kStatDiffTap.size()));
     } else {
       held(index);
       if (index >= 2) derivative(index - 1, view(y_, index - 1), kStatDiffTap.data(), int(kStatDiffTap.size()));
@@ -145,7 +146,8 @@ class Chain {
     }
   }
 
-  // Trim-only forms d from its output and applies c, then the held values
+  // Trim-only forms the skew filter's d from its output and applies c, then
+  // the held values. Its regressor is the 33-tap one, a beat later.
   void trim_path(uint64_t beat) {
     std::array<Row, 3> raw{};
     if (beat >= 1) raw[0] = tap(beat - 1).y;

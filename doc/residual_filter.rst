@@ -6,12 +6,13 @@ The out-of-band solver takes the gain and skew errors from the band between
 lane mismatch and the converter noise. It works on lane patterns instead of
 lanes. For each pattern m = 1 to 8 it forms the gradient of one residual
 energy and the moments that make up its Hessian, and takes one sign step per
-real degree of freedom in the direction of the Newton step. The interface
-specification defines the statistics and the solver bit-exactly (sections
-"Solver statistics" and "Out-of-band solver"), and the transaction model
-implements exactly that form. This note gives the reasons for the form, what
-the model measured with it, and the forms we tried and did not take. No
-figure here comes from the RTL.
+real degree of freedom in the direction of the Newton step. The
+Badalona-TIADC interface specification defines the statistics, the solver and
+its freeze reasons bit-exactly (sections "Solver statistics", "Out-of-band
+solver" and "Qualification"), and the transaction model implements that form.
+This note gives the reasons for the form, what the model and the RTL measured
+with it, and the forms we tried and did not take. Every figure is from the
+transaction model unless it is marked as an RTL figure.
 
 The residual filter
 -------------------
@@ -85,18 +86,26 @@ shipped statistics are built on that:
   gradient of the energy of u without its Nyquist component. A lane offset
   pattern m = 8 is a tone at Nyquist that G passes, and on noise the offset
   loop leaves more of it than the converter noise puts into the guard band.
+* The two products of a beat enter B and C as one term. A sum of B, C or the
+  moments that leaves the 56-bit range stops on the bound it crossed and
+  takes no further terms in that window. Its saturation flag then freezes
+  gain and skew for the window.
 * Every sixteenth instant the lane parts are transformed across lanes and
   the moments P0, P1 and P2 of each pattern are summed. The instant is chosen
   by floor(i / 16) mod 16 = i mod 16, which with two instants a beat samples
   the phases 0 to 7 only.
-* In the corrector the skew regressor is a 33-tap differentiator of the
+* In both variants the skew regressor is a 33-tap differentiator of the
   statistics' own, applied after the held corrections. The skew filter's
   15-tap d is within 6 % of a delay only, and over pattern 1's band its
   shape error bends pattern 1's Newton step along its valley. With it the
   model failed seeds 4 and 8 on noise (12.99 and 1412.85 fs).
-* Trim-only's statistics path forms d with the skew filter's 15 taps,
-  applies c_k = T_k - q_k Q with it off the output path, and uses the same d
-  as the regressor.
+* Trim-only's statistics path forms d with the skew filter's 15 taps and
+  uses it only to remove c_k = T_k - q_k Q and the held skew, off the output
+  path. The regressor is the same 33-tap differentiator as in the corrector,
+  applied to the result. In trim-only y_s is complete one beat later and the
+  regressor two beats later than in the corrector, so the instants are
+  evaluated one beat later, within the same 9-beat margin. With the 15-tap
+  d as regressor trim-only stalled on seed 2 (see Forms tried and not taken).
 
 The arithmetic is cheap enough for adders alone. The taps are written in
 canonic signed digits (630 digits for 193 taps), y and d are rounded by 2
@@ -112,7 +121,8 @@ them is exceeded. Rounding y by 2 bits adds 3 % to the converter floor of
 By our count from the taps this needs about 2456 adders of 22 and 24 bits
 and 80 multiplies a beat for the lane parts and the products, about 177,000
 cells at 600 cells for a 16x16 multiplier and 40 for a 16-bit adder, and the
-33-tap differentiator adds about 1,350 adders a beat (about 68,000 cells).
+33-tap differentiator adds about 1,350 adders a beat (about 68,000 cells) in
+both variants.
 The count leaves out the history of y and d, the accumulators and the
 selection of the rotating instant, so it is a lower bound and not a
 synthesis figure.
@@ -144,7 +154,7 @@ both variants:
   midrange re-centering, the clamps and the trim.
 
 A pattern falls back when det(M_m) < (P0 P2) >> DET_SHIFT (14), when its P2
-is below the sum of P2 over the patterns shifted right by P2_SHIFT (12), and
+is below the sum of P2 over the patterns shifted right by P2_SHIFT (10), and
 during the first WARM_UP (8) windows after a clear. In hybrid mode a pattern
 that falls back takes its step from the in-band errors of the same window,
 transformed the same way: the variance differences for gain and the
@@ -157,6 +167,13 @@ stays non-singular, so errors in the moments cost speed, never bias. A sign
 step per degree of freedom moves weak and strong patterns at the same rate.
 An overrange on any lane freezes gain and skew for the window, because its
 clipped statistics enter every pattern.
+
+The reset SOLVER_CFG is 0x0866_0A0E. P2_SHIFT = 10 is chosen for tones. On a
+tone, pattern 1's input band (2.75 to 3.55 GHz) holds nothing but the
+mismatch images of the tone, and with a threshold of 12 pattern 1 passed its
+tests on those images and walked gain and skew away. With 10 every pattern
+falls back on a tone. On noise the same threshold leaves pattern 8, whose P2
+share is 0.0015, a margin of 1.6.
 
 The loop keeps the gain and total skew it wants in 36-bit values and applies
 them within the coefficient range and the trim's clamp. The difference, the
@@ -188,6 +205,36 @@ The gears are the reset values:
 A sign step per pattern moves each lane by up to about three times the step,
 so the statistics-only gears are too coarse and too quick for the solver.
 The final skew exponent of 15 balances drift against acquisition.
+
+Guard-band freeze
+~~~~~~~~~~~~~~~~~
+
+The solver takes everything in the guard band for mismatch images, and a
+signal there would drive it away. In hybrid and out-of-band-only mode gain
+and skew are therefore frozen (FRZ_GUARD) when the energy of u, the sum of
+B_k over the lanes, exceeds the total AC power of the window. In the scale of
+the statistics a signal that G passes whole gives a ratio of about 32, so
+the rule holds when more than about 1/32 of the input power lies in the
+guard band. We measured the ratio on the transaction model's statistics (no
+make target prints it):
+
+.. list-table::
+   :header-rows: 1
+
+   * - input
+     - sum of B_k / AC power
+   * - -1 dBFS tone at 3.55 GHz
+     - about 31
+   * - -1 dBFS tone at 3.25 GHz
+     - 2.2
+   * - largest mismatch images, tone at 3.2 GHz
+     - at most 0.011
+   * - the study's noise, at the start
+     - 0.0012
+
+The mismatch images and the noise sit two to three decades below the
+threshold, so the rule does not act on the noise runs below or on the
+images of the tone runs.
 
 Gradient check
 ~~~~~~~~~~~~~~
@@ -243,8 +290,8 @@ converter floor.
   bound lies between the first two.
 
 The 10 fs target is therefore about three times the bound of the shipped
-filter before any loss in the sign loops, and the shipped form reaches 5.4
-to 10.8 fs at 2^21 cycles (see below), the rest being the gears and the
+filter before any loss in the sign loops, and the shipped form reaches 5.5
+to 11.0 fs at 2^21 cycles (see below), the rest being the gears and the
 moments of pattern 1.
 
 Results
@@ -254,8 +301,8 @@ The noise runs use the transaction model on the testbench's sub-ADC, noise
 and DTC models, with offsets up to 20 LSB, gains up to 2 % and skews up to
 2 ps (lane 0 at +2 % and +2 ps, lane 6 at -2 % and -2 ps), DTC step errors
 up to 3 %, 0.3 LSB of thermal noise, and noise at 350 LSB rms flat to
-3.0 GHz and 100 dB down from 3.2 GHz. They start from reset and write no
-register. Windows are 4096 beats, and 2^21 cycles hold 430. The residual is
+3.0 GHz and 100 dB down from 3.2 GHz. They start from reset, and the
+corrector's runs write SOLVER_CFG first. Windows are 4096 beats, and 2^21 cycles hold 430. The residual is
 taken against the injected skews, less the applied DTC code and, in the
 corrector, the digital coefficient, with the mean over the lanes removed.
 The gain error is the rms of the lane gains against their mean. The drift is
@@ -264,169 +311,7 @@ after the acquisition, and the worst figure is over residuals taken every 4
 windows. The targets are 10 fs rms within 2^21 cycles and 15 fs under
 drift.
 
-.. list-table:: Corrector on noise, ``make model-study MODEL_STUDY_ARGS="--seed=N --drift=1 --drift-cycles=2097152"``
-   :header-rows: 1
-
-   * - seed
-     - residual at 2^21 (fs rms)
-     - gain error (ppm rms)
-     - first under 10 fs (window)
-     - worst under drift (fs rms)
-   * - 1
-     - 7.29
-     - 142
-     - 206
-     - 11.51
-   * - 2
-     - 7.77
-     - 98
-     - 186
-     - 11.15
-   * - 3
-     - 6.35
-     - 78
-     - 170
-     - 10.80
-   * - 4
-     - 9.82
-     - 206
-     - 420
-     - 12.62
-   * - 5
-     - 9.22
-     - 140
-     - 158
-     - 13.54
-   * - 6
-     - 10.76
-     - 236
-     - never
-     - 11.68
-   * - 7
-     - 5.78
-     - 76
-     - 194
-     - 11.37
-   * - 8
-     - 7.91
-     - 117
-     - 149
-     - 13.76
-   * - 9
-     - 5.44
-     - 103
-     - 204
-     - 10.90
-
-Every seed meets the drift target. Seed 6 misses the residual-skew target
-at 10.76 fs, and seed 4 reaches it only in window 420. The same statistics
-started after a commit of the same gears (the study's earlier runs) ended at
-8.82, 5.29, 5.98, 5.57, 8.02, 7.35, 7.89, 6.87 and 6.38 fs on seeds 1 to 9,
-so moving the schedule by about a thousand cycles moves a seed by up to
-4 fs. We count a miss on any seed as a miss of the form. No pattern fell
-back on noise after the warm-up, and gain and skew were frozen on 1 to 4
-windows of 430, by an overrange or by the power spread.
-
-.. list-table:: Trim-only on noise, same runs with ``--trim-only``
-   :header-rows: 1
-
-   * - seed
-     - residual at 2^21 (fs rms)
-     - worst under drift (fs rms)
-     - code changes, windows 215 to 430
-   * - 1
-     - 11.72
-     - 18.83
-     - 3
-   * - 2
-     - 418.02
-     - 418.12
-     - 11
-   * - 3
-     - 13.71
-     - 17.48
-     - 3
-
-Trim-only's residual is the DTC quantization of T (14.4 fs rms for a uniform
-error), so it misses both targets by design on seeds 1 and 3. Seed 2 fails:
-pattern 1 stays at 423 fs with 0.64 % of gain error, the failure that the
-15-tap regressor caused in the corrector. With the 33-tap differentiator in
-trim-only's statistics path as well (for c and as the regressor), seeds 1 to
-3 ended at 11.72, 15.64 and 13.71 fs and 20.57, 19.56 and 19.09 fs under
-drift. That run used a patched copy of the model, since the model keeps the
-15-tap d that the engine builds.
-
-Tones
-~~~~~
-
-``make model-acquire ACQUIRE_ARGS="seed=N windows=240"`` runs the mismatch of
-the testbench's skew convergence test (lane 0 at +2 % and +2 ps, lane 9 at
--2 %, lane 6 at -2 ps) on a -1 dBFS tone at 1.3 GHz, from reset, for 240
-windows. With ``limits spurs`` the mismatch sits at its limits, as in the
-skew spur sweep, and after the run the model's output is captured on eight
-tones from 100 MHz to 3.2 GHz and measured by the testbench's spur script
-against -78 dBFS.
-
-.. list-table:: Tone runs of the reset configuration
-   :header-rows: 1
-
-   * - run
-     - arguments
-     - skew after 240 windows (fs rms)
-     - worst spur (dBFS)
-   * - corrector, seed 1
-     - ``seed=1 windows=240``
-     - 4.24
-     -
-   * - corrector, seed 2
-     - ``seed=2 windows=240``
-     - 1970.07
-     -
-   * - corrector, seed 3
-     - ``seed=3 windows=240``
-     - 2.36
-     -
-   * - corrector, seed 4
-     - ``seed=4 windows=240``
-     - 127.22
-     -
-   * - trim-only, seed 1
-     - ``trim_only seed=1 windows=240``
-     - 71.18
-     -
-   * - corrector, limits
-     - ``limits spurs seed=1 windows=240``
-     -
-     - -36.1
-   * - trim-only, limits
-     - ``trim_only limits spurs seed=1 windows=240``
-     -
-     - -55.1
-
-The reset configuration fails on tones. On seeds 2 and 4 pattern 1 passes
-its tests from the end of the warm-up (``trace`` shows SOLVER_STATUS at
-0x1FC), and its out-of-band step walks gain and skew away. We read this as
-follows. On a tone, pattern 1's input band (2.75 to 3.55 GHz) holds nothing
-but the mismatch images of the tone, about 35 dB below it at the start, so
-its P2 clears the threshold of P2_SHIFT = 12 and its moments have more than
-one component. Its gradient then comes from images of images. The earlier
-tone runs of the study, with full-precision statistics on its own mismatch
-draw, had every pattern fall back. Statistics-only mode with
-the new gears is no answer either: its skew loop waits for the gain gear to
-be final, which takes 288 windows, and it ended at 1184 to 1361 fs on seeds
-1 to 4 (``write=0x080:0x0C0F``).
-
-With P2_SHIFT = 10 (``write=0x0B8:0x08660A0E``) every pattern falls back on
-the tone. The corrector then ended at 4.24, 3.81, 2.36 and 3.56 fs on seeds
-1 to 4 and at -80.5 dBFS in the spur sweep, and trim-only at 11.88 fs on
-seed 1. Trim-only at its limits still failed (128.20 fs, -56.1 dBFS),
-because its codes start to follow T only when the gain gear comes within
-GEAR_SLACK of final, after about 100 windows, and then do not settle within
-240. On noise the same threshold leaves pattern 8, whose P2 share is
-0.0015, a margin of 1.6, and it moved the corrector's noise figures as in
-the table below.
-
-.. list-table:: Corrector on noise with P2_SHIFT = 10, ``--solver-cfg=0x08660A0E`` added
+.. list-table:: Corrector on noise, ``make model-study MODEL_STUDY_ARGS="--seed=N --drift=1 --drift-cycles=2097152 --solver-cfg=0x08660A0E"``
    :header-rows: 1
 
    * - seed
@@ -470,26 +355,164 @@ the table below.
      - 194
      - 11.76
 
-With P2_SHIFT = 10 seeds 4 and 9 miss the residual-skew target and seed 3
-misses the drift target by 0.06 fs, and acquisition is slower on most seeds.
-The runs commit SOLVER_CFG first, which moves the schedule, so part of the
-difference is the scatter above. Neither threshold meets every target on
-both inputs, and the reset mode and threshold remain open.
+Seeds 4 and 9 miss the residual-skew target, and seed 3 misses the drift
+target by 0.06 fs. We count a miss on any seed as a miss of the form.
+
+These runs were made with ``--solver-cfg=0x08660A0E`` on the model before
+the reset value of SOLVER_CFG changed to the same value. The model changes
+made since (trim-only's regressor, the stopping sums and FRZ_GUARD) do not
+act on them, because no corrector sum saturates on noise and the guard ratio
+stays at 0.0012. The commit moves the window schedule by about a thousand
+cycles against a run from reset, and in the study such a move shifted a seed
+by up to 4 fs, so the runs resolve only large differences. We have not
+repeated them from reset.
+
+.. list-table:: Trim-only on noise, from reset, ``make model-study MODEL_STUDY_ARGS="--seed=N --drift=1 --drift-cycles=2097152 --trim-only"``
+   :header-rows: 1
+
+   * - seed
+     - residual at 2^21 (fs rms)
+     - gain error (ppm rms)
+     - worst under drift (fs rms)
+     - code changes, windows 215 to 430
+   * - 1
+     - 14.47
+     - 94.7
+     - 18.83
+     - 5
+   * - 2
+     - 17.42
+     - 141.4
+     - 20.63
+     - 6
+   * - 3
+     - 14.93
+     - 78.1
+     - 19.09
+     - 5
+
+Trim-only's residual is the DTC quantization of T (14.4 fs rms for a uniform
+error), so it misses both targets by design.
+
+Tones
+~~~~~
+
+``make model-acquire ACQUIRE_ARGS="seed=N windows=240"`` runs the mismatch of
+the testbench's skew convergence test (lane 0 at +2 % and +2 ps, lane 9 at
+-2 %, lane 6 at -2 ps) on a -1 dBFS tone at 1.3 GHz, from reset, for 240
+windows. With ``limits spurs`` the mismatch sits at its limits, as in the
+skew spur sweep, and after the run the model's output is captured on eight
+tones from 100 MHz to 3.2 GHz and measured by the testbench's spur script
+against -78 dBFS.
+
+.. list-table:: Tone runs of the reset configuration, ``make model-acquire``
+   :header-rows: 1
+
+   * - run
+     - ACQUIRE_ARGS
+     - skew after 240 windows (fs rms)
+     - worst spur (dBFS)
+   * - corrector, seed 1
+     - ``seed=1 windows=240``
+     - 4.24
+     -
+   * - corrector, seed 2
+     - ``seed=2 windows=240``
+     - 3.81
+     -
+   * - corrector, seed 3
+     - ``seed=3 windows=240``
+     - 2.36
+     -
+   * - corrector, seed 4
+     - ``seed=4 windows=240``
+     - 3.56
+     -
+   * - corrector, limits
+     - ``limits spurs seed=1 windows=240``
+     - 3.74
+     - -80.5
+   * - trim-only, seed 1
+     - ``trim_only seed=1 windows=240``
+     - 14.98
+     -
+   * - trim-only, seed 2
+     - ``trim_only seed=2 windows=240``
+     - 22.39
+     -
+   * - trim-only, limits
+     - ``trim_only limits spurs seed=1 windows=240``
+     -
+     - -55.6
+
+The corrector meets the spur target. Every pattern falls back on the tone,
+so its skew comes from the in-band errors. Trim-only misses the spur target
+at its limits. Its in-band errors are taken on the output, which carries no
+fine correction, and we take the hunting of its codes that solver_trim_tone
+shows in the RTL (below) to be the cause. Statistics-only mode with the solver's gears is no answer on tones
+either, because its skew loop waits for the gain gear to be final, which
+takes 288 windows. It ended at 1184 to 1361 fs on seeds 1 to 4 of the
+corrector (``write=0x080:0x0C0F``).
+
+RTL against the model
+~~~~~~~~~~~~~~~~~~~~~
+
+``make test-long`` runs the RTL of both variants with the transaction model
+checking it beat by beat, so these are RTL figures. The harness's noise
+differs from the study driver's, so they do not match the tables above.
+
+.. list-table:: RTL figures, ``make test-long``
+   :header-rows: 1
+
+   * - test
+     - variant
+     - result
+   * - solver_residual, seeds 1 to 3
+     - corrector
+     - 7.50, 8.13 and 6.82 fs rms, under 10 fs from window 397, 309 and 372
+       of 431, gain 210, 164 and 166 ppm rms
+   * - solver_drift, seeds 1 to 3
+     - corrector
+     - 12.13, 11.08 and 9.61 fs rms
+   * - solver_residual, seeds 1 to 3
+     - trim-only
+     - 15.31, 13.61 and 16.12 fs rms
+   * - solver_drift, seed 1
+     - trim-only
+     - 28.78 fs rms
+   * - solver_mixed
+     - corrector
+     - 31.89 fs rms
+   * - solver_mixed
+     - trim-only
+     - 40.74 fs rms
+   * - solver_held_lane
+     -
+     - 154.95 fs rms
+   * - solver_trim_noise
+     - trim-only
+     - no code change over 40 updates, 18.31 fs rms
+   * - solver_trim_tone
+     - trim-only
+     - 23 code changes in 40 updates
+
+The corrector's residual and drift runs meet their targets in the RTL.
+Trim-only hunts on a tone in the solver modes, because every pattern falls
+back to the in-band error of the output, which carries no fine correction.
+On noise its codes stay put.
 
 Weak points
 -----------
 
-* The reset configuration fails the tone cases above, on two seeds of four,
-  and its spurs reach -36 dBFS. Hybrid mode as the reset mode rests on the
-  blind test rejecting pattern 1 on tones, which the threshold of 12 does
-  not do once the images are large. A threshold of 10 passes the tones in
-  the corrector but costs two noise seeds.
-* Trim-only on a tone at its limits did not settle within 240 windows in
-  hybrid mode with either threshold.
-* Trim-only with the 15-tap regressor fails seed 2 on noise at 418 fs.
-* Seed 6 misses 10 fs on noise, and seeds 4 and 5 pass by less than 1 fs.
-  The runs resolve only large differences, because moving the schedule by
-  a commit moves a seed by several fs.
+* The corrector misses 10 fs on seeds 4 and 9 of the noise runs and the
+  drift target on seed 3 by 0.06 fs. These runs commit SOLVER_CFG first and
+  were not repeated from reset.
+* Trim-only misses both noise targets by design, and at its limits on a
+  tone it misses the spur target at -55.6 dBFS, which we put down to its
+  codes hunting on tones in the solver modes.
+* On the RTL harness's mixed input (solver_mixed) the residual ends at
+  31.89 fs in the corrector and 40.74 fs in trim-only, far above the noise
+  figures.
 * Pattern 1 sets the margins, through its valley and its noise, and its
   conditioning is about 0.001. The moment instants sample half the phases
   of a beat. Taking all sixteen helped alone but failed seed 8 at 11.19 fs
@@ -498,7 +521,11 @@ Weak points
   77.89 fs and the held-lane runs at 140 to 170 fs in the study's form. We
   think the skew filter's shape in the part of the correction beyond the
   DTC's range sets this, which was not tested, so the held-lane handling is
-  unproven. These runs were not repeated on the shipped form.
+  unproven. On the shipped form only the RTL's solver_held_lane was run,
+  and it ended at 154.95 fs.
+* FRZ_GUARD was measured on the inputs in its table only. We have not
+  measured the ratio for tones between 3.2 and 3.25 GHz, where G's edge
+  lies.
 * The power-spread rule (12.5 %) freezes gain and skew once a loop has
   walked to about 1 % of gain error on broadband input, and then keeps it
   from walking back.
@@ -508,8 +535,22 @@ Weak points
 Forms tried and not taken
 -------------------------
 
-Each form below was run on the study's setup, after a commit of the solver
-gears, with ``make model-study`` and options that the model no longer has.
+The first two forms were run with the make targets of the Results section,
+on the model as it then was. Every later form was run on the study's setup,
+after a commit of the solver gears, with ``make model-study`` and options
+that the model no longer has.
+
+P2_SHIFT = 12, the earlier reset value, ended the corrector's noise runs
+(``make model-study``, seeds 1 to 9) at 7.29, 7.77, 6.35, 9.82, 9.22, 10.76,
+5.78, 7.91 and 5.44 fs, and every seed stayed under 15 fs under drift
+(worst 13.76 fs). On tones (``make model-acquire``) seeds 1 to 4 ended at 4.24,
+1970.07, 2.36 and 127.22 fs and the spur sweep at -36.1 dBFS, because
+pattern 1 passed its tests on the tone's own images and walked away.
+
+Trim-only with the skew filter's 15-tap d as its regressor ended at 11.72,
+418.02 and 13.71 fs on noise seeds 1 to 3 (``make model-study`` with
+``--trim-only``). Seed 2 stalled with pattern 1 at 423 fs and 0.64 % of
+gain error.
 
 Reference arithmetic, with multiplies on the full-precision lane parts and
 the skew filter's d as regressor, ended at 5.35, 8.89 and 7.04 fs on seeds 1

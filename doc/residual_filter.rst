@@ -487,7 +487,7 @@ differs from the study driver's, so they do not match the tables above.
      - trim-only
      - 40.74 fs rms
    * - solver_held_lane
-     -
+     - corrector
      - 154.95 fs rms
    * - solver_trim_noise
      - trim-only

@@ -428,6 +428,16 @@ solver has been simulated at gate level.
   the solver, and the new units have not been laid out.
 - The statistics-path front keeps its own copy of the 33-tap taps, which the
   generated `bdl_solver_taps_pkg` also holds.
+- The mutant table has no row in the solver's files. No row's line went away
+  with the solver, so no draw was made and the table stays at 30 rows.
+- The trim saturates the total of a solver load to 32 bits, but the loop
+  saturates it first, so that saturation and its cover point
+  (`c_load_saturated`) cannot be reached. The cover point is listed in
+  `dv/known_failures.txt`, and the redundant saturation is still in the RTL.
+- The ratios quoted for FRZ_GUARD (about 31 on a tone at 3.55 GHz, 2.2 at
+  3.25 GHz, at most 0.011 from mismatch images) were read from the
+  transaction model with a temporary print, and no make target gives them.
+  The threshold was not swept.
 - The gate-level runs are of release 1.0 netlists, from before the solver.
   The corrector netlist passed `make gate-reset` and `make gate-test`, and
   the trim-only netlist of the present release 1.0 RTL has not been

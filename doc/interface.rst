@@ -621,9 +621,9 @@ The lane parts are formed on an aligned history of y' and d' in which every
 tap reads a fixed register, so no tap operand has a multiplexer. The history
 is aligned to the lower instant of a beat, lane p mod 8, so it advances by 17
 samples a beat and by 9 when p mod 8 wraps to 0. Each stage chooses between
-those two sources and a hold of one beat, which re-phases the history in
-the first beats of a window, and only the stages that take the newest beats
-choose among more offsets. The terms are summed per class of t mod 16, and a
+those two sources and an advance of 16 samples, which keeps the history's
+lane offset while it re-phases in the first beats of a window, and only the
+stages that take the newest beats choose among more offsets. The terms are summed per class of t mod 16, and a
 lane part is one of these sixteen class sums, rotated by the instant's lane.
 This structure is not visible at the ports.
 

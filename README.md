@@ -259,6 +259,7 @@ gate counts per module, since the mapped netlist is flat.
 | part of bdl_stats | cells | worst setup slack |
 | --- | --- | --- |
 | whole unit, first attempt | 732,948 | -180 ps, on the held correction of the statistics path |
+| whole unit, second attempt, with a register at the input of the statistics path | 744,439 | +258 ps, in the lane statistics' SENS and POWER accumulators |
 | statistics-path front (33-tap regressor about 155,000, held multiplies about 60,000) | about 220,000 | |
 | lane-part engine (history, signed-digit class sums, rotation) | about 220,000 | +926 ps |
 | products, B, C and Nyquist sums | about 130,000 | +461 ps |
@@ -266,10 +267,13 @@ gate counts per module, since the mapped netlist is flat.
 | lane statistics and their bank | about 90,000 | +335 ps |
 | control, bank and read port | about 20,000 | +664 ps |
 
-The front was then given a register at its input and synthesized alone
-(`make synth SYN_UNIT=bdl_stats_sol_front`): 185,436 cells and +668 ps for
-the corrector, 277,880 cells and +574 ps for trim-only, whose front forms
-both the 15-tap and the 33-tap differentiator. The study's estimate for the
+Synthesized alone with that register (`make synth
+SYN_UNIT=bdl_stats_sol_front`), the front takes 185,436 cells at +668 ps
+for the corrector and 277,880 cells at +574 ps for trim-only, whose front
+forms both the 15-tap and the 33-tap differentiator. Every path of the
+second run keeps a positive slack, but the worst 12 paths keep less than
+15 % of the period (333 ps). Trim-only's bdl_stats has not been synthesized
+whole. The study's estimate for the
 lane parts and products was about 245,000 cells against about 350,000 here.
 
 The table was taken before the commit lead check moved from bdl_regs into
@@ -418,14 +422,13 @@ solver has been simulated at gate level.
   The units that the solver changed (the bdl_stats lane and solver modules,
   bdl_loop with bdl_loop_solver, and bdl_trim) have not been laid out.
 - The out-of-band statistics are large. Synthesized alone, the corrector's
-  bdl_stats came to 732,948 cells with -180 ps of setup slack at the slow
-  corner, all on the held correction of the statistics path (`make synth
-  SYN_UNIT=bdl_stats SYN_VARIANTS=corrector`, first attempt). A register
-  was then added at the input of that path, and the path's unit alone meets
-  timing (185,436 cells, +668 ps, trim-only 277,880 cells, +574 ps), but
-  bdl_stats has not been synthesized whole again. The 33-tap regressor alone
-  is about 110,000 cells. Neither variant has been synthesized whole with
-  the solver, and the new units have not been laid out.
+  bdl_stats takes 744,439 cells at +258 ps of setup slack at the slow corner
+  (`make synth SYN_UNIT=bdl_stats SYN_VARIANTS=corrector`, second attempt,
+  after -180 ps on the first), against the study's estimate of about 245,000
+  cells for the lane parts and products alone. The 33-tap regressor is
+  about 110,000 cells of it. Neither variant has been synthesized whole with
+  the solver, trim-only's bdl_stats not even alone, and the new units have
+  not been laid out. The worst paths keep less than 15 % of the period.
 - The statistics-path front keeps its own copy of the 33-tap taps, which the
   generated `bdl_solver_taps_pkg` also holds.
 - The mutant table has no row in the solver's files. No row's line went away

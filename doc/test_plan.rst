@@ -581,6 +581,9 @@ cycles. Trim-only is held to the same targets and reports its floor of
    * - ``solver_nyquist``
      - a -1 dBFS tone at 3.55 GHz: FRZ_GUARD and FRZ_SENS on every window
        and counted, and no gain and no total moves
+   * - ``solver_guard``
+     - a -1 dBFS tone at 3.3 GHz: FRZ_GUARD on every window and counted,
+       with no other freeze reason needed, and no gain and no total moves
    * - ``solver_fs32``
      - a tone at 7 fs/32: FRZ_PWR_SPREAD holds gain and skew, and every
        pattern falls back

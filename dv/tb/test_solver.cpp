@@ -453,6 +453,34 @@ TB_TEST(solver_nyquist) {
   bench.check(sens_windows + 1 >= static_cast<uint32_t>(updates), "FRZ_SENS not counted on every window");
 }
 
+// A tone at 3.3 GHz in hybrid mode lies in the guard band but far enough
+// from Nyquist for the skew sensitivity rule, so FRZ_GUARD alone freezes
+// gain and skew. No gain and no total skew may move.
+TB_TEST(solver_guard) {
+  inject_mismatch(bench);
+  bench.adc.tones = {{coherent(3.3e9), -1.0, 0.1}};
+  UpdateWatch watch(bench);
+  bench.hardware_reset();
+  const ActiveCoefficients start = read_trim(bench, kResetQ);
+  const uint32_t guard = bench.read(reg::kGuardCount);
+  const uint32_t sens = read_counter(bench, reg::kCntFrzSens);
+  const int updates = static_cast<int>(bench.options().integer("updates", 20));
+  for (int w = 0; w < updates; ++w) {
+    watch.next_update();
+    const ActiveCoefficients active = read_trim(bench, kResetQ);
+    for (int k = 0; k < kLanes; ++k) {
+      const std::string lane = "lane " + std::to_string(k);
+      bench.check(active.total[k] == start.total[k], lane + " total skew moved");
+      bench.check(active.gain[k] == start.gain[k], lane + " gain moved");
+    }
+  }
+  const uint32_t guard_windows = bench.read(reg::kGuardCount) - guard;
+  bench.figure("frz_guard_windows", std::to_string(guard_windows));
+  bench.figure("frz_sens_windows", std::to_string(read_counter(bench, reg::kCntFrzSens) - sens));
+  bench.check((read_status(bench) >> reg::kStFrzGuard) & 1u, "FRZ_GUARD not set");
+  bench.check(guard_windows + 1 >= static_cast<uint32_t>(updates), "FRZ_GUARD not counted on every window");
+}
+
 // A tone at 7 fs/32 in hybrid mode folds onto DC or Nyquist in every lane:
 // the spread rules freeze gain and skew, and every pattern falls back
 TB_TEST(solver_fs32) {

@@ -172,17 +172,20 @@ than its testbench. The report is `build/coverage/report.txt`.
 | unit | lines | branches |
 | --- | --- | --- |
 | bdl_front | 65 of 65 | 33 of 33 |
-| bdl_stats | 279 of 279 | 245 of 245 |
-| bdl_loop | 737 of 737 | 400 of 400 |
+| bdl_stats (with the solver statistics) | 668 of 670 | 454 of 458 |
+| bdl_loop (with bdl_loop_solver) | 1702 of 1702 | 1113 of 1114 |
 | bdl_skewfir | 95 of 95 | 45 of 45 |
-| bdl_trim | 428 of 428 | 389 of 389 |
+| bdl_trim | 461 of 461 | 428 of 428 |
 | bdl_timebase | 187 of 187 | 69 of 69 |
-| bdl_regs (with bdl_snap) | 481 of 481 | 437 of 437 |
+| bdl_regs (with bdl_snap) | 499 of 499 | 441 of 441 |
 | bdl_egress | 24 of 24 | 15 of 15 |
 | target | 90 % | 90 % |
 
-Of the 149 cover points, 148 are hit. The miss, accumulator saturation, is
-in the known issues.
+The figures are from the CI suite of the landed RTL before `solver_guard`
+joined it. Of its 179 cover points, 176 were hit. Two misses are in the
+known issues: accumulator saturation (`c_acc_saturated`) and the trim's
+saturation of a solver load (`c_load_saturated`). The third,
+`c_frz_guard_alone`, is the target of `solver_guard`, a tone at 3.3 GHz.
 
 `dv/coverage/exclusions.txt` leaves out constant functions, which run only
 during elaboration, and two branches that cannot occur at the shipped

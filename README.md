@@ -93,8 +93,12 @@ make ci
 
 runs lint, elaboration, the test suite, the coverage report, the unit
 testbenches, the formal proofs and the mutant table, and is what `.ci/run`
-calls on a clean clone. On 8 cores, with a layout and gate-level builds
-running beside it, `.ci/run` took 1428 s against a target of half an hour.
+calls on a clean clone. On 8 cores, with other builds beside it, the
+targets took 1647 s for lint, elaboration, the suite and coverage, 1145 s
+for the unit testbenches, 91 s for the proofs and 555 s for the mutants,
+about 57 minutes in all against a target of half an hour. The solver
+statistics make the top-level testbench build and run about twice as long
+as in release 1.0.
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with bitwuzla and yices, eqy, g++ and Python 3 with
 NumPy.
 
@@ -181,11 +185,9 @@ than its testbench. The report is `build/coverage/report.txt`.
 | bdl_egress | 24 of 24 | 15 of 15 |
 | target | 90 % | 90 % |
 
-The figures are from the CI suite of the landed RTL before `solver_guard`
-joined it. Of its 179 cover points, 176 were hit. Two misses are in the
-known issues: accumulator saturation (`c_acc_saturated`) and the trim's
-saturation of a solver load (`c_load_saturated`). The third,
-`c_frz_guard_alone`, is the target of `solver_guard`, a tone at 3.3 GHz.
+Of the 179 cover points, 177 are hit. The two misses are in the known
+issues: accumulator saturation (`c_acc_saturated`) and the trim's
+saturation of a solver load (`c_load_saturated`).
 
 `dv/coverage/exclusions.txt` leaves out constant functions, which run only
 during elaboration, and two branches that cannot occur at the shipped
@@ -220,7 +222,9 @@ The assumptions of every harness are listed in `dv/formal/README.md`.
 which are deliberate test bugs, each planted in a copy of the RTL: 25 are
 killed, m01, m37 and m38 are proved equivalent with eqy on every run, and m11
 and m13 are waived with their reasons in the table. `make ci` runs all 30 rows
-(`make mutants-ci`).
+(`make mutants-ci`). With the solver in, no row lost its line, so none left the table and
+none was drawn, and 18 rows moved with their lines. `make mutants-ci` gave
+the same 25 kills, 3 equivalents and 2 waivers in 555 s.
 
 ### Synthesis
 
@@ -450,6 +454,9 @@ solver has been simulated at gate level.
   simulated at gate level.
 - The SDC adds 10 % of the period to the minimum input delay for the clock
   tree of the launching unit, with its reason in the file.
+- `make ci` takes about 57 minutes on 8 cores, against the target of half
+  an hour, mostly for the larger testbench builds and the longer runs that
+  the hybrid reset gears need (`spur_sweep_skew` takes about 12 minutes).
 - `make test-long` holds the runs over a minute or two (2^21-cycle noise
   runs and soaks, extra seeds) and is not part of CI. The handover cover task
   of the formal proofs is not part of `make formal`.

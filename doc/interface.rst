@@ -705,8 +705,9 @@ the configuration in effect when the loops run on a completed window:
 
 The offset loop is the same in every mode. The solver needs the input to stay
 below 3.2 GHz, because a signal between 3.2 GHz and Nyquist passes G and is
-taken for a mismatch image. On a tone, or on any input that leaves a pattern's
-band empty, that pattern falls back, so hybrid mode behaves as
+taken for a mismatch image. The solver also needs input of its own in the
+band of every pattern. On a tone, or on any input that leaves one pattern's
+band without it, every pattern falls back, so hybrid mode behaves as
 statistics-only mode on a single tone.
 
 Integrators
@@ -963,6 +964,17 @@ otherwise:
 * the average has been loaded and n >= WARM_UP
 * p0 p2 > 0 and det = p0 p2 - p1r^2 - p1i^2 >= (p0 p2) >>> DET_SHIFT
 * the averaged P2_m >= (sum over m of the averaged P2_m) >>> P2_SHIFT
+* every pattern's band holds input: for each m' = 1 to 8, the averaged
+  P0_m' >= (sum over m of the averaged P0_m) >>> 7, with the sum 59-bit
+  unsigned
+
+The last test is common to all patterns. A single tone fills the bands of
+at most three patterns, and its mismatch images fill the others at far less
+than 2^-7 of the sum. Moments made of images can still reach full rank, but
+they correlate one pattern's regressors with another's, which the solve
+assumes never happens, and the sign steps then move gain and skew away from
+their values. Band-limited noise below 3.2 GHz leaves at least 2^-5 of the
+sum in every band.
 
 **Gradient.** For every lane, b_k = N B_k - A A_k and c_k = N C_k - A A'_k,
 exact. If any of them reaches 2^69 in magnitude, gain and skew are frozen for
@@ -1617,8 +1629,10 @@ HI word of those returns the latch.
      - [15:0] lane 2p, [31:16] lane 2p + 1 of buffer beat b
 
 Shadow registers read back the shadow. A write of WIN_LOG2 outside 12 to 24,
-of MARKER_SHIFT below 4, or of L_APPLY while a commit is armed or fired, is
-refused with PSLVERR and APB_ERR and changes nothing.
+of MARKER_SHIFT below 4, or of L_APPLY while a commit is armed or fired or
+within 132 cycles before the landing of an update or restart reload (see
+Requests that meet), is refused with PSLVERR and APB_ERR and changes
+nothing.
 
 Reading ACT_OFS and ACT_GAIN returns the coefficient in effect for the beat at
 the offset and gain stages. Within the four cycles after a landing beat enters
@@ -1840,6 +1854,10 @@ Requests that meet
      - either window, see Statistics
    * - a write to L_APPLY while a commit is armed or fired
      - refused
+   * - a write to L_APPLY acting on cycle t while an update or a restart
+       reload is due to land on a cycle X with t <= X <= t + 132
+     - refused, so that every DTC strobe stays L_apply ahead of its landing
+       under either value
    * - a snapshot data read while the buffer is busy
      - PSLVERR with no wait state, SNAP_READ_ERR
    * - arming a capture while the buffer is busy

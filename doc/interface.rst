@@ -301,9 +301,8 @@ The sample's own flag becomes its flag from the offset and gain stage, OR-ed
 with a clamp in sat16 of the output and with a clamp of d when c is nonzero.
 Samples before input cycle 0 count as zero with their flags clear.
 The flag sent in TUSER is the OR of the offset-and-gain flags of samples n-7
-to n+7, OR-ed with the sample's own output and d clamps, because a clipped
-neighbour spoils d. In trim-only, the TUSER flag is the sample's own flag and
-out = y.
+to n+7, OR-ed with the sample's own flag, because a clipped neighbour spoils
+d. In trim-only, the TUSER flag is the sample's own flag and out = y.
 
 Zero offset, gain and skew coefficients give out = 16 x exactly in both
 variants.
@@ -371,8 +370,7 @@ the edge realigns depends on the mode in SYSREF_CTRL:
    * - off (0)
      - never
    * - one-shot (1)
-     - on the first rising edge at or after the cycle of the write that set ARM,
-       which then clears ARM
+     - on the first rising edge at or after the cycle of the write that set ARM
    * - continuous (2)
      - when the phase counter p(c) is not 0
    * - 3
@@ -382,6 +380,10 @@ The phase counter runs in every mode. p(0) = 0, and
 p(c+1) = 0 if p(c) >= P - 1, else p(c) + 1, where P is SYSREF_PERIOD. A
 realignment on cycle c sets p(c) to 0 for that cycle. With P of 0 or 1 the
 phase counter is always 0.
+
+A one-shot realignment on cycle r clears ARM at the end of cycle r + 1. A read
+acting on r + 2 therefore still shows ARM set, and a write acting on r + 1
+that sets ARM keeps it set.
 
 A realignment on cycle c sets idx(c) to RELOAD with its low four bits cleared,
 sets TUSER ``realign`` on that beat, sets the status bit REALIGN, increments
@@ -943,10 +945,11 @@ vector x at pattern m is X_m = ((sum of x_k C[mk] + 2^13) >>> 14) + i ((-sum
 of x_k S[mk] + 2^13) >>> 14), with the twiddles of Solver statistics.
 
 **Freezes.** Gain is frozen when GAIN_EN is clear or any of FRZ_OVR,
-FRZ_SAT, FRZ_POWER, FRZ_PWR_SPREAD, FRZ_MEAN_SPREAD and FRZ_GUARD holds. Skew is frozen
-by the same reasons and by FRZ_SENS. An overrange on any lane freezes both
-on every lane, because the clipped samples enter every pattern. FRZ_SAT
-includes flags 4 and 5 of the solver statistics.
+FRZ_SAT, FRZ_POWER, FRZ_PWR_SPREAD, FRZ_MEAN_SPREAD and FRZ_GUARD holds. Skew
+is frozen by the same freeze reasons (GAIN_EN clear does not freeze it) and
+by FRZ_SENS. An overrange on any lane freezes both on every lane, because the
+clipped samples enter every pattern. FRZ_SAT includes flags 4 and 5 of the
+solver statistics.
 
 **Moment average.** The loop keeps a leaky average of each pattern's four
 moment sums (56-bit) and a count n of windows averaged (8-bit, saturating at
@@ -961,7 +964,8 @@ lands CAL_CTRL clear the average and n.
 The pattern is *solved* when all of the following hold, and falls back
 otherwise:
 
-* the average has been loaded and n >= WARM_UP
+* the average has been loaded and n >= WARM_UP, where n counts the present
+  window when it enters the average
 * p0 p2 > 0 and det = p0 p2 - p1r^2 - p1i^2 >= (p0 p2) >>> DET_SHIFT
 * the averaged P2_m >= (sum over m of the averaged P2_m) >>> P2_SHIFT
 * every pattern's band holds input: for each m' = 1 to 8, the averaged
@@ -1000,8 +1004,9 @@ mode it takes its gain signs from the DFT of V_k = P_k - P_0 (the AC powers
 of the gain loop, brought to 24 bits by their own normalizing shift), with
 the signs of the real and imaginary parts as above. It takes skew signs from
 the DFT of the running-sum errors E_k of the skew loop (E_0 = 0, brought to
-24 bits by their own shift) only when GAIN_EN is clear or the gain exponent
-is at most FINAL_EXP of GAIN_STEP plus GEAR_SLACK, and no skew step before.
+24 bits by their own shift) only when GAIN_EN is clear or the gain exponent,
+as it stood before the window's own gain update, is at most FINAL_EXP of
+GAIN_STEP plus GEAR_SLACK, and no skew step before.
 
 **Inverse transform.** The steps of lane k are
 
@@ -1082,6 +1087,7 @@ window's skew updates), s = sgn(c_k):
 * if q_k + s is within [-64, 63], then q_k <- q_k + s and c_k <- c_k - s Q, so
   T_k does not change
 * otherwise the lane keeps its code, c_k stays clamped, and TRIM_LIMIT is set
+  on cycle X - L_apply - 1, two cycles after the decision
 
 A lane takes at most one step per update. Its DTC is strobed with the new code
 at E_{X - L_apply}, and the new c lands with the update on X, so analog plus
@@ -1184,16 +1190,15 @@ After the lane steps, the codes of all sixteen lanes are re-centred:
 * if max q + min q <= -2, every code increments by one
 
 A lane step that would take q outside [-64, 63] is not taken. The lane keeps
-its code, phase and record, its run goes on counting, and TRIM_LIMIT is set.
+its code, phase and record, its run goes on counting, and TRIM_LIMIT is set on
+cycle X - L_apply - 1, two cycles after the decision.
 Re-centering never leaves the range, because a decrement needs
 min q >= -61 and an increment needs max q <= 62.
 
 Every lane whose code differs after the decision is strobed with its new code
 at E_{X - L_apply}, and the DTC applies it from X on, so each window is
 measured with one set of codes. The loop does not change c. ACT_TRIM reads
-q and c, and ACT_SKEW reads q Q + c, so T moves by Q with every code step. A
-code that moves for the update landing on X may read as old or new from the
-cycle after the last beat of window j to X, and reads new after X.
+q and c, and ACT_SKEW reads q Q + c, so T moves by Q with every code step.
 
 Events
 ^^^^^^
@@ -1273,10 +1278,11 @@ Firing and landing
 ~~~~~~~~~~~~~~~~~~
 
 The commit fires on the first cycle c, from the arming cycle on, with
-cyc(c) - F >= 0 (signed), which is F itself. Firing freezes the commit's
-contents at the end of cycle F: the dirty shadows are taken and their dirty bits
-cleared. A shadow write that acts on cycle F or earlier is part of the commit,
-and one that acts on F + 1 or later belongs to the next commit.
+cyc(c) - F >= 0 (signed), which is F itself. The dirty shadows are taken as
+they stand at the end of cycle F, so a shadow write that acts on cycle F or
+earlier is part of the commit, and one that acts on F + 1 or later belongs to
+the next commit and keeps its dirty bit. The dirty bits of the shadows taken
+clear at the end of cycle F + 1, so a read acting on F + 2 still shows them.
 
 The commit lands on sample N:
 
@@ -1285,7 +1291,7 @@ The commit lands on sample N:
   and E_{n + 1 - L_apply} for lanes 0 to f-1
 * TUSER ``commit`` is set on cycle n, and on cycle n+1 when f is not 0
 * the calibration configuration takes effect on the last landing cycle
-  (n, or n+1 when f is not 0), and COMMIT_LANDED is set
+  (n, or n+1 when f is not 0), and COMMIT_LANDED is set on the cycle after it
 * offset and gain integrators of dirty lanes take the committed values, and
   a loop whose STEP or GEAR register landed restarts its gear
 * a landed CAL_CTRL, whatever its value, clears the solver's moment average,
@@ -1391,8 +1397,8 @@ HI word of those returns the latch.
      - SYSREF_CTRL
      - RW
      - 0
-     - [1:0] MODE, [4] ARM (used in one-shot mode, cleared by the
-       realignment it causes)
+     - [1:0] MODE, [4] ARM (used in one-shot mode, cleared at the end of the
+       cycle after the realignment it causes)
    * - 0x02C
      - SYSREF_PERIOD
      - RW
@@ -1422,7 +1428,8 @@ HI word of those returns the latch.
      - COMMIT_CTRL
      - RW
      - 0
-     - write: [0] ARM, [1] NOW, [2] CANCEL; read: [0] armed, [1] fired, [2]
+     - write: [0] ARM, [1] NOW, [2] CANCEL; read: [0] armed (armed and not
+       yet fired), [1] fired (fired and not yet landed on every lane), [2]
        stopped (set by reset and on a commit's stop cycle, cleared when the
        next window starts)
    * - 0x060
@@ -1634,11 +1641,17 @@ within 132 cycles before the landing of an update or restart reload (see
 Requests that meet), is refused with PSLVERR and APB_ERR and changes
 nothing.
 
+The WIN_LOG2 and MARKER_SHIFT refusals are judged on the field as the byte
+strobes leave it, so a write that does not strobe the field's byte is not
+refused.
+
 Reading ACT_OFS and ACT_GAIN returns the coefficient in effect for the beat at
 the offset and gain stages. Within the four cycles after a landing beat enters
 the block, either value may be returned. ACT_SKEW and ACT_TRIM return the
 trim's q and c, which may change on any cycle from the firing cycle of a commit
-(or the restart cycle) to its first landing cycle.
+(or the restart cycle) to its first landing cycle. For an update landing on X,
+both registers may read old or new from the cycle after the last beat of its
+window to X, and read new after X.
 
 Status and counters
 ~~~~~~~~~~~~~~~~~~~
@@ -1700,7 +1713,11 @@ Status and counters
      - the freeze reason held on a completed window
 
 Writing 1 to a status bit clears it. When a bit is set and cleared on the same
-cycle, the set wins. ``irq`` is high at the edge E_c when STATUS AND IRQ_EN was
+cycle, the set wins. REALIGN, COMMIT_CANCELLED and SNAP_CANCELLED set by a
+realignment on cycle r, and UPDATE_DROPPED set by a schedule stop on cycle s,
+also win over a clear acting on r + 1 (s + 1). Such a clear comes from
+software that cannot have seen the event, because reads show it from r + 2
+(s + 2). ``irq`` is high at the edge E_c when STATUS AND IRQ_EN was
 nonzero after input cycle c-2, which is the value a read acting on cycle c
 would see. It is low at E_0 and E_1.
 
@@ -1840,6 +1857,15 @@ Requests that meet
      - cancels the commit, which does not fire
    * - a realignment after firing
      - the commit completes on its sample index as computed at arming
+   * - a realignment on the stop cycle of an armed commit
+     - the schedule stops, the commit is cancelled, and the schedule restarts
+       1024 cycles later
+   * - a CANCEL acting on the stop cycle of an armed commit
+     - the schedule does not stop
+   * - a commit's schedule stop while a calibration restart is pending
+     - the pending restart is cancelled, its reload update is dropped
+       (UPDATE_DROPPED) unless it is due within L_apply + 3 cycles, and the
+       schedule restarts after the commit lands
    * - a commit and an update on the same beat
      - cannot happen because of the schedule stop. If it did, the commit would
        win and the update would be dropped and counted
@@ -1848,7 +1874,9 @@ Requests that meet
    * - CAL_RESTART while a restart is pending
      - the later one restarts the schedule again, the earlier reload is
        dropped if not yet decided
-   * - a status bit set and cleared on one cycle
+   * - a status bit set and cleared on one cycle, or REALIGN,
+       COMMIT_CANCELLED, SNAP_CANCELLED or UPDATE_DROPPED cleared on the cycle
+       after the event that set it
      - set wins
    * - software and hardware reading a statistic as a window completes
      - either window, see Statistics

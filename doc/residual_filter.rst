@@ -103,9 +103,10 @@ shipped statistics are built on that:
   uses it only to remove c_k = T_k - q_k Q and the held skew, off the output
   path. The regressor is the same 33-tap differentiator as in the corrector,
   applied to the result. In trim-only y_s is complete one beat later and the
-  regressor two beats later than in the corrector, so the instants are
-  evaluated one beat later, within the same 9-beat margin. With the 15-tap
-  d as regressor trim-only stalled on seed 2 (see Forms tried and not taken).
+  regressor two beats later than in the corrector, so trim-only's pipeline
+  evaluates the same instants one beat later, within the same 9-beat
+  margin. With the 15-tap d as regressor trim-only stalled on seed 2 (see
+  Forms tried and not taken).
 
 The arithmetic is cheap enough for adders alone. The taps are written in
 canonic signed digits (630 digits for 193 taps), y and d are rounded by 2
@@ -154,8 +155,10 @@ both variants:
   midrange re-centering, the clamps and the trim.
 
 A pattern falls back when det(M_m) < (P0 P2) >> DET_SHIFT (14), when its P2
-is below the sum of P2 over the patterns shifted right by P2_SHIFT (10), and
-during the first WARM_UP (8) windows after a clear. In hybrid mode a pattern
+is below the sum of P2 over the patterns shifted right by P2_SHIFT (10),
+during the first WARM_UP (8) windows after a clear, and when the band of any
+pattern holds less than 2^-7 of the sum of P0 over the patterns. The last
+test, the band test, is common to all patterns. In hybrid mode a pattern
 that falls back takes its step from the in-band errors of the same window,
 transformed the same way: the variance differences for gain and the
 running-sum MSD errors for skew. Its skew step waits until the gain gear is
@@ -168,12 +171,19 @@ step per degree of freedom moves weak and strong patterns at the same rate.
 An overrange on any lane freezes gain and skew for the window, because its
 clipped statistics enter every pattern.
 
-The reset SOLVER_CFG is 0x0866_0A0E. P2_SHIFT = 10 is chosen for tones. On a
-tone, pattern 1's input band (2.75 to 3.55 GHz) holds nothing but the
-mismatch images of the tone, and with a threshold of 12 pattern 1 passed its
-tests on those images and walked gain and skew away. With 10 every pattern
-falls back on a tone. On noise the same threshold leaves pattern 8, whose P2
-share is 0.0015, a margin of 1.6.
+The reset SOLVER_CFG is 0x0866_0A0E. The band test handles tones. A single
+tone fills the bands of at most three patterns, and the others hold only its
+mismatch images, far below 2^-7 of the sum. Those images can still give a
+pattern full-rank moments, but they correlate its regressors with another
+pattern's, which the Newton step assumes never happens. Without the band
+test, patterns solved on single tones at 100 to 350 MHz, 0.8 GHz and 1.0 GHz
+and walked gain and skew away. With it a single tone fails the test and
+every pattern falls back, while band-limited noise below 3.2 GHz leaves at
+least 2^-5 of the sum in every band.
+
+P2_SHIFT keeps a pattern out of the solve when its own regressor band is
+weak against the others. On noise the threshold of 10 leaves pattern 8,
+whose P2 share is 0.0015, a margin of 1.6.
 
 The loop keeps the gain and total skew it wants in 36-bit values and applies
 them within the coefficient range and the trim's clamp. The difference, the

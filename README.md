@@ -134,7 +134,7 @@ is given in parentheses.
 | worst interleaving spur, offset and gain mismatch, 8 tones at -1 dBFS from 100 MHz to 3.2 GHz, acquisition gears programmed (`spur_sweep`) | -96.6 dBFS corrector, -99.3 dBFS trim-only | -78 dBFS | `make test` |
 | worst spur with offsets, gains and skews (+-2 ps) at their limits, 1400 windows (`spur_sweep_skew`) | -100.1 dBFS corrector (0.64 fs rms), every spur within its analytic bound; -77.0 dBFS trim-only | -78 dBFS | `make test` |
 | residual skew on a -1 dBFS tone from +-2 ps, 240 windows (`skew_converge`) | 4.16 fs rms corrector, 18.4 fs rms trim-only | 10 fs rms | `make test` |
-| residual skew on white noise band-limited to 3.2 GHz, 2^21 cycles, skews, gains and offsets injected (`solver_residual`, seeds 1 to 3) | corrector 7.50, 8.13 and 6.82 fs rms (under 10 fs from window 397, 309 and 372 of 431), gain error 210, 164 and 166 ppm rms; trim-only 15.31, 13.61 and 16.12 fs rms | 10 fs rms | `make test-long` |
+| residual skew on white noise band-limited to 3.2 GHz, 2^21 cycles, skews, gains and offsets injected, 0.3 LSB rms of thermal noise per sub-ADC (`solver_residual`, seeds 1 to 3) | corrector 7.50, 8.13 and 6.82 fs rms (under 10 fs from window 397, 309 and 372 of 431), gain error 210, 164 and 166 ppm rms; trim-only 15.31, 13.61 and 16.12 fs rms | 10 fs rms | `make test-long` |
 | residual skew under a drift of 1 fs per 2^16 cycles on the same noise, worst after 2^21 cycles (`solver_drift`, seeds 1 to 3) | corrector 12.13, 11.08 and 9.61 fs rms; trim-only 28.78 fs rms (seed 1) | 15 fs | `make test-long` |
 | output step at a trim handover, 3.2 GHz tone under drift, corrector (`handover_drift`, `handover_lapply127`) | statistics-only mode 0.37 LSB worst over 17 handovers, 0.35 LSB over 15 with L_apply = 127; hybrid 0.86 LSB over 43 and 0.85 LSB over 24 | under 1 LSB | `make test` |
 | handover under the specified drift of 1 fs per 2^16 cycles, 3.2 GHz tone, corrector, statistics-only mode (`handover_drift` seed 2, release 1.0 figure) | 17 handovers, 0.35 LSB worst step, residual 18.4 fs rms worst over the run and 2.5 fs rms at its end | under 1 LSB | `make test-long` |
@@ -362,6 +362,10 @@ solver has been simulated at gate level.
   on all seeds but seed 6 (10.76 fs), and failed the tone cases (1970 fs on
   seed 2), so the reset value is 10. The margin of the noise target rests on
   pattern 1, whose det(M_1) is about 0.001 of P0 P2.
+- The residual-skew figures hold for 0.3 LSB rms of thermal noise per
+  sub-ADC, 0.173 LSB^2 a sample with quantization, and fall off quickly with
+  more. With 1 LSB rms the model ends at 9 to 35 fs rms on three seeds,
+  against 10 fs.
 - On a -10 dBFS tone at 1.3 GHz over noise (`solver_mixed`, long) the
   corrector ends at 31.89 fs rms and trim-only at 40.74 fs rms after 2^21
   cycles, against 10 fs. The tone's images take patterns out of the solve
@@ -421,7 +425,7 @@ solver has been simulated at gate level.
   under the present config and SDC with every net routed, no DRC violation
   and positive slack at both corners. bdl_snap keeps only 3.0 ps of hold at
   BC, and bdl_front_lane, bdl_regs and bdl_timebase keep less than 15 % of
-  the period (302.9 ps, 171.8 ps and 169.7 ps of setup slack at WC, on paths
+  the period (302.9 ps, 201.1 ps and 169.7 ps of setup slack at WC, on paths
   from ports that the SDC budgets at 30 % of the period). The bdl_timebase
   path runs from SYSREF_PERIOD through the realignment to the count read by
   the registers. The bdl_timebase and bdl_regs layouts are of the register

@@ -54,6 +54,9 @@ struct SolverReport {
   double energy = 0.0;     // mean u^2 of the last window in LSB^2
   double det_ratio[9] = {};  // det(M) / (P0 P2) of the averaged moments
   double p2_share[9] = {};
+  double p0_share[9] = {};   // averaged P0_m over the sum of the averaged P0
+  bool bands_filled = false; // every averaged P0_m at least the sum >>> 7
+  int averaged = 0;          // windows in the moment average
   int8_t gain_sign[9][2] = {};  // signs of the last window, Re and Im
   int8_t skew_sign[9][2] = {};
   double gradient_error = -1.0;  // worst relative error of the gradient check

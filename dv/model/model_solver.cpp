@@ -177,6 +177,19 @@ int64_t derivative(const std::array<int64_t, 3 * kLanes>& y, int k, const int64_
 
 }  // namespace
 
+// PATTERN TESTS
+
+bool every_band_filled(const std::array<int64_t, kPatterns + 1>& p0) {
+  // The averaged sums are never negative and stay below 2^55
+  static_assert(kPatterns * ((uint64_t{1} << 55) - 1) < (uint64_t{1} << kBandSumWidth), "P0 sum width");
+  uint64_t total = 0;
+  for (int m = 1; m <= kPatterns; ++m) total += static_cast<uint64_t>(p0[m]);
+  for (int m = 1; m <= kPatterns; ++m) {
+    if (static_cast<uint64_t>(p0[m]) < (total >> kBandShift)) return false;
+  }
+  return true;
+}
+
 // STUDY HOOKS
 
 const int64_t* statistics_derivative_taps(int* half) {
@@ -448,6 +461,15 @@ bool ModelState::run_solver(const CompletingWindow& window, const std::array<int
   const int warm_up = static_cast<int>(config_field(kSolverCfg, 24, 8));
   int64_t p2_total = 0;
   for (int m = 1; m <= kPatterns; ++m) p2_total += loop.average.p2[m];
+
+  // Test common to all patterns: every pattern's band holds input of its
+  // own. A tone fills at most three bands and leaves only its images in the
+  // others, whose moments correlate one pattern's regressors with another's.
+  const bool bands_filled = every_band_filled(loop.average.p0);
+  report.bands_filled = bands_filled;
+  report.averaged = loop.averaged;
+  double p0_total = 0.0;
+  for (int m = 1; m <= kPatterns; ++m) p0_total += static_cast<double>(loop.average.p0[m]);
   std::array<bool, kPatterns + 1> solved{};
   std::array<int64_t, kPatterns + 1> p0{}, p1_re{}, p1_im{}, p2{};
   uint16_t fell_back = 0;
@@ -463,11 +485,12 @@ bool ModelState::run_solver(const CompletingWindow& window, const std::array<int
     const int64_t det = product - p1_re[m] * p1_re[m] - p1_im[m] * p1_im[m];
     const bool singular = product <= 0 || det < (product >> det_shift);
     const bool blind = loop.average.p2[m] < (p2_total >> p2_shift);
-    solved[m] = loop.loaded && loop.averaged >= warm_up && !singular && !blind;
+    solved[m] = loop.loaded && loop.averaged >= warm_up && !singular && !blind && bands_filled;
     if (!solved[m]) fell_back |= static_cast<uint16_t>(1u << m);
     report.det_ratio[m] = product > 0 ? static_cast<double>(det) / static_cast<double>(product) : 0.0;
     report.p2_share[m] =
         p2_total > 0 ? static_cast<double>(loop.average.p2[m]) / static_cast<double>(p2_total) : 0.0;
+    report.p0_share[m] = p0_total > 0.0 ? static_cast<double>(loop.average.p0[m]) / p0_total : 0.0;
   }
   report.fell_back = fell_back;
 

@@ -34,10 +34,16 @@ constexpr int kSolverMomentWidth = 24;
 constexpr int kSolverDftWidth = 28;   // b and c
 constexpr int kSolverErrorWidth = 56; // e_G and e_T
 constexpr int kPatterns = 8;
+constexpr int kBandShift = 7;         // every band holds at least 2^-7 of the averaged P0
+constexpr int kBandSumWidth = 59;     // sum of the averaged P0, unsigned
 constexpr int kWantedWidth = 36;      // wanted gain and total skew, beyond the clamps
 
 // Taps a_1 to a_L over 2^15 of the differentiator that the statistics use
 const int64_t* statistics_derivative_taps(int* half);
+
+// Test common to all patterns on the averaged P0_m, m = 1 to 8: every
+// pattern's band holds at least 2^-7 of their sum
+bool every_band_filled(const std::array<int64_t, kPatterns + 1>& p0);
 
 struct SolverBeat {
   std::array<int32_t, kLanes> raw{};  // trim-only front output

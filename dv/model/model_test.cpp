@@ -12,6 +12,7 @@
 
 #include "bdl_model.h"
 #include "bdl_model_lag.h"
+#include "model_solver.h"
 #include "model_solver_taps.h"
 
 namespace {
@@ -138,6 +139,7 @@ class Bench {
   }
 
   int irq() const { return model_.irq(); }
+  bdl::SolverReport solver_report() const { return model_.solver_report(); }
 
   // Earliest cycle the next access can act on
   uint64_t next_access() const { return std::max(next_access_, cycle()); }
@@ -1322,6 +1324,78 @@ void test_solver_clear(bool trim_only) {
   expect_eq(fallback_windows(bench, 10, &from), 7, name + " windows falling back after the commit");
 }
 
+// BAND TEST
+// Every averaged P0_m must reach (sum of the averaged P0) >>> 7. With one
+// band at 7000 and the others making the sum 896,000 the band is just at
+// the threshold, and at 6999 just under it, for each band in turn. The
+// same at the top of the 56-bit range, where the sum takes 58 bits.
+void test_band_threshold() {
+  const std::string name = "band test";
+  for (int m = 1; m <= 8; ++m) {
+    const std::string band = name + " band " + std::to_string(m);
+    std::array<int64_t, 9> p0{};
+    for (int n = 1; n <= 8; ++n) p0[n] = 127000;
+    p0[m] = 7000;
+    expect(bdl::every_band_filled(p0), band + " at 7000 of 896,000");
+    p0[m] = 6999;
+    p0[m % 8 + 1] = 127001;
+    expect(!bdl::every_band_filled(p0), band + " at 6999 of 896,000");
+
+    const int64_t top = (int64_t{1} << 55) - 1;
+    for (int n = 1; n <= 8; ++n) p0[n] = top;
+    p0[m] = 1985839205769667;
+    expect(bdl::every_band_filled(p0), band + " just at the threshold under full bands");
+    p0[m] = 1985839205769666;
+    expect(!bdl::every_band_filled(p0), band + " just under the threshold under full bands");
+  }
+  std::array<int64_t, 9> full{};
+  for (int n = 1; n <= 8; ++n) full[n] = (int64_t{1} << 55) - 1;
+  expect(bdl::every_band_filled(full), name + " every band at the top");
+}
+
+// A tone at 100.1 MHz with lane gain and timing errors leaves only images in
+// the bands of patterns 1 to 6. From the end of the warm-up every pattern
+// falls back, although some pattern passes its own tests on the images.
+void test_band_fallback(bool trim_only) {
+  Bench bench(trim_only);
+  const std::string name = variant(bench) + " band fallback";
+  std::array<double, 16> gain{}, delay{};
+  for (int k = 0; k < 16; ++k) {
+    gain[k] = 0.02 * std::cos(2.0 * M_PI * (3 * k + 1) / 16.0);
+    delay[k] = 0.0144 * std::sin(2.0 * M_PI * (5 * k + 2) / 16.0);  // 2 ps in samples
+  }
+  const double cycles = 911.0 / 65536.0;  // per sample
+  bench.source = [=](uint64_t c, bdl::InBeat& in) {
+    for (int k = 0; k < 16; ++k) {
+      const double n = 16.0 * static_cast<double>(c) + k + delay[k];
+      const double turns = std::fmod(cycles * n, 1.0);
+      in.code[k] = static_cast<int16_t>(std::lround(1700.0 * (1.0 + gain[k]) * std::sin(2.0 * M_PI * turns)));
+    }
+  };
+  uint64_t from = 0;
+  int warm = 0, passing = 0;
+  for (int w = 0; w < 12; ++w) {
+    const uint64_t land = next_update(bench, from);
+    bench.run_to(land + 2);
+    const std::string when = name + " window " + std::to_string(w);
+    expect_eq(bench.read(kSolverStatus) & 0x1FEu, 0x1FE, when + " SOLVER_STATUS FALLBACK");
+    const bdl::SolverReport report = bench.solver_report();
+    if (report.averaged >= 8) {
+      ++warm;
+      expect(!report.bands_filled, when + " bands of patterns 1 to 6 short");
+      for (int m = 1; m <= 8; ++m) {
+        if (report.det_ratio[m] >= std::ldexp(1.0, -13) && report.p2_share[m] >= std::ldexp(1.0, -9)) {
+          ++passing;
+          break;
+        }
+      }
+    }
+    from = land;
+  }
+  expect(warm >= 4, name + " windows after the warm-up");
+  expect_eq(passing, warm, name + " windows on which a pattern passes its own tests");
+}
+
 // SNAPSHOT BUFFER
 constexpr uint16_t kSnapCtrl = 0x0E8;
 constexpr uint16_t kSnapStatus = 0x0EC;
@@ -1699,6 +1773,7 @@ int main() {
     test_solver_window(trim_only);
     test_solver_registers(trim_only);
     test_solver_clear(trim_only);
+    test_band_fallback(trim_only);
     test_timebase(trim_only);
     test_restart(trim_only);
     test_offset_gear(trim_only);
@@ -1719,6 +1794,7 @@ int main() {
     test_commit_after_realign(trim_only);
     test_irq(trim_only);
   }
+  test_band_threshold();
   test_skew_recentre();
   test_trim_bracket();
   test_trim_limits();

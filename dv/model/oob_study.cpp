@@ -45,6 +45,10 @@ struct Options {
   uint32_t solver_cfg = 0;
   double tone_hz = 0.0;  // a -1 dBFS tone instead of noise
   double tone_dbfs = -1.0;
+  bool tone_headroom = false;  // tone amplitude lowered by the gain limit and then the offset limit
+  int windows = 0;             // stop after this many updates instead of --cycles
+  bool shares = false;         // print each pattern's share of the averaged P0
+  bool spurs = false;          // worst interleaving spur of the output after the run
   bool tone_and_noise = false;
   bool trim_only = false;
   int check_window = 0;   // run the gradient check on this window
@@ -84,6 +88,8 @@ struct Run {
   tb::DtcModel dtc;
   uint64_t cycle = 0;
   int windows = 0;
+  bdl::OutBeat last{};
+  std::vector<std::array<int16_t, tb::kLanes>>* capture = nullptr;
   double pattern[9] = {};
   std::complex<double> skew_pattern[9] = {};
 
@@ -100,6 +106,8 @@ struct Run {
       if ((drive.update >> k) & 1u) dtc.strobe(k, drive.code[k], cycle, 0);
     }
     if (out.tuser & (1u << 18)) ++windows;
+    if (capture != nullptr) capture->push_back(out.sample);
+    last = out;
     ++cycle;
   }
 
@@ -288,6 +296,87 @@ int filter_report(bool trim_only) {
   return worst_db <= kBudgetDb ? 0 : 1;
 }
 
+// Whether pattern m's band holds a tone at f: the tone moved by m fs/16
+// either way lands between 3.2 GHz and Nyquist
+bool holds_tone(double freq_hz, int m) {
+  for (const double sign : {1.0, -1.0}) {
+    double shifted = std::fmod(freq_hz + sign * m * tb::kSampleRate / 16.0, tb::kSampleRate);
+    if (shifted < 0.0) shifted += tb::kSampleRate;
+    const double folded = std::min(shifted, tb::kSampleRate - shifted);
+    if (folded >= 3.2e9) return true;
+  }
+  return false;
+}
+
+// Shares of the averaged P0 once the average is warm, and with a tone the
+// largest share among the patterns whose band holds only its images
+void print_shares(const bdl::SolverReport& report, int window, double tone_hz) {
+  int low = 1, image = 0;
+  for (int m = 1; m <= 8; ++m) {
+    if (report.p0_share[m] < report.p0_share[low]) low = m;
+    if (tone_hz > 0.0 && !holds_tone(tone_hz, m) && (image == 0 || report.p0_share[m] > report.p0_share[image])) {
+      image = m;
+    }
+  }
+  std::printf("shares window %4d n %3d min %.3e (m %d)", window, report.averaged, report.p0_share[low], low);
+  if (image > 0) std::printf(" images max %.3e (m %d)", report.p0_share[image], image);
+  std::printf(" bands %s :", report.bands_filled ? "filled" : "SHORT");
+  for (int m = 1; m <= 8; ++m) {
+    std::printf(" %d%s%.3e", m, tone_hz > 0.0 && holds_tone(tone_hz, m) ? "*" : ":", report.p0_share[m]);
+  }
+  std::printf("\n");
+}
+
+// Amplitude in LSB of the component at freq_hz of 4-term Blackman-Harris
+// windowed samples
+double component(const std::vector<double>& x, const std::vector<double>& w, double freq_hz) {
+  const double step = 2.0 * M_PI * freq_hz / tb::kSampleRate;
+  double re = 0.0, im = 0.0, weight = 0.0;
+  for (size_t n = 0; n < x.size(); ++n) {
+    re += w[n] * x[n] * std::cos(step * static_cast<double>(n));
+    im -= w[n] * x[n] * std::sin(step * static_cast<double>(n));
+    weight += w[n];
+  }
+  const bool edge = freq_hz < 1.0 || std::fabs(freq_hz - tb::kSampleRate / 2) < 1.0;
+  return (edge ? 1.0 : 2.0) * std::hypot(re, im) / weight;
+}
+
+// Worst interleaving spur of 4096 beats: offset spurs at m fs/16 and the
+// gain and skew images at m fs/16 +- f
+void print_spurs(const std::vector<std::array<int16_t, tb::kLanes>>& beats, double tone_hz) {
+  std::vector<double> x, w;
+  for (const auto& beat : beats) {
+    for (int16_t sample : beat) x.push_back(sample / 16.0);
+  }
+  const double size = static_cast<double>(x.size());
+  for (size_t n = 0; n < x.size(); ++n) {
+    const double phase = 2.0 * M_PI * static_cast<double>(n) / size;
+    w.push_back(0.35875 - 0.48829 * std::cos(phase) + 0.14128 * std::cos(2 * phase) - 0.01168 * std::cos(3 * phase));
+  }
+  const double tone = component(x, w, tone_hz);
+  double worst = -400.0, worst_hz = 0.0;
+  const char* kind = "";
+  auto consider = [&](double freq, const char* what) {
+    freq = std::fmod(freq, tb::kSampleRate);
+    if (freq < 0.0) freq += tb::kSampleRate;
+    if (freq > tb::kSampleRate / 2) freq = tb::kSampleRate - freq;
+    if (std::fabs(freq - tone_hz) < 1e6) return;
+    const double dbfs = 20.0 * std::log10(std::max(component(x, w, freq), 1e-12) / tb::kFullScale);
+    if (dbfs > worst) {
+      worst = dbfs;
+      worst_hz = freq;
+      kind = what;
+    }
+  };
+  for (int m = 1; m <= 8; ++m) consider(m * tb::kSampleRate / 16.0, "offset");
+  for (int m = 1; m <= 15; ++m) {
+    consider(m * tb::kSampleRate / 16.0 + tone_hz, "image");
+    consider(m * tb::kSampleRate / 16.0 - tone_hz, "image");
+  }
+  std::printf("tone_dbfs %.2f\nworst_spur_dbfs %.1f\nworst_spur_mhz %.1f %s\n",
+              20.0 * std::log10(tone / tb::kFullScale), worst, worst_hz / 1e6, kind);
+}
+
 Options parse(int argc, char** argv) {
   Options options;
   for (int i = 1; i < argc; ++i) {
@@ -315,6 +404,8 @@ Options parse(int argc, char** argv) {
     if (const char* v = value("--solver-cfg=")) options.solver_cfg = hex(v);
     if (const char* v = value("--tone=")) options.tone_hz = std::atof(v);
     if (const char* v = value("--tone-dbfs=")) options.tone_dbfs = std::atof(v);
+    if (const char* v = value("--tone-bin=")) options.tone_hz = std::atof(v) * tb::kSampleRate / 65536.0;
+    if (const char* v = value("--windows=")) options.windows = std::atoi(v);
     if (const char* v = value("--trace=")) options.trace_pattern = std::atoi(v);
     if (const char* v = value("--set-skew=")) {
       options.set_skew.emplace_back(std::atoi(v), std::atof(std::strchr(v, ':') + 1));
@@ -330,6 +421,9 @@ Options parse(int argc, char** argv) {
     if (const char* v = value("--switch-to=")) options.switch_mode = mode_number(v);
     if (std::strcmp(arg, "--trim-only") == 0) options.trim_only = true;
     if (std::strcmp(arg, "--tone-and-noise") == 0) options.tone_and_noise = true;
+    if (std::strcmp(arg, "--tone-headroom") == 0) options.tone_headroom = true;
+    if (std::strcmp(arg, "--shares") == 0) options.shares = true;
+    if (std::strcmp(arg, "--spurs") == 0) options.spurs = true;
   }
   return options;
 }
@@ -337,7 +431,11 @@ Options parse(int argc, char** argv) {
 }  // namespace
 
 int main(int argc, char** argv) {
-  const Options options = parse(argc, argv);
+  Options options = parse(argc, argv);
+  if (options.tone_headroom) {
+    const double amplitude = tb::dbfs_to_lsb(options.tone_dbfs) * (1.0 - options.gain) - options.offset;
+    options.tone_dbfs = 20.0 * std::log10(amplitude / tb::kFullScale);
+  }
   for (int i = 1; i < argc; ++i) {
     if (std::strcmp(argv[i], "--filter") == 0) return filter_report(options.trim_only);
   }
@@ -375,21 +473,44 @@ int main(int argc, char** argv) {
   const bool solver_on = ((cal_ctrl >> 5) & 3u) != 0 || options.switch_window > 0;
   std::printf("%s, mode %s, seed %llu, ", options.trim_only ? "trim-only" : "corrector", mode_name(cal_ctrl),
               static_cast<unsigned long long>(options.seed));
-  if (options.tone_hz > 0.0) std::printf("tone %.4g Hz at %.1f dBFS, ", options.tone_hz, options.tone_dbfs);
+  if (options.tone_hz > 0.0) std::printf("tone %.7g Hz at %.2f dBFS, ", options.tone_hz, options.tone_dbfs);
   if (options.tone_hz <= 0.0 || options.tone_and_noise) std::printf("noise %.0f LSB rms, ", options.noise_rms);
-  std::printf("%llu cycles\n", static_cast<unsigned long long>(options.cycles));
+  if (options.windows > 0) {
+    std::printf("%d windows\n", options.windows);
+  } else {
+    std::printf("%llu cycles\n", static_cast<unsigned long long>(options.cycles));
+  }
 
   double peak = 0.0;
   int last_report = 0;
   int last_window = 0;
   int reached_window = -1;
   uint64_t reached_cycle = 0;
-  const int settled_window = static_cast<int>(options.cycles / 2 / 4864);
+  const int settled_window =
+      options.windows > 0 ? options.windows / 2 : static_cast<int>(options.cycles / 2 / 4864);
   uint64_t settled_strobes = 0;
-  while (run.cycle < options.cycles) {
+  // Solves from the end of the warm-up on, and the extremes of the P0 shares
+  int warm_solves = 0, all_fell_back = 0, any_fell_back = 0;
+  double lowest_share = 1.0, highest_image = 0.0;
+  const int warm_up = static_cast<int>((options.solver_cfg != 0 ? options.solver_cfg : 0x08660A0Eu) >> 24);
+  while (options.windows > 0 ? run.windows < options.windows : run.cycle < options.cycles) {
     run.step();
     if (run.windows == last_window) continue;
     last_window = run.windows;
+    if (solver_on) {
+      const bdl::SolverReport report = run.model.solver_report();
+      if (report.averaged >= warm_up) {
+        ++warm_solves;
+        if (report.fell_back == 0x1FE) ++all_fell_back;
+        if (report.fell_back != 0) ++any_fell_back;
+        for (int m = 1; m <= 8; ++m) {
+          lowest_share = std::min(lowest_share, report.p0_share[m]);
+          if (options.tone_hz > 0.0 && !holds_tone(options.tone_hz, m)) {
+            highest_image = std::max(highest_image, report.p0_share[m]);
+          }
+        }
+      }
+    }
     if (options.switch_window > 0 && run.windows == options.switch_window) {
       cal_ctrl = (cal_ctrl & ~0x60u) | (static_cast<uint32_t>(options.switch_mode) << 5);
       run.apb(kCalCtrl, true, cal_ctrl);
@@ -425,6 +546,8 @@ int main(int argc, char** argv) {
       }
       if (options.exclude >= 0) std::printf(" lane %d residual %.1f fs", options.exclude, run.held_residual);
       std::printf("\n");
+      const bdl::SolverReport report = run.model.solver_report();
+      if (options.shares && report.averaged >= warm_up) print_shares(report, run.windows, options.tone_hz);
     }
   }
   const double rms = run.residual_rms(&peak);
@@ -436,6 +559,11 @@ int main(int argc, char** argv) {
     std::printf("solver windows %llu, frozen %llu, saturated %llu, fallback 0x%03x\n",
                 static_cast<unsigned long long>(report.windows), static_cast<unsigned long long>(report.frozen),
                 static_cast<unsigned long long>(report.saturated), report.fell_back);
+    std::printf("warm solves %d, every pattern fell back on %d, some pattern on %d\n", warm_solves, all_fell_back,
+                any_fell_back);
+    std::printf("lowest P0 share %.3e", lowest_share);
+    if (options.tone_hz > 0.0) std::printf(", highest share of an image-only pattern %.3e", highest_image);
+    std::printf("\n");
     std::printf("pattern det/(P0 P2) and P2 share:");
     for (int m = 1; m <= 8; ++m) std::printf(" %d:%.2e/%.2e", m, report.det_ratio[m], report.p2_share[m]);
     std::printf("\n");
@@ -444,6 +572,18 @@ int main(int argc, char** argv) {
               run.gain_rms() * 1e6, run.windows);
   std::printf("first_under_10fs window %d cycle %llu\n", reached_window,
               static_cast<unsigned long long>(reached_cycle));
+
+  // 4096 beats between two updates, from two beats after the next one
+  if (options.spurs && options.tone_hz > 0.0) {
+    std::vector<std::array<int16_t, tb::kLanes>> beats;
+    while ((run.last.tuser & (1u << 18)) == 0) run.step();
+    run.step();
+    run.step();
+    run.capture = &beats;
+    while (beats.size() < 4096) run.step();
+    run.capture = nullptr;
+    print_spurs(beats, options.tone_hz);
+  }
   std::printf("dtc_code_changes %llu from window %d to %d\n",
               static_cast<unsigned long long>(run.dtc.strobes() - settled_strobes), settled_window, run.windows);
 

@@ -215,6 +215,8 @@ void ModelState::record_view() {
   seen.commit_n = commit_n_;
   seen.commit_state =
       (commit_.armed ? 1u : 0u) | (commit_.fired ? 2u : 0u) | (schedule_stopped_ ? 4u : 0u);
+  seen.landing_count = update_count_;
+  for (int i = 0; i < update_count_; ++i) seen.landings[i] = updates_[i].land;
   seen.last_realign = last_realign_;
   seen.index = index_;
   seen.capture = capture_;
@@ -463,10 +465,18 @@ bool ModelState::write_register(uint16_t addr, uint32_t data, uint32_t byte_mask
     case 0x010:
       irq_enable_ = merge(irq_enable_, data, byte_mask) & kStatusMask;
       return true;
-    case 0x018:
-      if ((view().commit_state & 3u) != 0) return false;
+    case 0x018: {
+      // Refusals see the state after cycle t - 2. An update or restart
+      // reload due to land within 132 cycles may already be decided and
+      // strobed under the old L_apply, so the value holds until it lands.
+      const RegisterView& seen = view();
+      if ((seen.commit_state & 3u) != 0) return false;
+      for (int i = 0; i < seen.landing_count; ++i) {
+        if (seen.landings[i] >= cycle && seen.landings[i] - cycle <= kLApplyGuard) return false;
+      }
       l_apply_ = static_cast<int>(merge(static_cast<uint32_t>(l_apply_), data, byte_mask) & 0x7F);
       return true;
+    }
     case 0x028: {
       const uint32_t old_value = sysref_mode_ | (sysref_arm_ ? 0x10u : 0u);
       const uint32_t value = merge(old_value, data, byte_mask) & 0x13u;

@@ -14,6 +14,13 @@ constexpr int kSkewFineWidth = 28;        // c with its fraction
 constexpr int kIntegratorFraction = 12;
 constexpr int kGapBase = 512;
 
+// The update of window j is known to land on X_{j+1} from the window's
+// start, but the model lists it from the window's last beat. An L_APPLY
+// write acting on t looks at the state after t - 2 for landings up to
+// t + 132, and the gap puts every landing of a window still in progress
+// beyond that, so both give the same refusals.
+static_assert(kGapBase > kLApplyGuard + 2, "an L_APPLY refusal could miss the update of a window in progress");
+
 int64_t saturate(int64_t value, int width, bool* clamped) {
   const int64_t high = (int64_t{1} << (width - 1)) - 1;
   const int64_t low = -high - 1;

@@ -24,6 +24,10 @@ constexpr int kCommitPrep = 8;
 constexpr int kFirstWindow = 1024;
 constexpr int kPostingSlack = 64;
 constexpr int kActiveSettle = 4;
+// A write of L_APPLY acting on t is refused while an update or restart
+// reload is due to land on X with t <= X <= t + 132
+constexpr uint64_t kLApplyGuard = 132;
+constexpr int kPendingUpdates = 4;
 constexpr int64_t kIntegratorOne = 4096;  // 12 fraction bits
 constexpr int kDtcMin = -64;
 constexpr int kDtcMax = 63;
@@ -301,6 +305,8 @@ struct RegisterView {
   uint32_t marker_shift = 0;
   uint64_t commit_n = 0;
   uint32_t commit_state = 0;  // COMMIT_CTRL read word
+  std::array<uint64_t, kPendingUpdates> landings{};  // updates and restart reloads due to land
+  int landing_count = 0;
   uint64_t last_realign = kNever;
   uint64_t index = 0;
   uint64_t capture = 0;
@@ -483,7 +489,7 @@ class ModelState {
   int window_log2_ = 12;
   uint16_t lfsr_ = 0xACE1;
   CompletingWindow completing_;
-  std::array<PendingUpdate, 4> updates_{};
+  std::array<PendingUpdate, kPendingUpdates> updates_{};
   int update_count_ = 0;
 
   // Commit

@@ -1396,6 +1396,99 @@ void test_band_fallback(bool trim_only) {
   expect_eq(passing, warm, name + " windows on which a pattern passes its own tests");
 }
 
+// L_APPLY REFUSAL BEFORE A LANDING
+// Lane 5 is committed to T = 2000 with L_apply = 7 on a zero input, so the
+// first update or restart reload that lands hands over lane 5 with a strobe
+// at E_{X - L_apply}. A write of L_APPLY = 127 acting on t is refused when X
+// is in t to t + 132.
+struct LApplyCase {
+  uint64_t land = 0;        // X
+  bool refused = false;
+  uint64_t strobe = 0;      // strobe cycle of lane 5's handover
+  uint32_t l_apply = 0;     // read back after the write
+  uint32_t status = 0;      // STATUS read back after the write
+};
+
+LApplyCase l_apply_case(bool trim_only, bool restart, int lead) {
+  Bench bench(trim_only);
+  bench.write(kLApply, 7);
+  bench.write(skew_reg(5), 2000);
+  const uint64_t schedule = commit_now(bench, 7) + 1;
+  LApplyCase result;
+  result.land = schedule + 5059;
+  if (restart) {
+    bench.run_to(schedule + 2000);
+    expect(bench.write(kCtrl, 1), variant(bench) + " CAL_RESTART accepted");
+    result.land = bench.last_cycle + 1024;
+  }
+  bench.run_to(bench.next_access() + 2);
+  bench.write(kStatus, ~0u);
+  const uint64_t t = result.land - static_cast<uint64_t>(lead);
+  bench.run_to(t);
+  const bdl::ApbResult write = bench.access(true, kLApply, 127);
+  expect_eq(static_cast<long long>(bench.last_cycle), static_cast<long long>(t),
+            variant(bench) + " L_APPLY write acting on X - " + std::to_string(lead));
+  result.refused = write.slverr;
+  result.l_apply = bench.read(kLApply);
+  result.status = bench.read(kStatus);
+  bench.run_past(result.land + 2);
+  result.strobe = 0;
+  for (uint64_t c = result.land - 130; c <= result.land; ++c) {
+    if (bench.dtc(c).update != 0) {
+      expect_eq(bench.dtc(c).update, 1u << 5, variant(bench) + " only lane 5 strobed");
+      result.strobe = c;
+    }
+  }
+  expect_eq(bench.beat(result.land).tuser & kTuUpdate, kTuUpdate, variant(bench) + " update beat on X");
+  return result;
+}
+
+void test_l_apply_guard(bool trim_only) {
+  constexpr uint32_t kApbErr = 1u << 17;
+  for (const bool restart : {false, true}) {
+    const std::string name = variant(Bench(trim_only)) + (restart ? " L_APPLY before a restart reload"
+                                                                   : " L_APPLY before an update");
+    for (const int lead : {133, 132, 0, -1}) {
+      const LApplyCase result = l_apply_case(trim_only, restart, lead);
+      const std::string when = name + " on X - " + std::to_string(lead);
+      const bool refused = lead >= 0 && lead <= 132;
+      expect_eq(result.refused, refused, when + " PSLVERR");
+      expect_eq(result.status & kApbErr, refused ? kApbErr : 0, when + " APB_ERR");
+      expect_eq(result.l_apply, refused ? 7 : 127, when + " L_APPLY read back");
+      // The landing keeps the value under which it was decided and strobed
+      const uint64_t l_apply = lead == 133 ? 127 : 7;
+      expect_eq(static_cast<long long>(result.strobe), static_cast<long long>(result.land - l_apply),
+                when + " handover strobe");
+    }
+  }
+}
+
+// An update that a restart drops is no longer due, and one that lands
+// after the restart's stop still is. Window 0 ends on 5119 and its update
+// would land on 6083 with L_apply = 0.
+void test_l_apply_after_restart(bool trim_only) {
+  const std::string name = variant(Bench(trim_only)) + " L_APPLY after a restart";
+  {
+    Bench bench(trim_only);
+    bench.run_to(5200);
+    expect(bench.write(kCtrl, 1), name + " restart on 5200");
+    bench.run_to(6083 - 132);
+    expect(bench.write(kLApply, 20), name + " update of 6083 dropped, write on X - 132 taken");
+    expect_eq(bench.read(kLApply), 20, name + " L_APPLY after the dropped update");
+    expect_eq(bench.read(kCounter + 4 * 7), 1, name + " UPDATE_DROPPED counter");
+  }
+  {
+    Bench bench(trim_only);
+    bench.run_to(6080);
+    expect(bench.write(kCtrl, 1), name + " restart on X - 3");
+    expect_eq(static_cast<long long>(bench.next_access()), 6082, name + " next access on X - 1");
+    expect(!bench.write(kLApply, 20), name + " update of 6083 still lands, write on X - 1 refused");
+    expect_eq(bench.read(kLApply), 0, name + " L_APPLY unchanged");
+    bench.run_past(6084);
+    expect_eq(bench.beat(6083).tuser & kTuUpdate, kTuUpdate, name + " update lands on 6083");
+  }
+}
+
 // SNAPSHOT BUFFER
 constexpr uint16_t kSnapCtrl = 0x0E8;
 constexpr uint16_t kSnapStatus = 0x0EC;
@@ -1774,6 +1867,8 @@ int main() {
     test_solver_registers(trim_only);
     test_solver_clear(trim_only);
     test_band_fallback(trim_only);
+    test_l_apply_guard(trim_only);
+    test_l_apply_after_restart(trim_only);
     test_timebase(trim_only);
     test_restart(trim_only);
     test_offset_gear(trim_only);

@@ -12,6 +12,7 @@
 
 #include "bdl_model.h"
 #include "bdl_model_lag.h"
+#include "model_solver.h"
 #include "model_solver_taps.h"
 
 namespace {
@@ -138,6 +139,7 @@ class Bench {
   }
 
   int irq() const { return model_.irq(); }
+  bdl::SolverReport solver_report() const { return model_.solver_report(); }
 
   // Earliest cycle the next access can act on
   uint64_t next_access() const { return std::max(next_access_, cycle()); }
@@ -1322,6 +1324,171 @@ void test_solver_clear(bool trim_only) {
   expect_eq(fallback_windows(bench, 10, &from), 7, name + " windows falling back after the commit");
 }
 
+// BAND TEST
+// Every averaged P0_m must reach (sum of the averaged P0) >>> 7. With one
+// band at 7000 and the others making the sum 896,000 the band is just at
+// the threshold, and at 6999 just under it, for each band in turn. The
+// same at the top of the 56-bit range, where the sum takes 58 bits.
+void test_band_threshold() {
+  const std::string name = "band test";
+  for (int m = 1; m <= 8; ++m) {
+    const std::string band = name + " band " + std::to_string(m);
+    std::array<int64_t, 9> p0{};
+    for (int n = 1; n <= 8; ++n) p0[n] = 127000;
+    p0[m] = 7000;
+    expect(bdl::every_band_filled(p0), band + " at 7000 of 896,000");
+    p0[m] = 6999;
+    p0[m % 8 + 1] = 127001;
+    expect(!bdl::every_band_filled(p0), band + " at 6999 of 896,000");
+
+    const int64_t top = (int64_t{1} << 55) - 1;
+    for (int n = 1; n <= 8; ++n) p0[n] = top;
+    p0[m] = 1985839205769667;
+    expect(bdl::every_band_filled(p0), band + " just at the threshold under full bands");
+    p0[m] = 1985839205769666;
+    expect(!bdl::every_band_filled(p0), band + " just under the threshold under full bands");
+  }
+  std::array<int64_t, 9> full{};
+  for (int n = 1; n <= 8; ++n) full[n] = (int64_t{1} << 55) - 1;
+  expect(bdl::every_band_filled(full), name + " every band at the top");
+}
+
+// A tone at 100.1 MHz with lane gain and timing errors leaves only images in
+// the bands of patterns 1 to 6. From the end of the warm-up every pattern
+// falls back, although some pattern passes its own tests on the images.
+void test_band_fallback(bool trim_only) {
+  Bench bench(trim_only);
+  const std::string name = variant(bench) + " band fallback";
+  std::array<double, 16> gain{}, delay{};
+  for (int k = 0; k < 16; ++k) {
+    gain[k] = 0.02 * std::cos(2.0 * M_PI * (3 * k + 1) / 16.0);
+    delay[k] = 0.0144 * std::sin(2.0 * M_PI * (5 * k + 2) / 16.0);  // 2 ps in samples
+  }
+  const double cycles = 911.0 / 65536.0;  // per sample
+  bench.source = [=](uint64_t c, bdl::InBeat& in) {
+    for (int k = 0; k < 16; ++k) {
+      const double n = 16.0 * static_cast<double>(c) + k + delay[k];
+      const double turns = std::fmod(cycles * n, 1.0);
+      in.code[k] = static_cast<int16_t>(std::lround(1700.0 * (1.0 + gain[k]) * std::sin(2.0 * M_PI * turns)));
+    }
+  };
+  uint64_t from = 0;
+  int warm = 0, passing = 0;
+  for (int w = 0; w < 12; ++w) {
+    const uint64_t land = next_update(bench, from);
+    bench.run_to(land + 2);
+    const std::string when = name + " window " + std::to_string(w);
+    expect_eq(bench.read(kSolverStatus) & 0x1FEu, 0x1FE, when + " SOLVER_STATUS FALLBACK");
+    const bdl::SolverReport report = bench.solver_report();
+    if (report.averaged >= 8) {
+      ++warm;
+      expect(!report.bands_filled, when + " bands of patterns 1 to 6 short");
+      for (int m = 1; m <= 8; ++m) {
+        if (report.det_ratio[m] >= std::ldexp(1.0, -13) && report.p2_share[m] >= std::ldexp(1.0, -9)) {
+          ++passing;
+          break;
+        }
+      }
+    }
+    from = land;
+  }
+  expect(warm >= 4, name + " windows after the warm-up");
+  expect_eq(passing, warm, name + " windows on which a pattern passes its own tests");
+}
+
+// L_APPLY REFUSAL BEFORE A LANDING
+// Lane 5 is committed to T = 2000 with L_apply = 7 on a zero input, so the
+// first update or restart reload that lands hands over lane 5 with a strobe
+// at E_{X - L_apply}. A write of L_APPLY = 127 acting on t is refused when X
+// is in t to t + 132.
+struct LApplyCase {
+  uint64_t land = 0;        // X
+  bool refused = false;
+  uint64_t strobe = 0;      // strobe cycle of lane 5's handover
+  uint32_t l_apply = 0;     // read back after the write
+  uint32_t status = 0;      // STATUS read back after the write
+};
+
+LApplyCase l_apply_case(bool trim_only, bool restart, int lead) {
+  Bench bench(trim_only);
+  bench.write(kLApply, 7);
+  bench.write(skew_reg(5), 2000);
+  const uint64_t schedule = commit_now(bench, 7) + 1;
+  LApplyCase result;
+  result.land = schedule + 5059;
+  if (restart) {
+    bench.run_to(schedule + 2000);
+    expect(bench.write(kCtrl, 1), variant(bench) + " CAL_RESTART accepted");
+    result.land = bench.last_cycle + 1024;
+  }
+  bench.run_to(bench.next_access() + 2);
+  bench.write(kStatus, ~0u);
+  const uint64_t t = result.land - static_cast<uint64_t>(lead);
+  bench.run_to(t);
+  const bdl::ApbResult write = bench.access(true, kLApply, 127);
+  expect_eq(static_cast<long long>(bench.last_cycle), static_cast<long long>(t),
+            variant(bench) + " L_APPLY write acting on X - " + std::to_string(lead));
+  result.refused = write.slverr;
+  result.l_apply = bench.read(kLApply);
+  result.status = bench.read(kStatus);
+  bench.run_past(result.land + 2);
+  result.strobe = 0;
+  for (uint64_t c = result.land - 130; c <= result.land; ++c) {
+    if (bench.dtc(c).update != 0) {
+      expect_eq(bench.dtc(c).update, 1u << 5, variant(bench) + " only lane 5 strobed");
+      result.strobe = c;
+    }
+  }
+  expect_eq(bench.beat(result.land).tuser & kTuUpdate, kTuUpdate, variant(bench) + " update beat on X");
+  return result;
+}
+
+void test_l_apply_guard(bool trim_only) {
+  constexpr uint32_t kApbErr = 1u << 17;
+  for (const bool restart : {false, true}) {
+    const std::string name = variant(Bench(trim_only)) + (restart ? " L_APPLY before a restart reload"
+                                                                   : " L_APPLY before an update");
+    for (const int lead : {133, 132, 0, -1}) {
+      const LApplyCase result = l_apply_case(trim_only, restart, lead);
+      const std::string when = name + " on X - " + std::to_string(lead);
+      const bool refused = lead >= 0 && lead <= 132;
+      expect_eq(result.refused, refused, when + " PSLVERR");
+      expect_eq(result.status & kApbErr, refused ? kApbErr : 0, when + " APB_ERR");
+      expect_eq(result.l_apply, refused ? 7 : 127, when + " L_APPLY read back");
+      // The landing keeps the value under which it was decided and strobed
+      const uint64_t l_apply = lead == 133 ? 127 : 7;
+      expect_eq(static_cast<long long>(result.strobe), static_cast<long long>(result.land - l_apply),
+                when + " handover strobe");
+    }
+  }
+}
+
+// An update that a restart drops is no longer due, and one that lands
+// after the restart's stop still is. Window 0 ends on 5119 and its update
+// would land on 6083 with L_apply = 0.
+void test_l_apply_after_restart(bool trim_only) {
+  const std::string name = variant(Bench(trim_only)) + " L_APPLY after a restart";
+  {
+    Bench bench(trim_only);
+    bench.run_to(5200);
+    expect(bench.write(kCtrl, 1), name + " restart on 5200");
+    bench.run_to(6083 - 132);
+    expect(bench.write(kLApply, 20), name + " update of 6083 dropped, write on X - 132 taken");
+    expect_eq(bench.read(kLApply), 20, name + " L_APPLY after the dropped update");
+    expect_eq(bench.read(kCounter + 4 * 7), 1, name + " UPDATE_DROPPED counter");
+  }
+  {
+    Bench bench(trim_only);
+    bench.run_to(6080);
+    expect(bench.write(kCtrl, 1), name + " restart on X - 3");
+    expect_eq(static_cast<long long>(bench.next_access()), 6082, name + " next access on X - 1");
+    expect(!bench.write(kLApply, 20), name + " update of 6083 still lands, write on X - 1 refused");
+    expect_eq(bench.read(kLApply), 0, name + " L_APPLY unchanged");
+    bench.run_past(6084);
+    expect_eq(bench.beat(6083).tuser & kTuUpdate, kTuUpdate, name + " update lands on 6083");
+  }
+}
+
 // SNAPSHOT BUFFER
 constexpr uint16_t kSnapCtrl = 0x0E8;
 constexpr uint16_t kSnapStatus = 0x0EC;
@@ -1699,6 +1866,9 @@ int main() {
     test_solver_window(trim_only);
     test_solver_registers(trim_only);
     test_solver_clear(trim_only);
+    test_band_fallback(trim_only);
+    test_l_apply_guard(trim_only);
+    test_l_apply_after_restart(trim_only);
     test_timebase(trim_only);
     test_restart(trim_only);
     test_offset_gear(trim_only);
@@ -1719,6 +1889,7 @@ int main() {
     test_commit_after_realign(trim_only);
     test_irq(trim_only);
   }
+  test_band_threshold();
   test_skew_recentre();
   test_trim_bracket();
   test_trim_limits();

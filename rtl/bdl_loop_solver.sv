@@ -105,6 +105,9 @@ module bdl_loop_solver
   if (TEST_AT + 2 * SOL_PATTERNS + LATENCY + 1 > SIGNS_AT) begin : g_test_late
     $error("pattern tests resolved too late");
   end
+  if (TEST_AT + 1 > PATTERN_AT) begin : g_band_late
+    $error("band test resolved too late");
+  end
 
   typedef logic signed [FOLD_W-1:0] fold_t;
   typedef logic signed [SOL_MOMENT_W-1:0] moment_t;
@@ -409,6 +412,7 @@ module bdl_loop_solver
 
   moment_t [MOMENT_WORDS-1:0] moment;
   logic [SOL_PATTERNS:1] blind;
+  logic band_empty;
 
   bdl_loop_solver_moments u_moments (
       .clk            (clk),
@@ -422,7 +426,8 @@ module bdl_loop_solver
       .average_commit (late_start && update),
       .p2_shift       (run_p2_shift),
       .moment         (moment),
-      .blind          (blind)
+      .blind          (blind),
+      .band_empty     (band_empty)
   );
 
   // IN-BAND VECTORS
@@ -634,14 +639,16 @@ module bdl_loop_solver
   sign_t [OUTPUTS-1:0] skew_error_sign;
 
   // PATTERN TESTS
-  // A pattern is solved once the average is warm and its moments are neither
-  // singular (P0 P2 <= 0 or det(M) < (P0 P2) >>> det_shift) nor blind.
+  // A pattern is solved once the average is warm, its moments are neither
+  // singular (P0 P2 <= 0 or det(M) < (P0 P2) >>> det_shift) nor blind, and
+  // no pattern's band is empty.
   logic [SOL_PATTERNS:1] singular;
   logic [SOL_PATTERNS:1] solved;
 
   always_comb begin
     for (int m = 1; m <= SOL_PATTERNS; m++) begin
-      solved[m] = run_loaded && run_averaged >= run_warm_up && !singular[m] && !blind[m];
+      solved[m] = run_loaded && run_averaged >= run_warm_up && !singular[m] && !blind[m] &&
+          !band_empty;
     end
   end
 

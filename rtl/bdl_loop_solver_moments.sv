@@ -1,4 +1,4 @@
-// Leaky average of the pattern moments, its normalization and the blind-pattern test.
+// Leaky average of the pattern moments, its normalization and the blind and band tests.
 module bdl_loop_solver_moments
   import bdl_pkg::*;
   import bdl_solver_pkg::*;
@@ -20,7 +20,8 @@ module bdl_loop_solver_moments
     input logic [5:0] p2_shift,
 
     output logic signed [     WORDS-1:0][SOL_MOMENT_W-1:0] moment,
-    output logic        [SOL_PATTERNS:1]                   blind
+    output logic        [SOL_PATTERNS:1]                   blind,
+    output logic                                           band_empty
 );
 
   localparam int HALF_W = ACC_W / 2;
@@ -28,6 +29,10 @@ module bdl_loop_solver_moments
   localparam int P2_TOTAL_W = ACC_W + 3;  // sum of the eight P2
   localparam int P2_HALF_W = (P2_TOTAL_W + 1) / 2;
   localparam int LENGTH_W = $clog2(ACC_W + 1);
+  localparam int P0_TOTAL_W = ACC_W + 3;  // sum of the eight P0, unsigned
+  localparam int P0_HALF_W = (P0_TOTAL_W + 1) / 2;
+  localparam int BAND_SHIFT = 7;
+  localparam int BAND_W = P0_TOTAL_W - BAND_SHIFT;
 
   typedef logic signed [ACC_W-1:0] value_t;
   typedef logic signed [P2_TOTAL_W-1:0] p2_total_t;
@@ -56,6 +61,17 @@ module bdl_loop_solver_moments
     high_less  = $signed(a[P2_TOTAL_W-1:P2_HALF_W]) < $signed(b[P2_TOTAL_W-1:P2_HALF_W]);
     high_equal = a[P2_TOTAL_W-1:P2_HALF_W] == b[P2_TOTAL_W-1:P2_HALF_W];
     low_less   = a[P2_HALF_W-1:0] < b[P2_HALF_W-1:0];
+    return high_less || (high_equal && low_less);
+  endfunction
+
+  // Unsigned compare of two averages as two half-width compares.
+  function automatic logic below(value_t a, value_t b);
+    logic high_less;
+    logic high_equal;
+    logic low_less;
+    high_less  = a[ACC_W-1:HALF_W] < b[ACC_W-1:HALF_W];
+    high_equal = a[ACC_W-1:HALF_W] == b[ACC_W-1:HALF_W];
+    low_less   = a[HALF_W-1:0] < b[HALF_W-1:0];
     return high_less || (high_equal && low_less);
   endfunction
 
@@ -139,7 +155,7 @@ module bdl_loop_solver_moments
     end
   end
 
-  // LENGTHS AND P2 TOTAL
+  // LENGTHS, P0 AND P2 TOTALS
   // Kept for both outcomes, the average as it was (set 0) and with the
   // window taken in (set 1).
   logic length_valid;
@@ -153,14 +169,22 @@ module bdl_loop_solver_moments
   logic [1:0][P2_HALF_W-1:0] total_low;
   logic [1:0] total_carry;
   logic [1:0][P2_TOTAL_W-P2_HALF_W-1:0] total_high;
+  logic p0_total_valid;
+  logic p0_total_first;
+  logic [1:0][ACC_W-P0_HALF_W-1:0] p0_total_value;  // high part of the P0 just added
+  logic [1:0][P0_HALF_W-1:0] p0_total_low;
+  logic [1:0] p0_total_carry;
+  logic [1:0][P0_TOTAL_W-P0_HALF_W-1:0] p0_total_high;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      length_valid <= 1'b0;
-      total_valid  <= 1'b0;
+      length_valid   <= 1'b0;
+      total_valid    <= 1'b0;
+      p0_total_valid <= 1'b0;
     end else begin
-      length_valid <= stage_valid[5];
-      total_valid  <= length_valid && length_index[1:0] == 2'd3;
+      length_valid   <= stage_valid[5];
+      total_valid    <= length_valid && length_index[1:0] == 2'd3;
+      p0_total_valid <= length_valid && length_index[1:0] == 2'd0;
     end
   end
 
@@ -173,6 +197,7 @@ module bdl_loop_solver_moments
       length_value <= {settled, kept};
     end
     if (length_valid && length_index[1:0] == 2'd3) total_first <= length_index[WORD_W-1:2] == '0;
+    if (length_valid && length_index[1:0] == 2'd0) p0_total_first <= length_index[WORD_W-1:2] == '0;
     for (int s = 0; s < 2; s++) begin
       if (length_valid) begin
         if (length_index[1:0] == 2'd0 ||
@@ -190,12 +215,24 @@ module bdl_loop_solver_moments
         total_high[s] <= (total_first ? '0 : total_high[s]) + (P2_TOTAL_W - P2_HALF_W)
             '($signed(total_value[s])) + (P2_TOTAL_W - P2_HALF_W)'(total_carry[s]);
       end
+      if (length_valid && length_index[1:0] == 2'd0) begin
+        p0_total_value[s] <= length_value[s][ACC_W-1:P0_HALF_W];
+        {p0_total_carry[s], p0_total_low[s]} <=
+            (length_index[WORD_W-1:2] == '0 ? '0 : {1'b0, p0_total_low[s]}) +
+            (P0_HALF_W + 1)'(length_value[s][P0_HALF_W-1:0]);
+      end
+      if (p0_total_valid) begin
+        p0_total_high[s] <= (p0_total_first ? '0 : p0_total_high[s]) +
+            (P0_TOTAL_W - P0_HALF_W)'(p0_total_value[s]) +
+            (P0_TOTAL_W - P0_HALF_W)'(p0_total_carry[s]);
+      end
     end
   end
 
-  // NORMALIZATION
+  // NORMALIZATION AND PATTERN TESTS
   // Each pattern's four averages are brought to 24 bits by the shift of the
-  // largest, one pattern a cycle.
+  // largest, one pattern a cycle. The band test of every pattern is folded
+  // into one flag the cycle after the last.
   logic pass_active;
   logic [2:0] pass_pattern;
   logic pass_set;
@@ -205,12 +242,16 @@ module bdl_loop_solver_moments
   logic [LENGTH_W-1:0] read_shift;
   p2_total_t p2_threshold;
   logic [LENGTH_W-1:0] read_length;
+  logic [BAND_W-1:0] band_threshold;
+  logic [SOL_PATTERNS:1] band_short;
+  logic band_fold;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pass_active  <= 1'b0;
       pass_pattern <= '0;
       read_valid   <= 1'b0;
+      band_fold    <= 1'b0;
     end else begin
       if (normalize_start) begin
         pass_active  <= 1'b1;
@@ -220,6 +261,7 @@ module bdl_loop_solver_moments
         pass_active  <= pass_pattern != 3'(SOL_PATTERNS - 1);
       end
       read_valid <= pass_active;
+      band_fold  <= read_valid && read_pattern == 3'(SOL_PATTERNS - 1);
     end
   end
 
@@ -229,6 +271,8 @@ module bdl_loop_solver_moments
     if (normalize_start) begin
       pass_set <= average_commit;
       p2_threshold <= $signed({total_high[average_commit], total_low[average_commit]}) >>> p2_shift;
+      band_threshold <= BAND_W'({p0_total_high[average_commit], p0_total_low[average_commit]} >>
+                                BAND_SHIFT);
     end
     if (pass_active) begin
       read_pattern <= pass_pattern;
@@ -241,7 +285,9 @@ module bdl_loop_solver_moments
         moment[4*read_pattern+i] <= SOL_MOMENT_W'(read_value[i] >>> read_shift);
       end
       blind[read_pattern+1] <= less_than(P2_TOTAL_W'(read_value[3]), p2_threshold);
+      band_short[read_pattern+1] <= below(read_value[0], ACC_W'(band_threshold));
     end
+    if (band_fold) band_empty <= band_short != '0;
   end
 
 endmodule

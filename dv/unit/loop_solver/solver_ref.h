@@ -4,12 +4,13 @@
 #include <array>
 #include <cstdint>
 
-// Fixed-point reference of the solver, from ModelState::run_solver in
-// dv/model/model_solver.cpp with held corrections in the statistics path.
+// Fixed-point reference of the solver as the interface specification states
+// it under Out-of-band solver, with held corrections in the statistics path.
 
 namespace solver_ref {
 
 using i64 = int64_t;
+using u64 = uint64_t;
 using i128 = __int128;
 
 constexpr int kLanes = 16;
@@ -25,6 +26,7 @@ constexpr int kGainIntegratorWidth = 28;
 constexpr int kSkewIntegratorWidth = 32;
 constexpr int kHeldWidth = 16;
 constexpr int kAccWidth = 56;
+constexpr int kBandShift = 7;
 
 constexpr std::array<i64, 16> kTwiddleCos = {16384,  15137,  11585,  6270,  0,     -6270, -11585, -15137,
                                              -16384, -15137, -11585, -6270, 0,     6270,  11585,  15137};
@@ -74,6 +76,7 @@ struct Outcome {
   bool warming = false;
   unsigned singular = 0;
   unsigned blind = 0;
+  unsigned band_short = 0;  // patterns whose band fails, so every pattern falls back
 };
 
 inline i64 saturate(i64 value, int width, bool* clamped) {
@@ -203,9 +206,17 @@ class Solver {
       ++averaged;
     }
 
-    // Pattern tests
+    // Pattern tests. The band test takes each averaged P0 as 56 bits
+    // unsigned, so their sum is exact in 59 bits.
     i64 p2_total = 0;
     for (int m = 1; m <= kPatterns; ++m) p2_total += average.p2[m];
+    const u64 p0_mask = (u64{1} << kAccWidth) - 1;
+    u64 p0_total = 0;
+    for (int m = 1; m <= kPatterns; ++m) p0_total += static_cast<u64>(average.p0[m]) & p0_mask;
+    const u64 band_threshold = p0_total >> kBandShift;
+    for (int m = 1; m <= kPatterns; ++m) {
+      if ((static_cast<u64>(average.p0[m]) & p0_mask) < band_threshold) out.band_short |= 1u << (m - 1);
+    }
     std::array<bool, kPatterns + 1> solved{};
     std::array<i64, kPatterns + 1> p0{}, p1_re{}, p1_im{}, p2{};
     for (int m = 1; m <= kPatterns; ++m) {
@@ -219,7 +230,7 @@ class Solver {
       const i64 det = product - p1_re[m] * p1_re[m] - p1_im[m] * p1_im[m];
       const bool singular = product <= 0 || det < (product >> cfg.det_shift);
       const bool blind = average.p2[m] < (p2_total >> cfg.p2_shift);
-      solved[m] = loaded && averaged >= cfg.warm_up && !singular && !blind;
+      solved[m] = loaded && averaged >= cfg.warm_up && !singular && !blind && out.band_short == 0;
       out.singular |= singular ? 1u << (m - 1) : 0u;
       out.blind |= blind ? 1u << (m - 1) : 0u;
       if (!solved[m]) out.fallback |= 1u << (m - 1);

@@ -97,10 +97,27 @@ class Stimulus {
     return c;
   }
 
+  // Bands of the input: most runs fill every pattern's band within a few
+  // bits of the others, some leave one band near the 2^-7 share of the P0
+  // sum, and some are tone-like, with a few bands full and the rest images.
+  void redraw_bands() {
+    const double pick = real();
+    for (int m = 1; m <= kPatterns; ++m) band_offset_[m] = uniform(0, 2);
+    if (pick < 0.5) return;
+    if (pick < 0.8) {
+      band_offset_[uniform(1, kPatterns)] = uniform(3, 8);
+      return;
+    }
+    const int first = uniform(1, kPatterns), count = uniform(1, 3);
+    for (int m = 1; m <= kPatterns; ++m) {
+      if ((m - first + kPatterns) % kPatterns >= count) band_offset_[m] = uniform(9, 16);
+    }
+  }
+
   // Moments of one pattern, positive definite unless asked otherwise
-  void moments(std::array<i64, kAddrs>& bank, int m, double singular, double blind) {
+  void moments(std::array<i64, kAddrs>& bank, int m, int p0_exponent, double singular, double blind) {
     const int base = kAddrMoment + 4 * (m - 1);
-    const double p0 = std::ldexp(0.5 + real(), uniform(16, 53));
+    const double p0 = std::ldexp(0.5 + real(), p0_exponent);
     double p2 = std::ldexp(0.5 + real(), uniform(16, 53));
     if (chance(blind)) p2 = std::ldexp(real(), uniform(0, 12));
     double rho = std::sqrt(real());
@@ -115,8 +132,8 @@ class Stimulus {
     bank[base + 1] = clip(p1 * std::cos(theta));
     bank[base + 2] = clip(p1 * std::sin(theta));
     bank[base + 3] = clip(p2);
-    if (chance(0.02)) bank[base + uniform(0, 3)] = chance(0.5) ? (i64{1} << 55) - 1 : -(i64{1} << 55);
-    if (chance(0.02)) bank[base + 0] = -bank[base + 0];
+    if (chance(0.005)) bank[base + uniform(0, 3)] = chance(0.5) ? (i64{1} << 55) - 1 : -(i64{1} << 55);
+    if (chance(0.005)) bank[base + 0] = -bank[base + 0];
   }
 
   Window window() {
@@ -138,7 +155,9 @@ class Stimulus {
     }
     const double singular = chance(0.3) ? 0.5 : 0.05;
     const double blind = chance(0.2) ? 0.4 : 0.02;
-    for (int m = 1; m <= kPatterns; ++m) moments(w.bank, m, singular, blind);
+    if (chance(0.08)) redraw_bands();
+    const int scale = uniform(18, 53);
+    for (int m = 1; m <= kPatterns; ++m) moments(w.bank, m, scale - band_offset_[m], singular, blind);
     // A moment sum saturates at 56 bits, a bank word carries the rest as its sign
     for (i64& word : w.bank) word = sign_extend(word, kAccWidth);
 
@@ -160,8 +179,21 @@ class Stimulus {
     return w;
   }
 
+  // Moments that pass every test but the band test: P1 = P0 (3 + 2i) / 8
+  // and P2 = P0 in every pattern
+  static void set_moments(Window& w, const std::array<i64, kPatterns + 1>& p0) {
+    for (int m = 1; m <= kPatterns; ++m) {
+      const int base = kAddrMoment + 4 * (m - 1);
+      w.bank[base + 0] = p0[m];
+      w.bank[base + 1] = p0[m] / 8 * 3;
+      w.bank[base + 2] = p0[m] / 4;
+      w.bank[base + 3] = p0[m];
+    }
+  }
+
  private:
   std::mt19937_64 rng_;
+  std::array<int, kPatterns + 1> band_offset_{};
 };
 
 // HARNESS
@@ -169,6 +201,7 @@ struct Counts {
   int windows = 0, solved = 0, fallback = 0, gain_writes = 0, skew_loads = 0, limits = 0;
   int frozen = 0, discards = 0, cancels = 0, clears = 0, held = 0, statistics = 0;
   int commits = 0, overflow = 0, warming = 0, singular = 0, blind = 0;
+  int band = 0, band_only = 0, directed = 0;
 };
 
 class Harness {
@@ -213,6 +246,7 @@ class Harness {
       ++counts_.windows;
       idle(stimulus_.uniform(1, 20));
     }
+    directed();
     report();
     return errors_;
   }
@@ -519,6 +553,75 @@ class Harness {
     counts_.warming += expect.warming;
     counts_.singular += __builtin_popcount(expect.singular);
     counts_.blind += __builtin_popcount(expect.blind);
+    counts_.band += expect.band_short != 0;
+    if (expect.band_short != 0 && !expect.warming) {
+      counts_.band_only += __builtin_popcount(~(expect.singular | expect.blind) & 0xFF);
+    }
+  }
+
+  // DIRECTED CASES
+  // After a clear the window loads the average as it is, so with WARM_UP 1
+  // the tests see the window's own moments. The expected masks are worked
+  // out here from the band rule, and solve() also holds the RTL to the
+  // reference.
+  void directed_solve(const char* what, const std::array<i64, kPatterns + 1>& p0, unsigned want) {
+    Config cfg = config_;
+    cfg.mode = kHybrid;
+    cfg.warm_up = 1;
+    cfg.det_shift = 14;
+    cfg.p2_shift = 12;
+    config_ = cfg;
+    Window w = stimulus_.window();
+    w.valid = true;
+    w.sat = 0;
+    w.overrange = false;
+    Stimulus::set_moments(w, p0);
+    pulse_clear();
+    reference_.clear();
+    ++counts_.clears;
+    solve(w, cfg);
+    ++counts_.windows;
+    ++counts_.directed;
+    if (dut_->loop_regs_fallback != want) {
+      fail("%s: fallback 0x%02x, expected 0x%02x", what, dut_->loop_regs_fallback, want);
+    }
+    idle(10);
+  }
+
+  void directed() {
+    // One band at the threshold or one below it. With 127 x < 7 A < 127 x +
+    // 128, the threshold (7 A + x) >> 7 is x, and (7 A + x - 1) >> 7 is x too.
+    const i64 large = 7 * ((i64{1} << 55) - 1024) / 127;
+    const i64 sizes[3] = {1000, (i64{1} << 23) + 3, large};
+    const int shorts[3] = {8, 3, 1};
+    for (int i = 0; i < 3; ++i) {
+      const i64 x = sizes[i];
+      const i64 a = (127 * x + 64) / 7;
+      if (!(127 * x < 7 * a && 7 * a < 127 * x + 128) || a >= (i64{1} << 55)) {
+        fail("directed case %d is not on the threshold", i);
+      }
+      std::array<i64, kPatterns + 1> p0{};
+      p0.fill(a);
+      p0[shorts[i]] = x;
+      char what[64];
+      std::snprintf(what, sizeof what, "band of pattern %d at the threshold %lld", shorts[i], (long long)x);
+      directed_solve(what, p0, 0x00);
+      p0[shorts[i]] = x - 1;
+      std::snprintf(what, sizeof what, "band of pattern %d one below the threshold %lld", shorts[i], (long long)x);
+      directed_solve(what, p0, 0xFF);
+    }
+
+    // A tone that fills patterns 3 and 4, with full-rank images in the
+    // others at 2^-10 of the tone, and the same with images at 2^-3
+    std::array<i64, kPatterns + 1> tone{};
+    for (int m = 1; m <= kPatterns; ++m) tone[m] = (i64{1} << 38) + (i64{m} << 30);
+    tone[3] = i64{1} << 48;
+    tone[4] = (i64{1} << 47) + (i64{1} << 45);
+    directed_solve("single tone", tone, 0xFF);
+    for (int m = 1; m <= kPatterns; ++m) {
+      if (m != 3 && m != 4) tone[m] <<= 7;
+    }
+    directed_solve("tone with images at 2^-3", tone, 0x00);
   }
 
   void check_held(const char* what) {
@@ -559,6 +662,9 @@ class Harness {
                 n.solved, n.fallback, n.discards, n.cancels, n.clears, n.commits, n.statistics);
     std::printf("gradients past 70 bits %d, windows warming up %d, singular patterns %d, blind patterns %d\n",
                 n.overflow, n.warming, n.singular, n.blind);
+    std::printf("windows with an empty band %d, patterns that fell back on the band test alone %d, "
+                "directed windows %d\n",
+                n.band, n.band_only, n.directed);
     std::printf("cycles from start: gain write %llu, last trim load %llu, idle %llu, idle with the "
                 "evaluation ready on cycle 115 to 130 %llu\n",
                 (unsigned long long)max_gain_write_, (unsigned long long)max_last_command_,
@@ -566,7 +672,8 @@ class Harness {
     // Every kind of window must have come up, or the run proves little
     if (n.gain_writes == 0 || n.skew_loads == 0 || n.frozen == 0 || n.limits == 0 || n.held == 0 ||
         n.solved == 0 || n.fallback == 0 || n.discards == 0 || n.cancels == 0 || n.clears == 0 ||
-        n.overflow == 0 || n.warming == 0 || n.singular == 0 || n.blind == 0 || n.commits == 0) {
+        n.overflow == 0 || n.warming == 0 || n.singular == 0 || n.blind == 0 || n.commits == 0 ||
+        n.band == 0 || n.band_only == 0) {
       fail("a kind of window never came up");
     }
   }

@@ -16,7 +16,12 @@ module bdl_loop_solver_chk
     input logic                           solver_skew_advanced,
     input logic                           solver_int_limit,
     input logic                           solver_trim_cmd_valid,
-    input bdl_skew_cmd_t                  solver_trim_cmd
+    input bdl_skew_cmd_t                  solver_trim_cmd,
+
+    input logic                         signs_ready,
+    input logic                         run_cancel,
+    input logic        [SOL_PATTERNS:1] loop_regs_fallback,
+    input logic signed [     ACC_W-1:0] moment_average    [4*SOL_PATTERNS]
 );
 
   // BANK WORDS
@@ -99,6 +104,31 @@ module bdl_loop_solver_chk
   assert property (@(posedge clk) disable iff (!rst_n) solver_skew_advanced |-> last_load)
   else $error("skew gear advanced without a load set");
 
+  // BAND TEST
+  // The average holds the solve's own moments from the commit until the
+  // fallback bits are written. Each averaged P0 is taken as 56 bits unsigned.
+  localparam int P0_TOTAL_W = ACC_W + 3;
+
+  logic [P0_TOTAL_W-1:0] p0_total;
+  logic [SOL_PATTERNS:1] band_short;
+
+  always_comb begin
+    p0_total = '0;
+    for (int m = 1; m <= SOL_PATTERNS; m++) begin
+      p0_total += P0_TOTAL_W'(unsigned'(moment_average[4*(m-1)]));
+    end
+    for (int m = 1; m <= SOL_PATTERNS; m++) begin
+      band_short[m] = P0_TOTAL_W'(unsigned'(moment_average[4*(m-1)])) < (p0_total >> 7);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   signs_ready && !run_cancel && band_short != '0 |=> loop_regs_fallback == '1)
+  else $error("a pattern solved while a band was empty");
+
 endmodule
 
-bind bdl_loop_solver bdl_loop_solver_chk u_bdl_loop_solver_chk (.*);
+bind bdl_loop_solver bdl_loop_solver_chk u_bdl_loop_solver_chk (
+    .*,
+    .moment_average(u_moments.average)
+);

@@ -23,6 +23,8 @@ constexpr int kMomentWidth = 24;
 constexpr int kGradientWidth = 70;
 constexpr int kHeldWidth = 16;
 constexpr double kPi = 3.14159265358979323846;
+constexpr int kAccWidth = 56;
+constexpr int kBandShift = 7;
 
 // Twiddles at 2^14, as the RTL package holds them
 constexpr std::array<i64, 16> kCos = {16384, 15137, 11585, 6270,   0,      -6270,  -11585, -15137,
@@ -145,6 +147,7 @@ struct Expectation {
   int compared_skew = 0;
   int undecided = 0;
   bool frozen_by_gradient = false;
+  uint32_t band_short = 0;  // bits 1 to 8, patterns whose band fails the test
 };
 
 // LOOP STATE
@@ -244,6 +247,17 @@ inline Expectation solve(State& state, const Settings& settings, const Window& w
     state.averaged = std::min(state.averaged + 1, 255);
   }
 
+  // Band test, common to every pattern and exact: each averaged P0 is taken
+  // as 56 bits unsigned, their sum as 59 bits unsigned
+  const uint64_t p0_mask = (uint64_t{1} << kAccWidth) - 1;
+  uint64_t p0_total = 0;
+  for (int m = 1; m <= kPatterns; ++m) p0_total += static_cast<uint64_t>(state.p0[m]) & p0_mask;
+  const uint64_t band_threshold = p0_total >> kBandShift;
+  for (int m = 1; m <= kPatterns; ++m) {
+    if ((static_cast<uint64_t>(state.p0[m]) & p0_mask) < band_threshold) result.band_short |= 1u << m;
+  }
+  const bool band_empty = result.band_short != 0;
+
   // Pattern tests
   double p2_total = 0.0;
   for (int m = 1; m <= kPatterns; ++m) p2_total += static_cast<double>(state.p2[m]);
@@ -256,7 +270,7 @@ inline Expectation solve(State& state, const Settings& settings, const Window& w
     const int singular =
         singular_test(state.p0[m], state.p1_re[m], state.p1_im[m], state.p2[m], settings.det_shift);
     const uint32_t bit = 1u << m;
-    if (!warm || blind == 1 || singular == 1) {
+    if (!warm || band_empty || blind == 1 || singular == 1) {
       result.fallback |= bit;
       result.fallback_known |= bit;
     } else if (blind == 0 && singular == 0) {

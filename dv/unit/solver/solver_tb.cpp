@@ -754,6 +754,91 @@ void scenario_singular_blind(Harness& harness) {
   harness.settings.mode = kHybrid;
 }
 
+// Moments on a broadband window that pass every test but the band test:
+// P1 = P0 (3 + 2i) / 8 and P2 = P0 in every pattern
+Window crafted_window(Harness& harness, const std::array<i64, kPatterns + 1>& p0) {
+  Window window = harness.window(Scene::broadband());
+  for (int m = 1; m <= kPatterns; ++m) {
+    window.bank.p0[m] = p0[m];
+    window.bank.p1_re[m] = p0[m] / 8 * 3;
+    window.bank.p1_im[m] = p0[m] / 4;
+    window.bank.p2[m] = p0[m];
+  }
+  return window;
+}
+
+// A scene of one tone in the bands of patterns 3 and 4, and mismatch images
+// in the others at the given amplitude against the tone. The images' W is
+// raised so that their moments have full rank and pass the P2 share test.
+Scene tone_scene(double image) {
+  Scene scene = Scene::broadband();
+  for (int m = 1; m <= kPatterns; ++m) {
+    if (m == 3 || m == 4) continue;
+    scene.z_scale[m] = 3000.0 * image;
+    scene.independent[m] = 2000.0 * std::min(1.0, 16.0 * image);
+  }
+  return scene;
+}
+
+// One band at the threshold passes and one below it sends every pattern to
+// fallback. A window after a clear loads the average as it is, so with
+// WARM_UP 1 the tests see its own moments. With 127 x < 7 A < 127 x + 128
+// the threshold (7 A + x) >> 7 is x, and (7 A + x - 1) >> 7 is x too. Then
+// a tone whose images would pass every other test falls back everywhere,
+// and takes no step at all in out-of-band-only mode.
+void scenario_band(Harness& harness) {
+  harness.reset();
+  harness.settings.warm_up = 1;
+  harness.configure();
+  const i64 sizes[3] = {1000, (i64{1} << 23) + 3, 7 * ((i64{1} << 55) - 1024) / 127};
+  const int shorts[3] = {8, 3, 1};
+  for (int i = 0; i < 3; ++i) {
+    const i64 x = sizes[i];
+    const i64 a = (127 * x + 64) / 7;
+    if (!(127 * x < 7 * a && 7 * a < 127 * x + 128) || a >= (i64{1} << 55)) {
+      fail(format("band case %d is not on the threshold", i));
+    }
+    for (const bool below : {false, true}) {
+      std::array<i64, kPatterns + 1> p0{};
+      p0.fill(a);
+      p0[shorts[i]] = below ? x - 1 : x;
+      const std::string tag = format("band of pattern %d %s %lld", shorts[i], below ? "one below" : "at",
+                                     static_cast<long long>(x));
+      harness.clear();
+      const Taken taken = harness.run(crafted_window(harness, p0), tag);
+      const uint32_t want = below ? 0x1FEu : 0u;
+      if (taken.fallback != want) fail(format("%s: fallback 0x%03x, expected 0x%03x", tag.c_str(), taken.fallback, want));
+    }
+  }
+
+  harness.settings.warm_up = 4;
+  for (const int mode : {kHybrid, kOutOfBand}) {
+    for (const double image : {std::ldexp(1.0, -6), 0.5}) {
+      harness.settings.mode = mode;
+      harness.configure();
+      harness.clear();
+      const bool empty = image < 0.1;
+      const Scene scene = tone_scene(image);
+      const std::string tag = format("tone, images at %g, mode %d", image, mode);
+      for (int w = 0; w < harness.settings.warm_up + 3; ++w) {
+        const Taken taken = harness.run(harness.window(scene), tag);
+        if (w < harness.settings.warm_up - 1) continue;
+        const uint32_t want = empty ? 0x1FEu : 0u;
+        if (taken.fallback != want) {
+          fail(format("%s window %d: fallback 0x%03x, expected 0x%03x", tag.c_str(), w, taken.fallback, want));
+        }
+        if (empty && mode == kOutOfBand && (taken.gain_update || taken.skew_update)) {
+          fail(tag + ": out-of-band-only mode stepped with every pattern fallen back");
+        }
+        if (empty && mode == kHybrid && !taken.gain_update) fail(tag + ": hybrid mode took no in-band step");
+      }
+    }
+  }
+  harness.settings = Settings{};
+  harness.settings.trim_only = kTrimOnly;
+  harness.configure();
+}
+
 // Broadband statistics in a closed loop with random errors, gears running,
 // and now and then a frozen, overrange, invalid, saturated or discarded window
 void scenario_closed_loop(Harness& harness) {
@@ -891,6 +976,7 @@ int run(Device& device, uint64_t seed, const std::string& only) {
       {"warm_up", scenario_warm_up},
       {"pure_patterns", scenario_pure_patterns},
       {"singular_blind", scenario_singular_blind},
+      {"band", scenario_band},
       {"closed_loop", scenario_closed_loop},
       {"held_lane", scenario_held_lane},
       {"gain_saturation", scenario_gain_saturation},

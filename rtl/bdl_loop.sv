@@ -61,6 +61,7 @@ module bdl_loop
     output logic                      loop_regs_frz_guard,
     output logic                      loop_regs_int_limit,
     output logic                      loop_regs_update_dropped,
+    output logic                      loop_regs_land_near,
     output logic     [SOL_PATTERNS:1] loop_regs_fallback,
     output logic     [     LANES-1:0] loop_regs_held
 );
@@ -88,7 +89,8 @@ module bdl_loop
       .seq_update_dropped    (loop_regs_update_dropped),
       .seq_restart           (seq_restart),
       .seq_window_complete   (seq_window_complete),
-      .seq_done_win_log2     (seq_done_win_log2)
+      .seq_done_win_log2     (seq_done_win_log2),
+      .seq_land_near         (loop_regs_land_near)
   );
 
   // WINDOW EVALUATION

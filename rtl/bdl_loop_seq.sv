@@ -22,12 +22,16 @@ module bdl_loop_seq
     output logic                  seq_update_dropped,
     output logic                  seq_restart,          // calibration restart acts this cycle
     output logic                  seq_window_complete,  // last beat of a completed window
-    output logic [WIN_LOG2_W-1:0] seq_done_win_log2     // w of the last completed window
+    output logic [WIN_LOG2_W-1:0] seq_done_win_log2,    // w of the last completed window
+    output logic                  seq_land_near         // L_APPLY writes are refused
 );
 
   localparam int POS_W = WIN_LOG2_MAX + 1;
   localparam int RESTART_W = 11;
   localparam int LAND_W = L_APPLY_W + 1;
+  localparam int LOCK_CYCLES = 132;  // L_APPLY refusal span before a landing
+  localparam int NEAR_FIRST = 2;  // cycles from the flag input to the write it refuses
+  localparam int NEAR_LAST = NEAR_FIRST + LOCK_CYCLES;
 
   typedef logic [POS_W-1:0] pos_t;
 
@@ -40,6 +44,8 @@ module bdl_loop_seq
   pos_t last_pos;  // W - 2
   pos_t final_pos;  // W - 1
   pos_t end_pos;  // W + G - 1
+  pos_t near_first_pos;  // end_pos - NEAR_LAST
+  pos_t near_last_pos;  // end_pos - NEAR_FIRST
   logic [WIN_LOG2_W-1:0] win_log2_now;
 
   logic restart_active;
@@ -166,12 +172,18 @@ module bdl_loop_seq
       last_pos <= '0;
       final_pos <= '0;
       end_pos <= '0;
+      near_first_pos <= '0;
+      near_last_pos <= '0;
     end else if (first_beat) begin
       win_log2_now <= regs_win_log2;
       last_pos <= (pos_t'(1) << regs_win_log2) - pos_t'(2);
       final_pos <= (pos_t'(1) << regs_win_log2) - pos_t'(1);
       end_pos <= (pos_t'(1) << regs_win_log2) + pos_t'(GAP_BASE) +
           pos_t'(gap_lfsr[GAP_DITHER_W-1:0]) - pos_t'(1);
+      near_first_pos <= (pos_t'(1) << regs_win_log2) + pos_t'(GAP_BASE) +
+          pos_t'(gap_lfsr[GAP_DITHER_W-1:0]) - pos_t'(1 + NEAR_LAST);
+      near_last_pos <= (pos_t'(1) << regs_win_log2) + pos_t'(GAP_BASE) +
+          pos_t'(gap_lfsr[GAP_DITHER_W-1:0]) - pos_t'(1 + NEAR_FIRST);
     end
   end
 
@@ -230,6 +242,34 @@ module bdl_loop_seq
     end else begin
       if (reload_decide) reload_armed <= 1'b0;
       if (restart_active) restart_count <= restart_count - 1'b1;
+    end
+  end
+
+  // LANDINGS AHEAD
+  // The flag after cycle c covers landings on c + NEAR_FIRST to c + NEAR_LAST,
+  // because a write acting on t is refused from the state after t - 2. A
+  // stop takes out the update or reload it drops on the stop cycle itself.
+  // Cycles to the landing are end_pos - pos in the period, land_count once
+  // decided, due_land + 1 when kept through a stop and restart_count for a
+  // reload.
+  logic near_period;
+  logic near_decided;
+  logic near_due;
+  logic near_reload;
+
+  assign near_period = period_active && !first_beat && pos >= near_first_pos &&
+      pos <= near_last_pos && (!stop_any || period_decide_next);
+  assign near_decided = land_active && land_count >= LAND_W'(NEAR_FIRST) &&
+      land_count <= LAND_W'(NEAR_LAST);
+  assign near_due = due && due_land >= LAND_W'(NEAR_FIRST - 1) && due_land <= LAND_W'(NEAR_LAST - 1);
+  assign near_reload = reload_armed && restart_count >= RESTART_W'(NEAR_FIRST) &&
+      restart_count <= RESTART_W'(NEAR_LAST) && (!stop_any || reload_decide_next);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_land_near <= 1'b0;
+    end else begin
+      seq_land_near <= near_period || near_decided || near_due || near_reload;
     end
   end
 

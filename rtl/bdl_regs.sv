@@ -74,6 +74,7 @@ module bdl_regs
     input logic                      loop_regs_frz_guard,
     input logic                      loop_regs_int_limit,
     input logic                      loop_regs_update_dropped,
+    input logic                      loop_regs_land_near,
     input logic                      trim_regs_int_limit,
     input logic                      trim_regs_trim_limit,
     input logic     [SOL_PATTERNS:1] loop_regs_fallback,
@@ -295,7 +296,7 @@ module bdl_regs
       (pwdata[12:8] < WIN_LOG2_W'(WIN_LOG2_MIN) || pwdata[12:8] > WIN_LOG2_W'(WIN_LOG2_MAX));
   assign marker_bad = word_addr == REG_MARKER_SHIFT && pstrb[0] &&
       pwdata[MARKER_W-1:0] < MARKER_W'(MARKER_SHIFT_MIN);
-  assign l_apply_locked = word_addr == REG_L_APPLY && commit_busy;
+  assign l_apply_locked = word_addr == REG_L_APPLY && (commit_busy || loop_regs_land_near);
   assign apb_error = !addr_mapped || (pwrite &&
       (addr_read_only || win_log2_bad || marker_bad || l_apply_locked || snap_control_refused));
 

@@ -151,6 +151,7 @@ module bdl_top
   logic loop_regs_frz_guard;
   logic loop_regs_int_limit;
   logic loop_regs_update_dropped;
+  logic loop_regs_land_near;
   logic [SOL_PATTERNS:1] loop_regs_fallback;
   logic [LANES-1:0] loop_regs_held;
 
@@ -376,6 +377,7 @@ module bdl_top
       .loop_regs_frz_guard     (loop_regs_frz_guard),
       .loop_regs_int_limit     (loop_regs_int_limit),
       .loop_regs_update_dropped(loop_regs_update_dropped),
+      .loop_regs_land_near     (loop_regs_land_near),
       .loop_regs_fallback      (loop_regs_fallback),
       .loop_regs_held          (loop_regs_held)
   );
@@ -478,6 +480,7 @@ module bdl_top
       .loop_regs_frz_guard     (loop_regs_frz_guard),
       .loop_regs_int_limit     (loop_regs_int_limit),
       .loop_regs_update_dropped(loop_regs_update_dropped),
+      .loop_regs_land_near     (loop_regs_land_near),
       .loop_regs_fallback      (loop_regs_fallback),
       .loop_regs_held          (loop_regs_held),
       .trim_regs_int_limit     (trim_regs_int_limit),

@@ -395,6 +395,43 @@ module bdl_regs_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       tracking && l_apply_hold |-> regs_l_apply == l_apply_prev);
 
+  // L_APPLY BEFORE A LANDING
+  // A write acting on t changes L_APPLY on the sample at E_(t+1), the same
+  // sample that sees the stage-1 flags of a landing on beat t. The landings
+  // are taken from the top level, because the registers never see them.
+  localparam int LOCK_CYCLES = 132;
+  localparam int AGE_MAX = LOCK_CYCLES + 8;
+
+  logic landing;
+  logic l_apply_write;
+  logic [L_APPLY_W-1:0] l_apply_before;
+  int change_age_prev;
+  int change_age;  // cycles since L_APPLY last changed
+  int write_age;  // samples since the last accepted L_APPLY write
+
+  assign landing = bdl_top.tb_front_valid_s1 &&
+      (bdl_top.tb_front_side_s1.upd_land || bdl_top.tb_front_side_s1.commit_mask != '0);
+  assign l_apply_write = write_taken && addr == REG_L_APPLY;
+  assign change_age = regs_l_apply != l_apply_before ? 0 : change_age_prev;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      l_apply_before <= '0;
+      change_age_prev <= AGE_MAX;
+      write_age <= AGE_MAX;
+    end else begin
+      l_apply_before <= regs_l_apply;
+      change_age_prev <= change_age < AGE_MAX ? change_age + 1 : AGE_MAX;
+      write_age <= l_apply_write ? 1 : (write_age < AGE_MAX ? write_age + 1 : AGE_MAX);
+    end
+  end
+
+  a_l_apply_steady_before_landing :
+  assert property (@(posedge clk) disable iff (!rst_n) landing |-> change_age > LOCK_CYCLES);
+
+  a_l_apply_write_before_landing :
+  assert property (@(posedge clk) disable iff (!rst_n) landing |-> write_age > LOCK_CYCLES + 1);
+
   a_win_log2_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       regs_shadow_cfg.win_log2 >= WIN_LOG2_W'(WIN_LOG2_MIN) &&

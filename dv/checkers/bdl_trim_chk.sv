@@ -840,6 +840,41 @@ module bdl_trim_chk
       !TRIM_ONLY && land_s12[k] && total_owed[k] |=> total_landed[k] == total_owed_value[k]);
   end
 
+  // STROBE LEAD AT THE LANDING
+  // Every strobe after the reset one, of an update, handover, reload,
+  // trim-only move or commit, must come exactly L_apply + 1 cycles before its
+  // landing beat reaches stage 1, with L_apply as it stands at the landing.
+  // An L_APPLY write between the strobe and the landing breaks this.
+  logic [LANES-1:0] strobe_open;  // strobed, landing not yet seen
+  longint unsigned strobe_clock[LANES];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      strobe_open <= '0;
+      for (int k = 0; k < LANES; k++) strobe_clock[k] <= 0;
+    end else begin
+      for (int k = 0; k < LANES; k++) begin
+        if (dtc_update[k] && clock >= 2) begin
+          strobe_open[k]  <= 1'b1;
+          strobe_clock[k] <= clock;
+        end else if (land_s1[k]) begin
+          strobe_open[k] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  for (genvar k = 0; k < LANES; k++) begin : g_lead
+    a_strobe_lead_at_landing :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      land_s1[k] && strobe_open[k] |->
+          clock == strobe_clock[k] + longint'(land_l_apply) + 1);
+
+    a_strobe_not_overdue :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      strobe_open[k] |-> clock <= strobe_clock[k] + longint'(land_l_apply) + 1);
+  end
+
   // RESET STROBE
   a_no_strobe_at_e0 :
   assert property (@(posedge clk) disable iff (!rst_n) clock == 0 |-> dtc_update == '0);

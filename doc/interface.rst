@@ -407,6 +407,24 @@ cycle c + L_apply onward, where L_apply (0 to 127) is the L_APPLY register, and
 the test harness models the DTC the same way. The strobe for a change landing
 on input cycle X is at E_{X - L_apply}.
 
+L_apply must not change between a strobe and its landing, or the DTC would
+take the code at a different cycle from the one where c changes. A write of
+L_APPLY acting on cycle t is therefore refused (see Registers) while an update
+or a restart reload is due to land on a cycle X with t <= X <= t + 132. The
+span covers the earliest decision, X - 130 for L_apply = 127, and the cycles
+by which a decision trails the register. Like every refusal, this one is
+decided from the state after cycle t-2, where *due to land* means:
+
+* an update counts from the start of its window until it lands
+* a restart reload counts from the CAL_RESTART that requests it until it
+  lands on the restart cycle
+* a schedule stop on cycle s that drops an update or a reload takes it out
+  from cycle s on, so a stop on t-2 or earlier frees the write and one on
+  t-1 or t does not. An update or reload that the stop lets land keeps
+  counting until it lands
+* a realignment moves no window, update or reload, so it changes nothing
+* a commit refuses the write for as long as it is armed or fired
+
 After reset the state of the DTCs is unknown, so every lane is strobed with its
 reset code (0) at E_1. The block assumes the codes are in effect from input
 cycle 1 + L_apply.
@@ -1630,9 +1648,8 @@ HI word of those returns the latch.
 
 Shadow registers read back the shadow. A write of WIN_LOG2 outside 12 to 24,
 of MARKER_SHIFT below 4, or of L_APPLY while a commit is armed or fired or
-within 132 cycles before the landing of an update or restart reload (see
-Requests that meet), is refused with PSLVERR and APB_ERR and changes
-nothing.
+within 132 cycles before the landing of an update or restart reload (see DTC
+port), is refused with PSLVERR and APB_ERR and changes nothing.
 
 Reading ACT_OFS and ACT_GAIN returns the coefficient in effect for the beat at
 the offset and gain stages. Within the four cycles after a landing beat enters
@@ -1855,9 +1872,9 @@ Requests that meet
    * - a write to L_APPLY while a commit is armed or fired
      - refused
    * - a write to L_APPLY acting on cycle t while an update or a restart
-       reload is due to land on a cycle X with t <= X <= t + 132
+       reload is due to land on a cycle X with t <= X <= t + 132, as defined
+       under DTC port
      - refused, so that every DTC strobe stays L_apply ahead of its landing
-       under either value
    * - a snapshot data read while the buffer is busy
      - PSLVERR with no wait state, SNAP_READ_ERR
    * - arming a capture while the buffer is busy

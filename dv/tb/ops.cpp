@@ -28,7 +28,12 @@ ActiveCoefficients read_active(Bench& bench) {
 }
 
 void set_l_apply(Bench& bench, int cycles) {
-  bench.write(reg::kLApply, static_cast<uint32_t>(cycles));
+  // A write within 132 cycles before a landing is refused, so try again
+  // after the landing
+  for (int attempt = 0; attempt < 4; attempt++) {
+    if (bench.write_ok(reg::kLApply, static_cast<uint32_t>(cycles))) break;
+    bench.step(64);
+  }
   bench.check(bench.l_apply == cycles, "L_APPLY write not taken");
 }
 

@@ -7,7 +7,7 @@ import sys
 from collections import defaultdict
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-from run_tests import load_suite, run_tag  # noqa: E402
+from run_tests import load_known, load_suite, run_tag  # noqa: E402
 
 UNITS = {
     "bdl_front": ["bdl_front.sv", "bdl_front_lane.sv"],
@@ -127,16 +127,14 @@ def parse_points(path):
     return points
 
 
-# A missed point listed as "<point> cover <reason>" is reported with its
-# reason and does not fail the report.
-def load_known_misses(path):
-    known = {}
-    with open(path) as handle:
-        for line in handle:
-            words = line.split(None, 2)
-            if len(words) == 3 and words[1] == "cover":
-                known[words[0]] = words[2].strip()
-    return known
+# A missed point listed as "<point> cover | cover point <point> missed |
+# <reason>" is reported with its reason and does not fail the report
+def load_known_misses(path, runs):
+    try:
+        known = load_known(path, runs)
+    except ValueError as error:
+        fail(str(error))
+    return {entry.test: entry for entry in known if entry.variant == "cover"}
 
 
 def part_of(name):
@@ -198,7 +196,7 @@ def main():
     lines, branches = parse_info(info)
     points = parse_points(merged)
     excluded, entries = load_exclusions(args.exclusions)
-    known = load_known_misses(args.known)
+    known = load_known_misses(args.known, load_suite(args.suite_file))
 
     expected = variant_files(args.variants) - NOT_MEASURED
     unit_of = {name: unit for unit, names in UNITS.items() for name in names}
@@ -259,10 +257,11 @@ def main():
                   f"{len(points)} hit")
     for name, count in sorted(points.items()):
         report.append(f"  {'hit   ' if count else 'MISSED'} {count:10} {name}")
-        if not count and name in known:
-            report.append(f"  {'':17} known miss: {known[name]}")
+        missed = f"cover point {name} missed"
+        if not count and name in known and known[name].text in missed:
+            report.append(f"  {'':17} known miss: {known[name].reason}")
         elif not count:
-            problems.append(f"cover point {name} missed")
+            problems.append(missed)
     for name in sorted(set(known) - set(points)):
         problems.append(f"known miss {name} is no cover point")
     if not points:

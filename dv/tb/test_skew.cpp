@@ -503,9 +503,9 @@ TB_TEST(skew_converge) {
   bench.figure("skew_rms_fs", result.rms_fs, 2);
   bench.figure("skew_peak_fs", result.peak_fs, 2);
   bench.figure("skew_windows", std::to_string(result.below_target_at));
-  bench.check(result.rms_fs < kSkewTarget, "residual skew " + std::to_string(result.rms_fs) +
-                                               " fs rms after " + std::to_string(windows) +
-                                               " windows");
+  bench.check(result.rms_fs < kSkewTarget, "residual skew target miss: " +
+                                               std::to_string(result.rms_fs) + " fs rms after " +
+                                               std::to_string(windows) + " windows");
 }
 
 // Spurs after convergence from the reset configuration, with offsets, gains

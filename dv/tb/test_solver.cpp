@@ -154,7 +154,7 @@ void report(Bench& bench, const Follow& run) {
 // The residual target, with trim-only also reported against its floor
 void check_residual(Bench& bench, const Follow& run, uint64_t cycles) {
   if (bench.trim_only()) bench.figure("trim_only_floor_fs", kTrimOnlyFloor, 1);
-  bench.check(run.rms_fs < kSkewTarget, "residual skew " + std::to_string(run.rms_fs) + " fs rms after " +
+  bench.check(run.rms_fs < kSkewTarget, "residual skew target miss: " + std::to_string(run.rms_fs) + " fs rms after " +
                                             std::to_string(cycles) + " cycles");
 }
 

@@ -136,6 +136,10 @@ Tests in the suite
        ``+mode=hybrid``) in hybrid mode
    * - ``handover_lapply127``
      - the same at L_apply = 127 with 4096-beat windows, in both modes
+   * - ``lapply_near_landing``
+     - L_APPLY raised from 40 to 100 by a write acting 133, 132, 131, 106,
+       48, 43, 42, 3, 0 and -1 cycles before a handover lands, with every
+       strobe checked against the L_apply in effect
    * - ``handover_limits``
      - a lane driven past code +63, held there with c clamped, and brought
        back through zero to -64 as the drift reverses
@@ -273,6 +277,25 @@ which must stay under 1 LSB.
 The drift in ``handover_drift`` and ``handover_lapply127`` is 16 fs per 2^16
 cycles, sixteen times the specified rate, so that a short run sees several
 handovers. The long run of ``handover_drift`` uses the specified rate.
+
+``lapply_near_landing`` commits CAL_CTRL = 0x0C28 (TRIM_EN, hybrid mode,
+WIN_LOG2 12, every loop off), TRIM_WIN = 900 and a SKEW of 5000 on lane 3
+with its code at 0, so lane 3 hands over on each of the next three updates.
+With L_APPLY at 40 a second write of 100 then acts on X - d, where X is the
+landing of the first update after the commit. X is computed from the window
+schedule, which restarts on the cycle after the commit lands with the gap
+LFSR at its reset state, and the landings are checked against it. The suite
+runs each offset d on its own with ``+offset=d``, and without it the test
+runs every offset in turn, each from reset. The write must be refused for d
+from 0 to 132 and accepted for 133 and -1, and APB_ERR and the L_APPLY
+read-back must agree. At d = 43 the write acts on the decision cycle of
+L_apply = 40, at 48 five cycles ahead of it, and at 106 three cycles ahead
+of the decision cycle that L_apply = 100 would give. Independently of the
+model we check that lane 3 is strobed exactly twice, with codes 1 and 2,
+each exactly the L_apply in effect at the strobe ahead of the update beat
+that lands its c, that the harness DTC switches on that beat, and that
+ACT_TRIM reads q 1 and 2 with c reduced by Q each time and ACT_SKEW held at
+5000.
 
 In ``handover_limits`` lane 4 is injected at +6 ps and lane 12 at -6 ps, and
 the two then swap at 1240 fs per 2^16 cycles, which is faster than one code

@@ -168,7 +168,8 @@ def main():
                 failed += 1
             if "target_miss=" in line and "target_miss=0" not in line:
                 misses.append(f"{job[0]} {job[1]}")
-            print(f"{line}  ({seconds:.0f} s)", flush=True)
+            plusargs = f"  [{' '.join(job[3])}]" if job[3] else ""
+            print(f"{line}{plusargs}  ({seconds:.0f} s)", flush=True)
 
     for entry in excused:
         print(f"known failure: {entry}")

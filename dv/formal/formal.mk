@@ -1,5 +1,4 @@
 FORMAL_BUILD ?= build/formal
-FORMAL_KNOWN ?= dv/known_failures.txt
 FORMAL_JOBS ?= 2
 
 # One entry per task as <sby file>:<task>, longest first so that the two jobs
@@ -20,8 +19,7 @@ formal_file_of = $(firstword $(subst :, ,$(filter %:$(1),$(FORMAL_TASKS))))
 
 .PHONY: formal formal-run $(addprefix formal-task-,$(formal_task_names))
 
-# A task listed in the known failures as "<task> formal <reason>" is excused
-# when it fails. Any other failed, undecided or broken task fails the target.
+# Any failed, undecided or broken task fails the target.
 formal:
 	@mkdir -p $(FORMAL_BUILD)
 	@$(MAKE) --no-print-directory -j$(FORMAL_JOBS) formal-run
@@ -29,12 +27,8 @@ formal:
 	for task in $(formal_task_names); do \
 	  status=$$(cut -d' ' -f1 $(FORMAL_BUILD)/$$task/status 2>/dev/null || echo ERROR); \
 	  seconds=$$(cut -d' ' -f3 $(FORMAL_BUILD)/$$task/status 2>/dev/null); \
-	  reason=$$(awk -v task=$$task '$$1 == task && $$2 == "formal" { $$1 = ""; $$2 = ""; sub(/^ +/, ""); print }' \
-	    $(FORMAL_KNOWN) 2>/dev/null); \
 	  if [ "$$status" = PASS ]; then \
 	    echo "PASS $$task ($$seconds s)"; \
-	  elif [ -n "$$reason" ]; then \
-	    echo "$$status $$task ($$seconds s)  [known failure: $$reason]"; \
 	  else \
 	    echo "$$status $$task, see $(FORMAL_BUILD)/$$task.log"; failed=1; \
 	  fi; \

@@ -48,8 +48,7 @@ They make the properties inductive within the length of one access.
 
 `make formal` runs every task listed in `FORMAL_TASKS` of `dv/formal/formal.mk`,
 one line per task as `<sby file>:<task>`, two at a time (`FORMAL_JOBS`). It
-fails on any task that does not pass, unless it is listed in
-`dv/known_failures.txt` as `<task> formal <reason>`. Logs are placed in
+fails on any task that does not pass. Logs are placed in
 `build/formal/<task>.log`. The list runs the longest task first, and the whole
 target took about three minutes on two busy cores.
 

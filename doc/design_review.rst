@@ -404,3 +404,42 @@ with the model. The open ones are in the README known issues.
        11.01 fs)
      - ``skew_converge``, ``spur_sweep_skew`` and ``model-acquire`` tone runs.
        The noise misses are in the known issues
+
+Findings from verification of the solver
+----------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 34 28
+
+   * - case
+     - severity
+     - fix
+     - covered by
+   * - In hybrid mode on one -1 dBFS tone at 100.1, 799.9 or 1000.1 MHz,
+       the tone's mismatch images gave some patterns full-rank moments
+       (FALLBACK 0x060 at 100.1 MHz). The solved patterns stepped on the
+       images and walked gain and skew away, to -51.3, -39.1 and -35.2
+       dBFS after 1,400 windows in the model
+     - serious
+     - a band test common to all patterns. Every pattern's averaged P0 must
+       hold at least 2^-7 of the sum over the patterns, or every pattern
+       falls back. In the model the noise of the residual-skew runs leaves
+       at least 0.052 of the sum in every band, and on these tones the
+       patterns that hold only images reach at most 3.3e-4
+     - ``solver_tone_fallback`` (three tones, both variants), the band
+       cases of ``unit-loop-solver`` and ``unit-solver``, the model
+       self-test
+   * - With L_APPLY at 40, a write of 100 acting on X - 43 left the strobe of
+       a handover at E_{X-40}, so the DTC applied the code at X + 60 while c
+       changed at X, and analog and digital skew differed by one DTC step
+       for 60 beats. A write a few cycles before the decision moved the
+       decision itself
+     - serious
+     - an L_APPLY write is refused from 132 cycles before the landing of an
+       update or restart reload up to the landing, which covers the
+       earliest decision under any value. Bound assertions check that every
+       strobe leads its landing by the L_apply in effect there, and that
+       L_APPLY holds for 132 cycles before every landing
+     - ``lapply_near_landing`` (ten write offsets around one landing, both
+       variants), the model self-test

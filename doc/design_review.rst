@@ -400,8 +400,8 @@ with the model. The open ones are in the README known issues.
        fs on seed 2, spurs at -36.1 dBFS)
      - serious
      - P2_SHIFT = 10 at reset, which keeps every tone case within target in
-       the model and costs the noise target on two of nine seeds (11.03 and
-       11.01 fs)
+       the model. On the nine seeds of the model's noise study one seed ends at
+       10.76 fs
      - ``skew_converge``, ``spur_sweep_skew`` and ``model-acquire`` tone runs.
        The noise misses are in the known issues
 

@@ -158,11 +158,11 @@ windows for the reset skew gear to reach its final step.
 
 The transaction model alone gives the residual skew of the reset
 configuration on nine seeds of the study's noise (`make model-study
-MODEL_STUDY_ARGS="--seed=N --drift=1 --drift-cycles=2097152"`): 6.88, 9.89,
-9.48, 11.03, 5.76, 6.82, 5.54, 8.92 and 11.01 fs rms after 2^21 cycles, and
-14.33, 11.49, 15.06, 13.24, 11.81, 10.18, 11.57, 10.20 and 11.76 fs rms worst
-under drift. The residual filter note has these runs and the forms that were
-not taken.
+MODEL_STUDY_ARGS="--seed=N --drift=1 --drift-cycles=2097152"`): 7.29, 7.77,
+6.35, 9.82, 9.22, 10.76, 5.78, 7.91 and 5.44 fs rms after 2^21 cycles, and
+11.51, 11.15, 10.80, 12.62, 13.54, 11.68, 11.37, 13.76 and 10.90 fs rms worst
+under drift. Every pattern is solved on every warm window of these runs. The
+residual filter note has the forms that were not taken.
 
 ### Coverage
 
@@ -357,10 +357,10 @@ solver has been simulated at gate level.
 - The residual-skew target is met by the RTL on seeds 1 to 3 of
   `solver_residual` and the drift target on seeds 1 to 3 of `solver_drift`
   (`make test-long`), but the model's nine-seed study of the reset
-  configuration misses 10 fs on seeds 4 and 9 (11.03 and 11.01 fs rms) and
-  15 fs under drift on seed 3 (15.06 fs rms). P2_SHIFT = 12 met both targets
-  on all seeds but seed 6 (10.76 fs), and failed the tone cases (1970 fs on
-  seed 2), so the reset value is 10. The margin of the noise target rests on
+  configuration misses 10 fs on seed 6 (10.76 fs rms). Every seed stays
+  under 15 fs under drift (13.76 fs rms at worst). P2_SHIFT = 12 failed the
+  tone cases (1970 fs on seed 2) before the band test existed, and has not
+  been tried since, so the reset value is 10. The margin of the noise target rests on
   pattern 1, whose det(M_1) is about 0.001 of P0 P2.
 - The residual-skew figures hold for 0.3 LSB rms of thermal noise per
   sub-ADC, 0.173 LSB^2 a sample with quantization, and fall off quickly with

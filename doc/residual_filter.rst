@@ -300,8 +300,8 @@ converter floor.
   bound lies between the first two.
 
 The 10 fs target is therefore about three times the bound of the shipped
-filter before any loss in the sign loops, and the shipped form reaches 5.5
-to 11.0 fs at 2^21 cycles (see below), the rest being the gears and the
+filter before any loss in the sign loops, and the shipped form reaches 5.4
+to 10.8 fs at 2^21 cycles (see below), the rest being the gears and the
 moments of pattern 1.
 
 Results
@@ -311,8 +311,8 @@ The noise runs use the transaction model on the testbench's sub-ADC, noise
 and DTC models, with offsets up to 20 LSB, gains up to 2 % and skews up to
 2 ps (lane 0 at +2 % and +2 ps, lane 6 at -2 % and -2 ps), DTC step errors
 up to 3 %, 0.3 LSB of thermal noise, and noise at 350 LSB rms flat to
-3.0 GHz and 100 dB down from 3.2 GHz. They start from reset, and the
-corrector's runs write SOLVER_CFG first. Windows are 4096 beats, and 2^21 cycles hold 430. The residual is
+3.0 GHz and 100 dB down from 3.2 GHz. They start from reset. Windows are
+4096 beats, and 2^21 cycles hold 430. The residual is
 taken against the injected skews, less the applied DTC code and, in the
 corrector, the digital coefficient, with the mean over the lanes removed.
 The gain error is the rms of the lane gains against their mean. The drift is
@@ -321,7 +321,7 @@ after the acquisition, and the worst figure is over residuals taken every 4
 windows. The targets are 10 fs rms within 2^21 cycles and 15 fs under
 drift.
 
-.. list-table:: Corrector on noise, ``make model-study MODEL_STUDY_ARGS="--seed=N --drift=1 --drift-cycles=2097152 --solver-cfg=0x08660A0E"``
+.. list-table:: Corrector on noise, from reset, ``make model-study MODEL_STUDY_ARGS="--seed=N --drift=1 --drift-cycles=2097152"``
    :header-rows: 1
 
    * - seed
@@ -329,53 +329,46 @@ drift.
      - first under 10 fs (window)
      - worst under drift (fs rms)
    * - 1
-     - 6.88
-     - 337
-     - 14.33
+     - 7.29
+     - 206
+     - 11.51
    * - 2
-     - 9.89
-     - 415
-     - 11.49
+     - 7.77
+     - 186
+     - 11.15
    * - 3
-     - 9.48
-     - 226
-     - 15.06
+     - 6.35
+     - 170
+     - 10.80
    * - 4
-     - 11.03
-     - 271
-     - 13.24
+     - 9.82
+     - 420
+     - 12.62
    * - 5
-     - 5.76
-     - 297
-     - 11.81
+     - 9.22
+     - 158
+     - 13.54
    * - 6
-     - 6.82
-     - 314
-     - 10.18
+     - 10.76
+     - never
+     - 11.68
    * - 7
-     - 5.54
-     - 184
-     - 11.57
-   * - 8
-     - 8.92
-     - 257
-     - 10.20
-   * - 9
-     - 11.01
+     - 5.78
      - 194
-     - 11.76
+     - 11.37
+   * - 8
+     - 7.91
+     - 149
+     - 13.76
+   * - 9
+     - 5.44
+     - 204
+     - 10.90
 
-Seeds 4 and 9 miss the residual-skew target, and seed 3 misses the drift
-target by 0.06 fs. We count a miss on any seed as a miss of the form.
-
-These runs were made with ``--solver-cfg=0x08660A0E`` on the model before
-the reset value of SOLVER_CFG changed to the same value. The model changes
-made since (trim-only's regressor, the stopping sums and FRZ_GUARD) do not
-act on them, because no corrector sum saturates on noise and the guard ratio
-stays at 0.0012. The commit moves the window schedule by about a thousand
-cycles against a run from reset, and in the study such a move shifted a seed
-by up to 4 fs, so the runs resolve only large differences. We have not
-repeated them from reset.
+Seed 6 misses the residual-skew target, and every seed meets the drift
+target. We count a miss on any seed as a miss of the form. These runs carry
+the band test, which no noise run fails, and start from reset with no
+register write.
 
 .. list-table:: Trim-only on noise, from reset, ``make model-study MODEL_STUDY_ARGS="--seed=N --drift=1 --drift-cycles=2097152 --trim-only"``
    :header-rows: 1

@@ -1,8 +1,10 @@
 #include <algorithm>
 #include <cmath>
+#include <cstdio>
 
 #include "ops.h"
 #include "spectrum.h"
+#include "test_skew.h"
 #include "tests.h"
 
 namespace tb {
@@ -101,21 +103,117 @@ int converge(Bench& bench, int max_windows) {
   return std::max(offset_at, gain_at);
 }
 
-SpurReport measure_tone(Bench& bench, double freq_hz, const std::string& tag) {
-  bench.adc.tones = {{coherent(freq_hz), -1.0, 0.3}};
-  bench.adc.prepare();
+// ONE TONE
+
+// Eight tones from 100 MHz to 3.2 GHz, the last two bins below 3.2 GHz
+double sweep_tone(Bench& bench) {
+  const long long index = bench.options().integer("tone", -1);
+  bench.check(index >= 0 && index < 8, bench.options().test + " needs +tone=0 to 7");
+  if (index == 7) return 3.2e9 - 2 * kSampleRate / 65536;
+  return 100e6 + (3.2e9 - 100e6) / 7 * static_cast<double>(index);
+}
+
+// Captures 4096 beats of the tone already applied, from an update beat, so
+// that the record sees one set of offsets, gains, skews and DTC codes
+SpurReport measure_converged(Bench& bench) {
   bench.capture_after_update(4096);
   uint64_t guard = 0;
   while (bench.captured().size() < 64) {
     bench.step(64);
     bench.check(++guard < 100000, "no update beat to start the capture on");
   }
-  const ActiveCoefficients active = read_active(bench);
+  const ActiveCoefficients active = read_trim(bench, kResetQ);
   while (!bench.capture_done()) bench.step(64);
+
+  // ACT_TRIM leads the landed c once the window ends, so the record is
+  // checked for update beats and DTC changes instead
   const ActiveCoefficients after = read_active(bench);
   bench.check(after.offset == active.offset && after.gain == active.gain,
-              "coefficients moved during a capture shorter than a window");
-  return check_spurs(bench, tag, bench.captured(), active);
+              "offsets or gains moved during a capture shorter than a window");
+  for (int k = 0; k < kLanes; ++k) {
+    bench.check(bench.dtc.code(k) == active.code[k], "DTC code moved during a capture");
+  }
+  const auto& beats = bench.captured();
+  for (size_t i = 1; i < beats.size(); ++i) {
+    bench.check(!((beats[i].tuser >> reg::kTuserUpdate) & 1u), "update beat inside a capture");
+  }
+  return check_spurs(bench, "tone", beats, active);
+}
+
+void report_tone(Bench& bench, const SpurReport& report) {
+  std::printf("%s", report.text.c_str());
+  bench.figure("tone_mhz", bench.adc.tones.at(0).freq_hz / 1e6, 1);
+  bench.figure("worst_spur_dbfs", report.worst_dbfs, 1);
+  bench.figure("worst_spur_mhz", report.worst_mhz, 1);
+  bench.figure("target_miss", std::to_string(report.target_miss));
+}
+
+// A target miss is checked last and names its tone, so that an excused
+// miss can hide no other failure
+void check_tone(Bench& bench, const SpurReport& report) {
+  char tone[32];
+  std::snprintf(tone, sizeof tone, "%.1f MHz", bench.adc.tones.at(0).freq_hz / 1e6);
+  bench.check(report.bound_miss == 0, std::to_string(report.bound_miss) + " spurs above the analytic bound on the " +
+                                          tone + " tone");
+  bench.check(report.target_miss == 0, "spur target miss on the " + std::string(tone) + " tone: " +
+                                           std::to_string(report.target_miss) + " spurs above -78 dBFS, worst " +
+                                           std::to_string(report.worst_dbfs) + " dBFS at " +
+                                           std::to_string(report.worst_mhz) + " MHz");
+}
+
+// Windows from reset to convergence on a tone with skews injected. The
+// corrector is under 10 fs rms from about window 200 in the transaction
+// model. Trim-only follows its codes more slowly and needs about 600.
+int tone_windows(Bench& bench) {
+  return static_cast<int>(bench.options().integer("windows", bench.trim_only() ? 600 : 240));
+}
+
+// From reset on one tone with offsets, gains and skews injected, in hybrid
+// mode with no register write. SOLVER_STATUS is read after every update,
+// and every pattern must have fallen back on every solve from the window
+// that ends the warm-up. The spurs are then measured on the same tone.
+void converge_on_tone(Bench& bench, const Mismatch& limits, double freq_hz, double dbfs) {
+  inject(bench, limits);
+  bench.adc.tones = {{coherent(freq_hz), dbfs, 0.3}};
+  UpdateWatch watch(bench);
+  bench.hardware_reset();
+
+  const int windows = tone_windows(bench);
+  const int warm_up = static_cast<int>((reg::kSolverCfgReset >> 24) & 0xFFu);
+  const int every = static_cast<int>(bench.options().integer("report", 64));
+  int solved = 0, first_solved = -1;
+  uint32_t first_status = 0, status = 0;
+  for (int w = 1; w <= windows; ++w) {
+    watch.next_update();
+    status = bench.read(reg::kSolverStatus);
+    if (w >= warm_up && reg::fallback_of(status) != reg::kFallbackAll) {
+      if (solved++ == 0) {
+        first_solved = w;
+        first_status = status;
+      }
+    }
+    if (w % every == 0 || w == windows) {
+      const ActiveCoefficients active = read_trim(bench, kResetQ);
+      std::printf("update %d skew residual %.2f fs rms, gain %.1f ppm rms, SOLVER_STATUS %s\n", w,
+                  rms(skew_residual(bench, active)), residual(bench, active).gain_rms * 1e6,
+                  hex(status).c_str());
+    }
+  }
+  const ActiveCoefficients active = read_trim(bench, kResetQ);
+  bench.figure("windows", std::to_string(windows));
+  bench.figure("skew_rms_fs", rms(skew_residual(bench, active)), 2);
+  bench.figure("gain_rms_ppm", residual(bench, active).gain_rms * 1e6, 1);
+  bench.figure("solver_status", hex(status));
+  bench.figure("solved_windows", std::to_string(solved));
+  bench.observer = nullptr;
+
+  const SpurReport report = measure_converged(bench);
+  report_tone(bench, report);
+  bench.check(solved == 0, "a pattern solved on a single tone: SOLVER_STATUS " + hex(first_status) + " on update " +
+                               std::to_string(first_solved) + ", " + std::to_string(solved) + " of " +
+                               std::to_string(windows - warm_up + 1) + " updates after the warm-up, worst spur " +
+                               std::to_string(report.worst_dbfs) + " dBFS");
+  check_tone(bench, report);
 }
 
 }  // namespace
@@ -137,39 +235,42 @@ TB_TEST(cal_converge) {
   bench.check(r.gain_spread < kGainDone, "gain left the bound after convergence");
 }
 
-// Interleaving spurs on -1 dBFS tones from 100 MHz to 3.2 GHz after
-// convergence, against the target and the bound from the residual mismatch.
-// In hybrid mode the skew steps start once the gain gear is within GEAR_SLACK
-// of final, while the gain is still coarse, so the totals walk off zero. The
-// sweep therefore waits until the reset skew gear has made its seven steps of
-// 32 windows.
+// Offset and gain mismatch only, with the acquisition gears. In hybrid mode
+// the skew steps start once the gain gear is within GEAR_SLACK of final,
+// while the gain is still coarse, so the totals walk off zero. The run
+// therefore waits until the reset skew gear has made its seven steps of 32
+// windows before it measures.
 TB_TEST(spur_sweep) {
+  const double freq = sweep_tone(bench);
   inject_mismatch(bench);
-  bench.adc.tones = {{coherent(1.3e9), -1.0, 0.0}};
+  bench.adc.tones = {{coherent(freq), -1.0, 0.3}};
   bench.hardware_reset();
   acquisition_gears(bench);
   converge(bench, static_cast<int>(bench.options().integer("windows", 160)));
   wait_windows(bench, static_cast<uint32_t>(bench.options().integer("settle", 224)));
+  const SpurReport report = measure_converged(bench);
+  report_tone(bench, report);
+  check_tone(bench, report);
+}
 
-  const double step = (3.2e9 - 100e6) / 7;
-  double worst = -200.0, worst_mhz = 0.0;
-  int bound_miss = 0, target_miss = 0;
-  std::string misses;
-  for (int i = 0; i < 8; ++i) {
-    const double freq = i == 7 ? 3.2e9 - 2 * kSampleRate / 65536 : 100e6 + step * i;
-    const SpurReport report = measure_tone(bench, freq, "tone" + std::to_string(i));
-    std::printf("%s", report.text.c_str());
-    if (report.worst_dbfs > worst) {
-      worst = report.worst_dbfs;
-      worst_mhz = report.worst_mhz;
-    }
-    bound_miss += report.bound_miss;
-    target_miss += report.target_miss;
-  }
-  bench.figure("worst_spur_dbfs", worst, 1);
-  bench.figure("worst_spur_mhz", worst_mhz, 1);
-  bench.figure("target_miss", std::to_string(target_miss));
-  bench.check(bound_miss == 0, std::to_string(bound_miss) + " spurs above the analytic bound");
+// Offsets, gains and skews at their limits, from the reset configuration.
+// Every run converges on its own tone.
+TB_TEST(spur_sweep_skew) {
+  const double freq = sweep_tone(bench);
+  Mismatch limits;
+  limits.at_limits = true;
+  converge_on_tone(bench, limits, freq, -1.0);
+}
+
+// Offsets up to 20 LSB, gains up to 2 % and skews up to 2 ps drawn per lane,
+// on one coherent tone given by its bin of a 65,536-point record. The tone
+// is -1 dBFS less 2 % and 20 LSB, so that a lane at +2 % and +20 LSB peaks
+// at -1 dBFS.
+TB_TEST(solver_tone_fallback) {
+  const long long bin = bench.options().integer("bin", 0);
+  bench.check(bin > 0 && bin < 32768 && bin % 2 == 1, "solver_tone_fallback needs an odd +bin below 32768");
+  const double level = 20.0 * std::log10((dbfs_to_lsb(-1.0) * 0.98 - 20.0) / kFullScale);
+  converge_on_tone(bench, Mismatch{}, static_cast<double>(bin) * kSampleRate / 65536, level);
 }
 
 }  // namespace tb

@@ -508,44 +508,6 @@ TB_TEST(skew_converge) {
                                                " windows");
 }
 
-// Spurs after convergence from the reset configuration, with offsets, gains
-// and skews at their limits. On a single tone every pattern falls back, and
-// at the final skew step of the reset gears the lanes at 2 ps take about 1300
-// windows to arrive.
-TB_TEST(spur_sweep_skew) {
-  Mismatch limits;
-  limits.at_limits = true;
-  inject(bench, limits);
-  bench.adc.tones = {{coherent(1.3e9), -1.0, 0.0}};
-  UpdateWatch watch(bench);
-  bench.hardware_reset();
-  const Convergence result =
-      converge_skew(bench, watch, static_cast<int>(bench.options().integer("windows", 1400)));
-  bench.figure("skew_rms_fs", result.rms_fs, 2);
-  bench.observer = nullptr;
-
-  const double step = (3.2e9 - 100e6) / 7;
-  double worst = -200.0, worst_mhz = 0.0;
-  int bound_miss = 0, target_miss = 0;
-  for (int i = 0; i < 8; ++i) {
-    const double freq = i == 7 ? 3.2e9 - 2 * kSampleRate / 65536 : 100e6 + step * i;
-    const SpurReport report = measure_tone(bench, freq, "tone" + std::to_string(i));
-    std::printf("%s", report.text.c_str());
-    if (report.worst_dbfs > worst) {
-      worst = report.worst_dbfs;
-      worst_mhz = report.worst_mhz;
-    }
-    bound_miss += report.bound_miss;
-    target_miss += report.target_miss;
-  }
-  bench.figure("worst_spur_dbfs", worst, 1);
-  bench.figure("worst_spur_mhz", worst_mhz, 1);
-  bench.figure("target_miss", std::to_string(target_miss));
-  bench.check(bound_miss == 0, std::to_string(bound_miss) + " spurs above the analytic bound");
-  bench.check(target_miss == 0, std::to_string(target_miss) + " spurs above -78 dBFS, worst " +
-                                    std::to_string(worst) + " dBFS");
-}
-
 // Bowed profile t_k = 20 k (16 - k) fs with no other mismatch and the gain
 // loop off, so that the skew loop starts on the first window. The running-sum
 // error sees every lane against lane 0, so the lanes far from lane 0 settle

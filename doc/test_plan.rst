@@ -95,9 +95,11 @@ Tests in the suite
      - trim-only codes hold once T has settled between two codes
    * - ``solver_readiness``
      - the solve and the trim commands in the shortest gap at L_apply = 127
-   * - ``spur_sweep``
-     - spurs on -1 dBFS tones from 100 MHz to 3.2 GHz against -78 dBFS and
-       the analytic bound, once the skew gear has reached its final step
+   * - ``spur_sweep`` (long)
+     - offsets and gains injected, acquisition gears committed, and the
+       loops converged on one of the eight sweep tones (``+tone``). The spurs
+       of that tone are checked against -78 dBFS and the analytic bound once
+       the skew gear has reached its final step
    * - ``spur_open_loop``
      - measured spurs of an uncorrected mismatch match the prediction
    * - ``skew_commit``
@@ -115,9 +117,11 @@ Tests in the suite
      - skew acquisition from the reset configuration on a -1 dBFS tone
        from 2 ps (lane 0 at +2 ps, lane 6 at -2 ps) with offsets, gains and
        DTC step errors, to under 10 fs rms
-   * - ``spur_sweep_skew``
-     - spurs on -1 dBFS tones from 100 MHz to 3.2 GHz after convergence from
-       reset values, with offsets, gains and skews at their limits
+   * - ``spur_sweep_skew`` (long)
+     - offsets, gains and skews at their limits, converged from the reset
+       configuration on one of the eight sweep tones (``+tone``). Every
+       pattern must fall back, and the spurs of that tone are checked against
+       -78 dBFS and the analytic bound
    * - ``skew_bowed``
      - the bowed profile t_k = 20 k (16 - k) fs, to under 10 fs rms in the
        corrector and every lane within one DTC step of lane 0 in trim-only
@@ -316,7 +320,9 @@ lanes near a threshold hand over back and forth on most updates.
        ``commit_return_updates``, ``restart_strobes``
 
 A spur above its analytic bound fails the test, and so does a spur above
--78 dBFS in ``spur_sweep_skew``.
+-78 dBFS. The target miss is checked last and its message names the tone
+(``spur target miss on the 3199.8 MHz tone``), so that a listed miss can
+excuse only that tone.
 
 The skew error of lane k is the running sum of the MSD deviations from
 lane 1 to lane k, which is proportional to the skew of lane k against
@@ -328,10 +334,20 @@ mode. On a single tone every pattern falls back, and its skew signs come from
 the running-sum errors once the gain exponent is within GEAR_SLACK of its
 final value, which the reset gain gears reach after 96 windows. The reset
 skew gear then takes seven steps of 32 windows down to its final exponent of
-15. ``skew_converge`` runs 240 windows. ``spur_sweep_skew`` runs 1400,
-because with every lane at 2 ps the residual falls by only about 0.2 fs rms a
-window at the final step, and on seed 1 it is under 10 fs from window 1250
-on.
+15. ``skew_converge`` runs 240 windows.
+
+The spur requirement holds for each tone after convergence on that tone, so
+the sweeps run one tone per run, selected by ``+tone`` from 100 MHz to
+3.2 GHz in seven equal steps, the last tone two bins below 3.2 GHz. Every
+run converges on its tone and measures it from the next update beat, in a
+record of 4096 beats that sees one set of coefficients and DTC codes.
+``spur_sweep_skew`` and ``solver_tone_fallback`` run 240 windows in the
+corrector and 600 in trim-only (``+windows``). With every pattern falling
+back (SOLVER_CFG with DET_SHIFT = 0 forces it on a tone), the transaction
+model alone puts the corrector under 10 fs rms from about window 195 on
+every sweep tone, at the limits on seed 1, with every spur under -96 dBFS
+after 320 windows. Trim-only, which follows its codes from the output, is
+still at 34 to 39 fs rms after 400 windows and near 15 fs rms after 600.
 
 ``spur_sweep`` injects no skew, but in hybrid mode the totals move as soon as
 the gain exponent is within GEAR_SLACK of final, while the gain error still
@@ -416,8 +432,12 @@ updates later and hold for 8 more.
 the same targets. The 10 fs target is expected to miss, and the miss is
 listed in ``dv/known_failures.txt`` with its figure. In hybrid mode
 trim-only has no bracket-and-hold, so on a tone a lane between two codes
-keeps moving between them, and ``spur_sweep_skew`` misses -78 dBFS by about
-1 dB. That miss is listed as well.
+keeps moving between them, and the residual wanders between about 12 and
+25 fs rms. That is close to the spur target on the upper tones. In the
+transaction model with every pattern falling back, trim-only at the limits
+(seed 1, 600 windows) reaches -78.0 dBFS on the 1428.6 MHz tone, -76.4 dBFS
+on the 1871.4 MHz tone and -75.7 dBFS on the 3199.8 MHz tone, and every
+other tone stays under -84 dBFS.
 
 .. list-table::
    :header-rows: 1
@@ -429,9 +449,6 @@ keeps moving between them, and ``spur_sweep_skew`` misses -78 dBFS by about
    * - ``skew_converge``, 240 windows
      - 4.16 fs rms, under 10 fs from window 196
      - 18.4 fs rms
-   * - ``spur_sweep_skew``, 1400 windows, worst spur
-     - -100.1 dBFS, residual 0.64 fs rms
-     - -77.0 dBFS (two images of the 3.2 GHz tone)
    * - ``skew_bowed``, 120 windows
      - 2.99 fs rms
      - 24.4 fs worst against lane 0
@@ -591,6 +608,15 @@ cycles. Trim-only is held to the same targets and reports its floor of
      - trim-only with every lane 0.3 to 0.4 of a step from its nearer code,
        on a 1.3 GHz tone and on noise. After 2^21 cycles no code may move
        for 40 updates
+   * - ``solver_tone_fallback``
+     - one coherent tone chosen by its bin (``+bin``), -1 dBFS less 2 % and
+       20 LSB so that no lane overranges, offsets up to 20 LSB, gains up to
+       2 %, skews up to 2 ps and 0.3 LSB rms of thermal noise per lane,
+       from the reset configuration. SOLVER_STATUS must show every
+       pattern in FALLBACK (0x1FE) after every update from window WARM_UP
+       on, and the spurs of the same tone after 240 windows (600 in
+       trim-only) must stay under -78 dBFS and their analytic bound. CI runs
+       bins 911 (100.1 MHz), 7281 (799.9 MHz) and 9103 (1000.0 MHz)
    * - ``solver_readiness``
      - L_APPLY = 127 with windows of 2^12 beats on noise, run past window 48,
        whose gap is within 24 beats of the minimum. The loop checker's
@@ -613,7 +639,8 @@ The unit testbench counts the following and fails when one is missed:
   ``gain_saturation``
 
 At the top level ``solver_held_lane`` reads the held lane in SOLVER_STATUS,
-``solver_zero`` and ``solver_fs32`` expect every pattern in FALLBACK, and
+``solver_zero``, ``solver_fs32``, ``solver_tone_fallback`` and
+``spur_sweep_skew`` expect every pattern in FALLBACK, and
 ``solver_nyquist`` expects FRZ_GUARD and FRZ_SENS on every window with no
 gain or total skew moving.
 

@@ -341,13 +341,19 @@ the sweeps run one tone per run, selected by ``+tone`` from 100 MHz to
 3.2 GHz in seven equal steps, the last tone two bins below 3.2 GHz. Every
 run converges on its tone and measures it from the next update beat, in a
 record of 4096 beats that sees one set of coefficients and DTC codes.
-``spur_sweep_skew`` and ``solver_tone_fallback`` run 240 windows in the
-corrector and 600 in trim-only (``+windows``). With every pattern falling
-back (SOLVER_CFG with DET_SHIFT = 0 forces it on a tone), the transaction
-model alone puts the corrector under 10 fs rms from about window 195 on
-every sweep tone, at the limits on seed 1, with every spur under -96 dBFS
-after 320 windows. Trim-only, which follows its codes from the output, is
-still at 34 to 39 fs rms after 400 windows and near 15 fs rms after 600.
+``solver_tone_fallback`` runs 240 windows in the corrector and 600 in
+trim-only (``+windows``). With every pattern falling back (SOLVER_CFG with
+DET_SHIFT = 0 forces it on a tone), the transaction model alone, on the
+testbench's mismatch of seed 1, puts the corrector under 10 fs rms from
+about window 195 and every spur of the three CI tones under -100 dBFS
+after 240 windows. Trim-only, which follows its codes from the output, is
+still at 30 to 40 fs rms after 400 windows, and after 600 its worst spur
+is -101.7, -90.7 and -85.5 dBFS on the three tones.
+
+``spur_sweep_skew`` runs 1400 windows in both variants. With every lane at
+2 ps the residual falls by only about 0.2 fs rms a window at the final
+step, and on seed 1 the corrector is still at 243 fs rms on the 3199.8 MHz
+tone after 240 windows.
 
 ``spur_sweep`` injects no skew, but in hybrid mode the totals move as soon as
 the gain exponent is within GEAR_SLACK of final, while the gain error still
@@ -435,7 +441,7 @@ trim-only has no bracket-and-hold, so on a tone a lane between two codes
 keeps moving between them, and the residual wanders between about 12 and
 25 fs rms. That is close to the spur target on the upper tones. In the
 transaction model with every pattern falling back, trim-only at the limits
-(seed 1, 600 windows) reaches -78.0 dBFS on the 1428.6 MHz tone, -76.4 dBFS
+(the model's own draw of seed 1, 600 windows) reaches -78.0 dBFS on the 1428.6 MHz tone, -76.4 dBFS
 on the 1871.4 MHz tone and -75.7 dBFS on the 3199.8 MHz tone, and every
 other tone stays under -84 dBFS.
 

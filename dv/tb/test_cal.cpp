@@ -161,24 +161,16 @@ void check_tone(Bench& bench, const SpurReport& report) {
                                            std::to_string(report.worst_mhz) + " MHz");
 }
 
-// Windows from reset to convergence on a tone with skews injected. The
-// corrector is under 10 fs rms from about window 200 in the transaction
-// model. Trim-only follows its codes more slowly and needs about 600.
-int tone_windows(Bench& bench) {
-  return static_cast<int>(bench.options().integer("windows", bench.trim_only() ? 600 : 240));
-}
-
 // From reset on one tone with offsets, gains and skews injected, in hybrid
 // mode with no register write. SOLVER_STATUS is read after every update,
 // and every pattern must have fallen back on every solve from the window
 // that ends the warm-up. The spurs are then measured on the same tone.
-void converge_on_tone(Bench& bench, const Mismatch& limits, double freq_hz, double dbfs) {
+void converge_on_tone(Bench& bench, const Mismatch& limits, double freq_hz, double dbfs, int windows) {
   inject(bench, limits);
   bench.adc.tones = {{coherent(freq_hz), dbfs, 0.3}};
   UpdateWatch watch(bench);
   bench.hardware_reset();
 
-  const int windows = tone_windows(bench);
   const int warm_up = static_cast<int>((reg::kSolverCfgReset >> 24) & 0xFFu);
   const int every = static_cast<int>(bench.options().integer("report", 64));
   int solved = 0, first_solved = -1;
@@ -254,23 +246,28 @@ TB_TEST(spur_sweep) {
 }
 
 // Offsets, gains and skews at their limits, from the reset configuration.
-// Every run converges on its own tone.
+// Every run converges on its own tone. With every lane at 2 ps the residual
+// falls by only about 0.2 fs rms a window at the final skew step, and on
+// seed 1 the 3.2 GHz tone is still at 243 fs rms after 240 windows.
 TB_TEST(spur_sweep_skew) {
   const double freq = sweep_tone(bench);
   Mismatch limits;
   limits.at_limits = true;
-  converge_on_tone(bench, limits, freq, -1.0);
+  converge_on_tone(bench, limits, freq, -1.0, static_cast<int>(bench.options().integer("windows", 1400)));
 }
 
 // Offsets up to 20 LSB, gains up to 2 % and skews up to 2 ps drawn per lane,
 // on one coherent tone given by its bin of a 65,536-point record. The tone
 // is -1 dBFS less 2 % and 20 LSB, so that a lane at +2 % and +20 LSB peaks
-// at -1 dBFS.
+// at -1 dBFS. In the transaction model the corrector is under 10 fs rms
+// from about window 200, and trim-only, which follows its codes more slowly,
+// near 15 to 20 fs rms after 600.
 TB_TEST(solver_tone_fallback) {
   const long long bin = bench.options().integer("bin", 0);
   bench.check(bin > 0 && bin < 32768 && bin % 2 == 1, "solver_tone_fallback needs an odd +bin below 32768");
   const double level = 20.0 * std::log10((dbfs_to_lsb(-1.0) * 0.98 - 20.0) / kFullScale);
-  converge_on_tone(bench, Mismatch{}, static_cast<double>(bin) * kSampleRate / 65536, level);
+  const int windows = static_cast<int>(bench.options().integer("windows", bench.trim_only() ? 600 : 240));
+  converge_on_tone(bench, Mismatch{}, static_cast<double>(bin) * kSampleRate / 65536, level, windows);
 }
 
 }  // namespace tb

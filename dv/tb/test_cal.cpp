@@ -140,6 +140,12 @@ SpurReport measure_converged(Bench& bench) {
   return check_spurs(bench, "tone", beats, active);
 }
 
+std::string one_decimal(double value) {
+  char text[32];
+  std::snprintf(text, sizeof text, "%.1f", value);
+  return text;
+}
+
 void report_tone(Bench& bench, const SpurReport& report) {
   std::printf("%s", report.text.c_str());
   bench.figure("tone_mhz", bench.adc.tones.at(0).freq_hz / 1e6, 1);
@@ -151,14 +157,13 @@ void report_tone(Bench& bench, const SpurReport& report) {
 // A target miss is checked last and names its tone, so that an excused
 // miss can hide no other failure
 void check_tone(Bench& bench, const SpurReport& report) {
-  char tone[32];
-  std::snprintf(tone, sizeof tone, "%.1f MHz", bench.adc.tones.at(0).freq_hz / 1e6);
+  const std::string tone = one_decimal(bench.adc.tones.at(0).freq_hz / 1e6) + " MHz";
   bench.check(report.bound_miss == 0, std::to_string(report.bound_miss) + " spurs above the analytic bound on the " +
                                           tone + " tone");
-  bench.check(report.target_miss == 0, "spur target miss on the " + std::string(tone) + " tone: " +
+  bench.check(report.target_miss == 0, "spur target miss on the " + tone + " tone: " +
                                            std::to_string(report.target_miss) + " spurs above -78 dBFS, worst " +
-                                           std::to_string(report.worst_dbfs) + " dBFS at " +
-                                           std::to_string(report.worst_mhz) + " MHz");
+                                           one_decimal(report.worst_dbfs) + " dBFS at " +
+                                           one_decimal(report.worst_mhz) + " MHz");
 }
 
 // From reset on one tone with offsets, gains and skews injected, in hybrid
@@ -204,7 +209,7 @@ void converge_on_tone(Bench& bench, const Mismatch& limits, double freq_hz, doub
   bench.check(solved == 0, "a pattern solved on a single tone: SOLVER_STATUS " + hex(first_status) + " on update " +
                                std::to_string(first_solved) + ", " + std::to_string(solved) + " of " +
                                std::to_string(windows - warm_up + 1) + " updates after the warm-up, worst spur " +
-                               std::to_string(report.worst_dbfs) + " dBFS");
+                               one_decimal(report.worst_dbfs) + " dBFS");
   check_tone(bench, report);
 }
 

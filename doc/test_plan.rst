@@ -622,7 +622,7 @@ cycles. Trim-only is held to the same targets and reports its floor of
        pattern in FALLBACK (0x1FE) after every update from window WARM_UP
        on, and the spurs of the same tone after 240 windows (600 in
        trim-only) must stay under -78 dBFS and their analytic bound. CI runs
-       bins 911 (100.1 MHz), 7281 (799.9 MHz) and 9103 (1000.0 MHz)
+       bins 911 (100.1 MHz), 7281 (799.9 MHz) and 9103 (1000.1 MHz)
    * - ``solver_readiness``
      - L_APPLY = 127 with windows of 2^12 beats on noise, run past window 48,
        whose gap is within 24 beats of the minimum. The loop checker's

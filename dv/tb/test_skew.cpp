@@ -169,34 +169,6 @@ Convergence converge_skew(Bench& bench, UpdateWatch& watch, int windows) {
   return result;
 }
 
-// The record sees one set of coefficients and DTC codes
-SpurReport measure_tone(Bench& bench, double freq_hz, const std::string& tag) {
-  bench.adc.tones = {{coherent(freq_hz), -1.0, 0.3}};
-  bench.adc.prepare();
-  bench.capture_after_update(4096);
-  uint64_t guard = 0;
-  while (bench.captured().size() < 64) {
-    bench.step(64);
-    bench.check(++guard < 100000, "no update beat to start the capture on");
-  }
-  const ActiveCoefficients active = read_trim(bench, kResetQ);
-  while (!bench.capture_done()) bench.step(64);
-
-  // ACT_TRIM leads the landed c once the window ends, so the record is
-  // checked for update beats and DTC changes instead
-  const ActiveCoefficients after = read_active(bench);
-  bench.check(after.offset == active.offset && after.gain == active.gain,
-              "offsets or gains moved during a capture shorter than a window");
-  for (int k = 0; k < kLanes; ++k) {
-    bench.check(bench.dtc.code(k) == active.code[k], "DTC code moved during a capture");
-  }
-  const auto& beats = bench.captured();
-  for (size_t i = 1; i < beats.size(); ++i) {
-    bench.check(!((beats[i].tuser >> reg::kTuserUpdate) & 1u), "update beat inside a capture");
-  }
-  return check_spurs(bench, tag, beats, active);
-}
-
 namespace {
 
 constexpr double kPi = 3.14159265358979323846;

@@ -85,7 +85,4 @@ struct Convergence {
 // Runs updates and measures the residual skew every fourth one
 Convergence converge_skew(Bench& bench, UpdateWatch& watch, int windows);
 
-// Spurs of one tone captured between two updates
-SpurReport measure_tone(Bench& bench, double freq_hz, const std::string& tag);
-
 }  // namespace tb

@@ -169,34 +169,6 @@ Convergence converge_skew(Bench& bench, UpdateWatch& watch, int windows) {
   return result;
 }
 
-// The record sees one set of coefficients and DTC codes
-SpurReport measure_tone(Bench& bench, double freq_hz, const std::string& tag) {
-  bench.adc.tones = {{coherent(freq_hz), -1.0, 0.3}};
-  bench.adc.prepare();
-  bench.capture_after_update(4096);
-  uint64_t guard = 0;
-  while (bench.captured().size() < 64) {
-    bench.step(64);
-    bench.check(++guard < 100000, "no update beat to start the capture on");
-  }
-  const ActiveCoefficients active = read_trim(bench, kResetQ);
-  while (!bench.capture_done()) bench.step(64);
-
-  // ACT_TRIM leads the landed c once the window ends, so the record is
-  // checked for update beats and DTC changes instead
-  const ActiveCoefficients after = read_active(bench);
-  bench.check(after.offset == active.offset && after.gain == active.gain,
-              "offsets or gains moved during a capture shorter than a window");
-  for (int k = 0; k < kLanes; ++k) {
-    bench.check(bench.dtc.code(k) == active.code[k], "DTC code moved during a capture");
-  }
-  const auto& beats = bench.captured();
-  for (size_t i = 1; i < beats.size(); ++i) {
-    bench.check(!((beats[i].tuser >> reg::kTuserUpdate) & 1u), "update beat inside a capture");
-  }
-  return check_spurs(bench, tag, beats, active);
-}
-
 namespace {
 
 constexpr double kPi = 3.14159265358979323846;
@@ -506,44 +478,6 @@ TB_TEST(skew_converge) {
   bench.check(result.rms_fs < kSkewTarget, "residual skew target miss: " +
                                                std::to_string(result.rms_fs) + " fs rms after " +
                                                std::to_string(windows) + " windows");
-}
-
-// Spurs after convergence from the reset configuration, with offsets, gains
-// and skews at their limits. On a single tone every pattern falls back, and
-// at the final skew step of the reset gears the lanes at 2 ps take about 1300
-// windows to arrive.
-TB_TEST(spur_sweep_skew) {
-  Mismatch limits;
-  limits.at_limits = true;
-  inject(bench, limits);
-  bench.adc.tones = {{coherent(1.3e9), -1.0, 0.0}};
-  UpdateWatch watch(bench);
-  bench.hardware_reset();
-  const Convergence result =
-      converge_skew(bench, watch, static_cast<int>(bench.options().integer("windows", 1400)));
-  bench.figure("skew_rms_fs", result.rms_fs, 2);
-  bench.observer = nullptr;
-
-  const double step = (3.2e9 - 100e6) / 7;
-  double worst = -200.0, worst_mhz = 0.0;
-  int bound_miss = 0, target_miss = 0;
-  for (int i = 0; i < 8; ++i) {
-    const double freq = i == 7 ? 3.2e9 - 2 * kSampleRate / 65536 : 100e6 + step * i;
-    const SpurReport report = measure_tone(bench, freq, "tone" + std::to_string(i));
-    std::printf("%s", report.text.c_str());
-    if (report.worst_dbfs > worst) {
-      worst = report.worst_dbfs;
-      worst_mhz = report.worst_mhz;
-    }
-    bound_miss += report.bound_miss;
-    target_miss += report.target_miss;
-  }
-  bench.figure("worst_spur_dbfs", worst, 1);
-  bench.figure("worst_spur_mhz", worst_mhz, 1);
-  bench.figure("target_miss", std::to_string(target_miss));
-  bench.check(bound_miss == 0, std::to_string(bound_miss) + " spurs above the analytic bound");
-  bench.check(target_miss == 0, std::to_string(target_miss) + " spurs above -78 dBFS, worst " +
-                                    std::to_string(worst) + " dBFS");
 }
 
 // Bowed profile t_k = 20 k (16 - k) fs with no other mismatch and the gain

@@ -4,12 +4,7 @@ BDL_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
 BDL_UNIT ?= bdl_top
 BDL_VARIANT ?= corrector
 BDL_FILELIST ?= $(BDL_ROOT)/rtl/bdl_$(BDL_VARIANT).f
-
-ifeq ($(BDL_VARIANT),trim_only)
-  BDL_TRIM_ONLY = 1
-else
-  BDL_TRIM_ONLY = 0
-endif
+BDL_PARAMS ?=
 
 # DESIGN
 export PLATFORM = asap7
@@ -24,8 +19,8 @@ bdl_source = $(firstword $(wildcard $(BDL_ROOT)/$(1) $(dir $(BDL_FILELIST))$(1))
 export VERILOG_FILES = $(foreach file,$(BDL_SOURCES),$(call bdl_source,$(file)))
 export SDC_FILE = $(BDL_ROOT)/syn/constraint.sdc
 
-# Units without the parameter ignore it.
-export VERILOG_TOP_PARAMS = TRIM_ONLY $(BDL_TRIM_ONLY)
+# Pairs of name and value. Units without a parameter ignore it.
+export VERILOG_TOP_PARAMS = $(BDL_PARAMS)
 
 # SYNTHESIS
 export SYNTH_HDL_FRONTEND = slang

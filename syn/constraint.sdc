@@ -4,15 +4,17 @@ set clk_period 2222
 create_clock -name clk -period $clk_period [get_ports clk]
 
 # PORT BUDGETS
+# Every unit is laid out alone on its own propagated clock tree, and each
+# tree's insertion delay must stay below clock_tree_max, which the route
+# report checks. A minimum input delay of 5 % covers clock-to-Q and wire from
+# a launching flop whose clock may come as early as the ideal edge. The
+# minimum output delay is negative because the receiving flop's clock may come
+# as late as clock_tree_max. Only hold checks read the minimum delays.
+set clock_tree_max [expr {round(0.10 * $clk_period)}]
 set input_delay_max [expr {round(0.30 * $clk_period)}]
-# A neighbouring unit launches every input from a flop on the same clock tree,
-# so its clock arrives about one insertion delay after the edge at the port.
-# The minimum input delay adds 10 % of the period for that tree to the 5 % for
-# clock-to-Q and wire. Only hold checks read it.
-set clock_tree_min [expr {round(0.10 * $clk_period)}]
-set input_delay_min [expr {round(0.05 * $clk_period) + $clock_tree_min}]
+set input_delay_min [expr {round(0.05 * $clk_period)}]
 set output_delay_max [expr {round(0.30 * $clk_period)}]
-set output_delay_min [expr {round(0.05 * $clk_period)}]
+set output_delay_min [expr {-$clock_tree_max}]
 
 set data_inputs [all_inputs -no_clocks]
 

@@ -1,7 +1,7 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 
 set design $::env(DESIGN_NAME)
-set title "$::env(BDL_VARIANT) ($design)"
+set title "$::env(BDL_VARIANT) ($design[string trimright " $::env(VERILOG_TOP_PARAMS)"])"
 set lines {}
 
 proc fail {message} {
@@ -138,6 +138,42 @@ if {$::env(BDL_REPORT) eq "route"} {
         [get_full_name [get_property $path endpoint]]]
     }
   }
+
+  # The SDC assumes every unit's clock tree stays within clock_tree_max of the
+  # ideal edge. Take the bound from the SDC itself, not from a copy here.
+  set sdc [open $::env(SDC_FILE)]
+  foreach line [split [read $sdc] \n] {
+    if {[regexp {^set (clk_period|clock_tree_max) } $line]} {
+      eval $line
+    }
+  }
+  close $sdc
+  if {![info exists clock_tree_max]} {
+    fail "clock_tree_max is not set in $::env(SDC_FILE)"
+  }
+
+  set clock_pins [all_registers -clock_pins]
+  if {[llength $clock_pins] == 0} {
+    fail "no register clock pins"
+  }
+  set latency_min {}
+  set latency_max {}
+  foreach pin $clock_pins {
+    set early [get_property $pin arrival_min_rise]
+    set late [get_property $pin arrival_max_rise]
+    if {$latency_min eq "" || $early < $latency_min} {
+      set latency_min $early
+    }
+    if {$latency_max eq "" || $late > $latency_max} {
+      set latency_max $late
+    }
+  }
+  if {$latency_max > $clock_tree_max} {
+    incr errors
+  }
+  lappend lines [format "%-24s %10.1f" "clock insertion min (ps)" $latency_min]
+  lappend lines [format "%-24s %10.1f  bound %s ps" "clock insertion max (ps)" $latency_max \
+    $clock_tree_max]
 
   set unrouted 0
   foreach net [[ord::get_db_block] getNets] {

@@ -4,13 +4,15 @@ set clk_period 2222
 create_clock -name clk -period $clk_period [get_ports clk]
 
 # PORT BUDGETS
-# Every unit is laid out alone on its own propagated clock tree, and each
-# tree's insertion delay must stay below clock_tree_max, which the route
-# report checks. A minimum input delay of 5 % covers clock-to-Q and wire from
-# a launching flop whose clock may come as early as the ideal edge. The
-# minimum output delay is negative because the receiving flop's clock may come
-# as late as clock_tree_max. Only hold checks read the minimum delays.
-set clock_tree_max [expr {round(0.10 * $clk_period)}]
+# Every unit is laid out alone on its own propagated clock tree, whose
+# insertion delay must stay within clock_tree_max. The route report checks
+# it. A minimum input delay of 5 % covers clock-to-Q and wire from a
+# launching flop whose clock may come as early as the ideal edge. The minimum
+# output delay is negative, because the receiving flop's clock may come as
+# late as clock_tree_max. The bound is 5 % of the period, because at 10 %
+# the hold repair of the bdl_egress outputs reached the buffer limit of the
+# flow.
+set clock_tree_max [expr {round(0.05 * $clk_period)}]
 set input_delay_max [expr {round(0.30 * $clk_period)}]
 set input_delay_min [expr {round(0.05 * $clk_period)}]
 set output_delay_max [expr {round(0.30 * $clk_period)}]

@@ -291,39 +291,56 @@ not been synthesized since.
 ### Place and route
 
 `make pnr` runs the stock ORFS flow on ASAP7 from `syn/config.mk` and
-`syn/constraint.sdc`, unit by unit. bdl_front, bdl_skewfir and bdl_stats are
-laid out as one lane module each (`bdl_front_lane`, `bdl_skewfir_lane`,
-`bdl_stats_lane`) plus the out-of-band filter slice, which keeps every layout
-well below 40,000 cells, and their shared control is timed with the whole unit
-by `make synth`. Every port has separate minimum and maximum delays.
-`syn/report.tcl` reads the routed database, its parasitics and the router's
-DRC report, prints setup and hold slack at the slow (WC) and fast (BC)
-corners, the unrouted nets and the DRC count, and fails when a section is
-missing or a figure fails. The target is every net routed, no router DRC
-violation and no negative setup or hold slack at either corner at 450 MHz.
+`syn/constraint.sdc`, one layout at a time. bdl_front, bdl_skewfir and
+bdl_stats are laid out as one lane module each (`bdl_front_lane`,
+`bdl_skewfir_lane`, `bdl_stats_lane`), the solver statistics as their lane
+modules and the loop solver as its engines, moments and vector modules. Their
+shared control is timed with the whole unit by `make synth`. Every layout is
+elaborated with the parameters that its instance has in the variant, which
+`syn/syn.mk` lists per unit and variant. A unit whose RTL and parameters are
+the same in both variants is laid out once, and its row serves both.
 
-| unit | cells after synthesis | setup WC | hold WC | setup BC | hold BC | result |
-| --- | --- | --- | --- | --- | --- | --- |
-| bdl_snap | 5,646 (four of them RAM macros) | 363.5 ps | 84.1 ps | 652.3 ps | 3.0 ps | routed, no DRC violation, met |
-| bdl_timebase | 4,546 | 169.7 ps | 79.5 ps | 552.4 ps | 35.7 ps | routed, no DRC violation, met (after the lead check moved into it) |
-| bdl_front_lane | 2,741 | 302.9 ps | 60.6 ps | 981.7 ps | 28.3 ps | routed, no DRC violation, met |
-| bdl_skewfir_lane | 5,629 | 696.6 ps | 60.8 ps | 1176.5 ps | 29.7 ps | routed, no DRC violation, met |
-| bdl_egress | 2,218 | 786.6 ps | 102.6 ps | 1206.4 ps | 50.7 ps | routed, no DRC violation, met |
-| bdl_reset_sync | 5 | 1372.8 ps | 73.7 ps | 1470.5 ps | 34.0 ps | routed, no DRC violation, met |
-| bdl_regs | 14,607 | 201.1 ps | 80.2 ps | 577.3 ps | 33.8 ps | routed, no DRC violation, met (after the lead check moved out of it, before the solver registers) |
-| bdl_stats lane and solver modules, bdl_loop, bdl_trim | | | | | | not run since the solver |
+- The statistics differentiator lane is laid out as the 33-tap regressor of
+  the statistics path (HALF = 16), which both variants hold, and as the
+  15-tap differentiator (HALF = 7) that the trim-only statistics front forms
+  in place of the skew filter.
+- The class sums and the histories are laid out in a y form and a d form
+  (15 and 17 bits). The class sums are laid out for residue 0, whose 13 taps
+  make it the largest of the sixteen residues.
 
-Every row but the last three was routed under the present config and SDC
-(`make pnr SYN_PNR_UNITS=<unit> SYN_CORES=2`, two units side by side), each
-on its first attempt, and bdl_regs on its second after an earlier run did not
-finish routing. bdl_timebase was routed again on one core (`SYN_CORES=1`)
-once the commit lead check had moved into it. The minimum input delay
-includes 10 % of the period for the clock tree of the launching unit, and
-hold is repaired with 20 ps to spare.
-bdl_snap keeps only 3.0 ps of hold at BC on the write data into its RAM
-macros, because detailed routing took back about 17 ps of the margin that
-hold repair left after global routing. bdl_regs was routed again on two
-cores once the lead check had moved out of it.
+Every data input has a maximum delay of 30 % of the period and a minimum of
+5 %, and every output a maximum of 30 % and a minimum of -5 %, for a
+receiving clock that arrives up to 111 ps late. `syn/report.tcl` reads the
+routed database, its parasitics and the router's DRC report. It prints setup
+and hold slack at the slow (WC) and fast (BC) corners, the clock insertion
+delay at the register clock pins (the least, at BC, and the most, at WC),
+the unrouted nets and the DRC count, and fails when a section is missing or
+a figure fails. The target is every net routed, no router DRC violation, no
+negative setup or hold slack at either corner at 450 MHz and no clock
+insertion delay past 111 ps.
+
+| unit | variant | cells after synthesis | setup WC | hold WC | setup BC | hold BC | clock insertion | result |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| bdl_reset_sync | both | 5 | 1256.5 ps | 51.8 ps | 1415.9 ps | 23.1 ps | 22.7 to 48.1 ps | routed, no DRC violation, slack met |
+| bdl_timebase | both | 4,546 | 171.8 ps | 37.0 ps | 554.0 ps | 12.1 ps | 67.3 to 153.2 ps | routed, no DRC violation, slack met, clock tree past the bound |
+| bdl_front_lane | both | 2,741 | 299.1 ps | 33.3 ps | 982.4 ps | 5.5 ps | 51.3 to 126.8 ps | routed, no DRC violation, slack met, clock tree past the bound |
+| bdl_skewfir_lane | corrector | 5,629 | 692.8 ps | 40.5 ps | 1174.5 ps | 9.2 ps | 60.3 to 129.3 ps | routed, no DRC violation, slack met, clock tree past the bound |
+| bdl_egress | both | 2,218 | 789.1 ps | 32.1 ps | 1203.9 ps | 10.3 ps | 63.3 to 146.6 ps | routed, no DRC violation, slack met, clock tree past the bound |
+| bdl_snap | corrector | 5,646 (four of them RAM macros) | | | | | | stopped in CTS, hold repair at the buffer limit with -138.4 ps |
+| bdl_snap | trim-only | 5,709 (four of them RAM macros) | | | | | | stopped in CTS, hold repair at the buffer limit |
+| bdl_stats_lane | both | 6,275 | 452.2 ps | 36.8 ps | 1047.4 ps | 8.0 ps | 58.0 to 121.0 ps | routed, no DRC violation, slack met, clock tree past the bound |
+| bdl_stats_sol_correct | both | 4,151 | 523.9 ps | 33.2 ps | 1085.9 ps | 15.7 ps | 56.0 to 122.8 ps | routed, no DRC violation, slack met, clock tree past the bound |
+| bdl_stats_sol_diff_lane, HALF = 16 | both | 8,263 | 441.4 ps | 74.5 ps | 1038.3 ps | 16.7 ps | 45.4 to 97.1 ps | routed, no DRC violation, slack met |
+| bdl_stats_sol_diff_lane, HALF = 7 | trim-only | 4,021 | 668.3 ps | 67.0 ps | 1141.8 ps | 8.4 ps | 46.7 to 117.5 ps | routed, no DRC violation, slack met, clock tree past the bound |
+
+Every row was measured under the present config and SDC with `make pnr
+SYN_PNR_VARIANTS=<variant> SYN_PNR_UNITS_<variant>=<unit> SYN_PNR_MISSING=
+SYN_CORES=2`, two layouts side by side, each on its first attempt. The
+clock insertion runs from the least delay at BC to the most at WC. Hold is
+repaired with 20 ps to spare, and detailed routing takes part of that margin
+back (5.5 ps are left in bdl_front_lane at BC). A result of "clock tree past
+the bound" means that `make pnr` fails the layout, because its tree at WC is
+later than the 111 ps that the SDC allows the clock of a receiving unit.
 
 ### Gate level
 
@@ -416,26 +433,37 @@ solver has been simulated at gate level.
   restart stops the window schedule, and only that rule guards it. The window
   proof likewise assumes that a CANCEL never falls on the stop cycle of a new
   commit, which the timebase rules out.
-- `make pnr` is not complete. bdl_snap, bdl_timebase, bdl_front_lane,
-  bdl_skewfir_lane, bdl_egress, bdl_reset_sync and bdl_regs are routed
-  under the present config and SDC with every net routed, no DRC violation
-  and positive slack at both corners. bdl_snap keeps only 3.0 ps of hold at
-  BC, and bdl_front_lane, bdl_regs and bdl_timebase keep less than 15 % of
-  the period (302.9 ps, 171.8 ps and 169.7 ps of setup slack at WC, on paths
-  from ports that the SDC budgets at 30 % of the period). The bdl_timebase
-  path runs from SYSREF_PERIOD through the realignment to the count read by
-  the registers. The bdl_timebase and bdl_regs layouts are of the register
-  file before the solver's registers and the guard-band counter were added.
-  The units that the solver changed (the bdl_stats lane and solver modules,
-  bdl_loop with bdl_loop_solver, and bdl_trim) have not been laid out.
+- `make pnr` is not complete, and the clock tree fails every layout in the
+  table but bdl_reset_sync and the 33-tap bdl_stats_sol_diff_lane. The
+  other trees reach 117.5 to 153.2 ps at WC (bdl_timebase the latest)
+  against the 111 ps that the SDC allows a receiving clock, so the output
+  hold checks of every layout at WC are optimistic by up to 42.2 ps. A bound
+  of 10 % of the period would cover these trees, but the hold repair of the
+  bdl_egress outputs then stopped at the resizer's buffer limit during CTS.
+  Every routed layout has every net routed, no DRC violation and positive
+  setup and hold slack at both corners.
+- bdl_snap has no layout under the present SDC in either variant. CTS
+  stopped at the resizer's buffer limit with the hold into the read_beat
+  flops at -138.4 ps in the corrector (-222.8 ps before repair) and
+  -306.1 ps before repair in trim-only, 20 ps margin included. The
+  corrector's bdl_snap met hold under the earlier SDC, whose minimum input
+  delay was 333 ps.
+- Some units have not been laid out. bdl_trim of trim-only (66,927 cells
+  after synthesis) and of the corrector (41,779), bdl_stats_sol_moment,
+  bdl_loop_solver_steps and bdl_loop are past 40,000 cells with no smaller
+  layout unit. bdl_regs of both variants, bdl_loop_solver_engines, bdl_loop_solver_moments, bdl_loop_solver_vector, both forms of bdl_stats_sol_history and the d form of bdl_stats_sol_class were not run for lack of time. The class sums are laid out only for residue 0, not
+  for the fifteen residues of 12 taps.
+- bdl_front_lane and bdl_timebase keep less than 15 % of the period (333 ps)
+  as setup slack at WC (299.1 ps and 171.8 ps), on paths from ports that the
+  SDC budgets at 30 %.
 - The out-of-band statistics are large. Synthesized alone, the corrector's
   bdl_stats takes 744,439 cells at +258 ps of setup slack at the slow corner
   (`make synth SYN_UNIT=bdl_stats SYN_VARIANTS=corrector`, second attempt,
   after -180 ps on the first), against the study's estimate of about 245,000
   cells for the lane parts and products alone. The 33-tap regressor is
   about 110,000 cells of it. Neither variant has been synthesized whole with
-  the solver, trim-only's bdl_stats not even alone, and the new units have
-  not been laid out. The worst paths keep less than 15 % of the period.
+  the solver, and trim-only's bdl_stats not even alone. The worst paths keep
+  less than 15 % of the period.
 - The statistics-path front keeps its own copy of the 33-tap taps, which the
   generated `bdl_solver_taps_pkg` also holds.
 - The mutant table has no row in the solver's files. No row's line went away
@@ -452,8 +480,6 @@ solver has been simulated at gate level.
   The corrector netlist passed `make gate-reset` and `make gate-test`, and
   the trim-only netlist of the present release 1.0 RTL has not been
   simulated at gate level.
-- The SDC adds 10 % of the period to the minimum input delay for the clock
-  tree of the launching unit, with its reason in the file.
 - `make ci` takes about 57 minutes on 8 cores, against the target of half
   an hour, mostly for the larger testbench builds and the longer runs that
   the hybrid reset gears need (`spur_sweep_skew` takes about 12 minutes).

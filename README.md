@@ -332,6 +332,8 @@ insertion delay past 111 ps.
 | bdl_stats_sol_correct | both | 4,151 | 523.9 ps | 33.2 ps | 1085.9 ps | 15.7 ps | 56.0 to 122.8 ps | routed, no DRC violation, slack met, clock tree past the bound |
 | bdl_stats_sol_diff_lane, HALF = 16 | both | 8,263 | 441.4 ps | 74.5 ps | 1038.3 ps | 16.7 ps | 45.4 to 97.1 ps | routed, no DRC violation, slack met |
 | bdl_stats_sol_diff_lane, HALF = 7 | trim-only | 4,021 | 668.3 ps | 67.0 ps | 1141.8 ps | 8.4 ps | 46.7 to 117.5 ps | routed, no DRC violation, slack met, clock tree past the bound |
+| bdl_stats_sol_class, y | both | 2,571 | 666.2 ps | 91.0 ps | 1146.9 ps | 18.3 ps | 34.7 to 72.6 ps | routed, no DRC violation, slack met |
+| bdl_stats_sol_class, d | both | 2,982 | 661.5 ps | 103.8 ps | 1142.7 ps | 18.8 ps | 35.9 to 76.6 ps | routed, no DRC violation, slack met |
 
 Every row was measured under the present config and SDC with `make pnr
 SYN_PNR_VARIANTS=<variant> SYN_PNR_UNITS_<variant>=<unit> SYN_PNR_MISSING=
@@ -433,11 +435,11 @@ solver has been simulated at gate level.
   restart stops the window schedule, and only that rule guards it. The window
   proof likewise assumes that a CANCEL never falls on the stop cycle of a new
   commit, which the timebase rules out.
-- `make pnr` is not complete, and the clock tree fails every layout in the
-  table but bdl_reset_sync and the 33-tap bdl_stats_sol_diff_lane. The
-  other trees reach 117.5 to 153.2 ps at WC (bdl_timebase the latest)
-  against the 111 ps that the SDC allows a receiving clock, so the output
-  hold checks of every layout at WC are optimistic by up to 42.2 ps. A bound
+- `make pnr` is not complete, and the clock tree fails every routed layout
+  but bdl_reset_sync, the 33-tap bdl_stats_sol_diff_lane and the two class
+  sums. The other trees reach 117.5 to 153.2 ps at WC (bdl_timebase the
+  latest) against the 111 ps that the SDC allows a receiving clock, so the
+  output hold checks at WC are optimistic by up to 42.2 ps. A bound
   of 10 % of the period would cover these trees, but the hold repair of the
   bdl_egress outputs then stopped at the resizer's buffer limit during CTS.
   Every routed layout has every net routed, no DRC violation and positive
@@ -451,8 +453,10 @@ solver has been simulated at gate level.
 - Some units have not been laid out. bdl_trim of trim-only (66,927 cells
   after synthesis) and of the corrector (41,779), bdl_stats_sol_moment,
   bdl_loop_solver_steps and bdl_loop are past 40,000 cells with no smaller
-  layout unit. bdl_regs of both variants, bdl_loop_solver_engines, bdl_loop_solver_moments, bdl_loop_solver_vector, both forms of bdl_stats_sol_history and the d form of bdl_stats_sol_class were not run for lack of time. The class sums are laid out only for residue 0, not
-  for the fifteen residues of 12 taps.
+  layout unit. Both forms of bdl_stats_sol_history, bdl_regs of both
+  variants and the loop solver's engines, moments and vector modules were
+  not run for lack of time. The class sums are laid out only for residue 0,
+  not for the fifteen residues of 12 taps.
 - bdl_front_lane and bdl_timebase keep less than 15 % of the period (333 ps)
   as setup slack at WC (299.1 ps and 171.8 ps), on paths from ports that the
   SDC budgets at 30 %.

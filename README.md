@@ -334,6 +334,7 @@ insertion delay past 111 ps.
 | bdl_stats_sol_diff_lane, HALF = 7 | trim-only | 4,021 | 668.3 ps | 67.0 ps | 1141.8 ps | 8.4 ps | 46.7 to 117.5 ps | routed, no DRC violation, slack met, clock tree past the bound |
 | bdl_stats_sol_class, y | both | 2,571 | 666.2 ps | 91.0 ps | 1146.9 ps | 18.3 ps | 34.7 to 72.6 ps | routed, no DRC violation, slack met |
 | bdl_stats_sol_class, d | both | 2,982 | 661.5 ps | 103.8 ps | 1142.7 ps | 18.8 ps | 35.9 to 76.6 ps | routed, no DRC violation, slack met |
+| bdl_stats_sol_lane | both | 9,993 | 418.8 ps | 57.9 ps | 1027.7 ps | 8.1 ps | 57.7 to 119.8 ps | routed, no DRC violation, slack met, clock tree past the bound |
 
 Every row was measured under the present config and SDC with `make pnr
 SYN_PNR_VARIANTS=<variant> SYN_PNR_UNITS_<variant>=<unit> SYN_PNR_MISSING=

@@ -51,7 +51,9 @@ coefficient changes land on exact sample indices. Registers sit on APB4.
   16-point transforms of B and C on two multipliers, a leaky moment average,
   pattern tests, one sign step per real degree of freedom in the direction of
   the Newton step, the inverse transform by constant twiddles, and a fallback
-  to the in-band errors for patterns that the guard band cannot resolve. The
+  to the in-band errors for patterns that the guard band cannot resolve, and
+  for every pattern when one pattern's band holds no input of its own, as on
+  a single tone. The
   loop keeps the corrections it wants beyond the clamps and applies the held
   part in the statistics path. Statistics-only and out-of-band-only modes are
   selected by CAL_CTRL.MODE.

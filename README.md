@@ -133,11 +133,11 @@ is given in parentheses.
 | latency, after every reset and SYSREF realignment (`passthrough`) | 16 cycles corrector, 6 cycles trim-only | exactly 16 and 6 | `make test` |
 | APB responses and irq from flops, with reads in and just after a realignment, commits armed one to three cycles after one, and the first access after reset (`apb_realign_reads`, `apb_commit_after_realign`, `apb_first_access`, `apb_irq`, `apb_back_to_back`, `apb_window_end`) | equal to the model on every edge, both variants | as specified | `make test` |
 | zero coefficients (`passthrough`) | output equals code x 16 on every beat | exact passthrough | `make test` |
-| worst interleaving spur, offset and gain mismatch, -1 dBFS tone at 3199.8 MHz, converged on that tone with acquisition gears programmed (`spur_sweep +tone=7`) | -98.2 dBFS corrector, -101.5 dBFS trim-only | -78 dBFS | `make test` |
+| worst interleaving spur, offset and gain mismatch, 8 tones at -1 dBFS from 100 MHz to 3.2 GHz, each converged on itself with acquisition gears programmed (`spur_sweep +tone=0` to `7`) | 3199.8 MHz: -98.2 dBFS corrector, -101.5 dBFS trim-only; the other seven tones: -100.4 to -102.7 dBFS corrector, -98.2 to -104.6 dBFS trim-only | -78 dBFS | `make test` (3199.8 MHz), `make test-long` (the others) |
 | one -1 dBFS tone (less 2 % and 20 LSB) at 100.1, 799.9 and 1000.1 MHz from reset, offsets, gains and skews injected, hybrid mode (`solver_tone_fallback`) | every pattern falls back on every solve after the warm-up (SOLVER_STATUS 0x1FE); worst spur -100.5, -103.4 and -102.1 dBFS corrector after 240 windows, -98.3, -88.6 and -86.5 dBFS trim-only after 600 windows | -78 dBFS | `make test` |
 | residual skew on a -1 dBFS tone from +-2 ps, 240 windows (`skew_converge`) | 4.16 fs rms corrector, 18.4 fs rms trim-only | 10 fs rms | `make test` |
-| residual skew on white noise band-limited to 3.2 GHz, 2^21 cycles, skews, gains and offsets injected, 0.3 LSB rms of thermal noise per sub-ADC (`solver_residual`, seeds 1 to 3) | corrector 7.50, 8.13 and 6.82 fs rms (under 10 fs from window 397, 309 and 372 of 431), gain error 210, 164 and 166 ppm rms; trim-only 15.31, 13.61 and 16.12 fs rms | 10 fs rms | `make test-long` |
-| residual skew under a drift of 1 fs per 2^16 cycles on the same noise, worst after 2^21 cycles (`solver_drift`, seeds 1 to 3) | corrector 12.13, 11.08 and 9.61 fs rms; trim-only 28.78 fs rms (seed 1) | 15 fs | `make test-long` |
+| residual skew on white noise band-limited to 3.2 GHz, 2^21 cycles, skews, gains and offsets injected, 0.3 LSB rms of thermal noise per sub-ADC (`solver_residual`, seeds 1 to 3, run with the band test, every pattern solved) | corrector 7.50, 8.13 and 6.82 fs rms (under 10 fs from window 397, 309 and 372 of 431), gain error 210, 164 and 166 ppm rms; trim-only 15.31, 13.61 and 16.12 fs rms | 10 fs rms | `make test-long` |
+| residual skew under a drift of 1 fs per 2^16 cycles on the same noise, worst after 2^21 cycles (`solver_drift`, seeds 1 to 3, run with the band test) | corrector 12.13, 11.08 and 9.61 fs rms; trim-only 28.78 fs rms (seed 1) | 15 fs | `make test-long` |
 | output step at a trim handover, 3.2 GHz tone under drift, corrector (`handover_drift`, `handover_lapply127`) | statistics-only mode 0.37 LSB worst over 17 handovers, 0.35 LSB over 15 with L_apply = 127; hybrid 0.86 LSB over 43 and 0.85 LSB over 24 | under 1 LSB | `make test` |
 | handover under the specified drift of 1 fs per 2^16 cycles, 3.2 GHz tone, corrector, statistics-only mode (`handover_drift` seed 2, release 1.0 figure) | 17 handovers, 0.35 LSB worst step, residual 18.4 fs rms worst over the run and 2.5 fs rms at its end | under 1 LSB | `make test-long` |
 | offset and gain acquisition from +-20 LSB and +-2 %, lane 0 at +2 % and lane 9 at -2 % (`cal_converge`) | within bound after 48 (offset) and 132 (gain) windows, 0.028 LSB rms and 47.4 ppm rms left | | `make test` |

@@ -95,10 +95,9 @@ make ci
 
 runs lint, elaboration, the test suite, the coverage report, the unit
 testbenches, the formal proofs and the mutant table, and is what `.ci/run`
-calls on a clean clone. On 8 cores, with other builds beside it, the
-targets took 1647 s for lint, elaboration, the suite and coverage, 1145 s
-for the unit testbenches, 91 s for the proofs and 555 s for the mutants,
-about 57 minutes in all against a target of half an hour. The solver
+calls on a clean clone. On 8 cores, with a layout run and the long noise
+and sweep runs beside it, `.ci/run` took 94 minutes on a clean clone, of
+which the mutants took 914 s, against a target of half an hour. The solver
 statistics make the top-level testbench build and run about twice as long
 as in release 1.0.
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with bitwuzla and yices, eqy, g++ and Python 3 with
@@ -499,9 +498,11 @@ solver has been simulated at gate level.
   The corrector netlist passed `make gate-reset` and `make gate-test`, and
   the trim-only netlist of the present release 1.0 RTL has not been
   simulated at gate level.
-- `make ci` takes about 57 minutes on 8 cores, against the target of half
-  an hour, mostly for the larger testbench builds and the longer runs that
-  the hybrid reset gears need (`spur_sweep_skew` takes about 12 minutes).
+- `make ci` misses the target of half an hour (94 minutes on a busy 8-core
+  machine, 48 minutes for the previous release's suite on an idle one),
+  mostly for the larger testbench builds and the convergence runs that the
+  hybrid reset gears need (`solver_tone_fallback` on trim-only takes about
+  12 minutes).
 - `make test-long` holds the runs over a minute or two (2^21-cycle noise
   runs and soaks, extra seeds) and is not part of CI. The handover cover task
   of the formal proofs is not part of `make formal`.

@@ -499,7 +499,7 @@ solver has been simulated at gate level.
   the trim-only netlist of the present release 1.0 RTL has not been
   simulated at gate level.
 - `make ci` misses the target of half an hour (94 minutes on a busy 8-core
-  machine, 48 minutes for the previous release's suite on an idle one),
+  machine, 48 minutes in the CI run of the previous release),
   mostly for the larger testbench builds and the convergence runs that the
   hybrid reset gears need (`solver_tone_fallback` on trim-only takes about
   12 minutes).

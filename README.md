@@ -107,7 +107,7 @@ NumPy.
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on both variants |
 | `make elab` | Yosys elaboration of both variants, failing on any latch, logic loop, undriven or multiply driven net, and on any cell other than a flop driving the DTC port, the APB response or irq |
-| `make test` | builds both testbenches with coverage and runs the CI suite against the C++ model |
+| `make test` | builds both testbenches with coverage and runs the CI suite against the C++ model. A run listed in `dv/known_failures.txt` is excused only for the FAIL message its line names, and any other failure of it fails the target |
 | `make coverage` | line, branch and cover-point report over the data of the last `make test` |
 | `make unit` | the unit testbenches (`unit-stats`, `unit-loop`, `unit-timebase`, `unit-skewfir`, `unit-sol-front`, `unit-sol-parts`, `unit-loop-solver`, `unit-solver`) |
 | `make formal` | SymbiYosys proofs of commits, handovers, snapshot triggers and the window schedule |

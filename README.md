@@ -133,6 +133,7 @@ is given in parentheses.
 | APB responses and irq from flops, with reads in and just after a realignment, commits armed one to three cycles after one, and the first access after reset (`apb_realign_reads`, `apb_commit_after_realign`, `apb_first_access`, `apb_irq`, `apb_back_to_back`, `apb_window_end`) | equal to the model on every edge, both variants | as specified | `make test` |
 | zero coefficients (`passthrough`) | output equals code x 16 on every beat | exact passthrough | `make test` |
 | worst interleaving spur, offset and gain mismatch, 8 tones at -1 dBFS from 100 MHz to 3.2 GHz, each converged on itself with acquisition gears programmed (`spur_sweep +tone=0` to `7`) | 3199.8 MHz: -98.2 dBFS corrector, -101.5 dBFS trim-only; the other seven tones: -100.4 to -102.7 dBFS corrector, -98.2 to -104.6 dBFS trim-only | -78 dBFS | `make test` (3199.8 MHz), `make test-long` (the others) |
+| worst spur with offsets, gains and skews (+-2 ps) at their limits, each of 8 tones from 100 MHz to 3.2 GHz converged on itself for 1400 windows from reset (`spur_sweep_skew +tone=0` to `7`) | corrector -101.9 to -105.8 dBFS (worst on 3199.8 MHz, 0.68 to 13.87 fs rms), every pattern fallen back; trim-only -104.1, -94.5 and -89.2 dBFS on tones 0 to 2, tones 3 to 7 not run | -78 dBFS | `make test-long` |
 | one -1 dBFS tone (less 2 % and 20 LSB) at 100.1, 799.9 and 1000.1 MHz from reset, offsets, gains and skews injected, hybrid mode (`solver_tone_fallback`) | every pattern falls back on every solve after the warm-up (SOLVER_STATUS 0x1FE); worst spur -100.5, -103.4 and -102.1 dBFS corrector after 240 windows, -98.3, -88.6 and -86.5 dBFS trim-only after 600 windows | -78 dBFS | `make test` |
 | residual skew on a -1 dBFS tone from +-2 ps, 240 windows (`skew_converge`) | 4.16 fs rms corrector, 18.4 fs rms trim-only | 10 fs rms | `make test` |
 | residual skew on white noise band-limited to 3.2 GHz, 2^21 cycles, skews, gains and offsets injected, 0.3 LSB rms of thermal noise per sub-ADC (`solver_residual`, seeds 1 to 3, run with the band test, every pattern solved) | corrector 7.50, 8.13 and 6.82 fs rms (under 10 fs from window 397, 309 and 372 of 431), gain error 210, 164 and 166 ppm rms; trim-only 15.31, 13.61 and 16.12 fs rms | 10 fs rms | `make test-long` |
@@ -403,10 +404,9 @@ solver has been simulated at gate level.
   1871.4 MHz tone (`spur_sweep_skew` trim_only, long), against -78 dBFS.
 - `spur_sweep_skew` converges on each of its eight tones for 1400 windows, a
   run of about 20 CPU minutes a tone and variant, so it sits in
-  `make test-long` and has not been run in RTL in that form. Its CI
-  predecessor converged on 1.3 GHz only and measured the other tones within
-  one window. In CI the spur target with skews injected is measured by
-  `solver_tone_fallback` on three tones.
+  `make test-long`. In that form trim-only was run on tones 0 to 2 only, and
+  its tones 3 to 7 have not been run in RTL. In CI the spur target with
+  skews injected is measured by `solver_tone_fallback` on three tones.
 - Trim-only hunts on a tone in the solver modes. Every pattern falls back,
   the in-band errors come from the output, which carries no fine correction,
   and no bracket-and-hold rule runs there (23 code changes in 40 updates in

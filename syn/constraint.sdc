@@ -3,27 +3,40 @@ set clk_period 2222
 # CLOCK
 create_clock -name clk -period $clk_period [get_ports clk]
 
+# REFERENCE REGISTER
+# Every unit is laid out alone on its own clock tree, so port delays are
+# given against the clock at one flop of the unit rather than the ideal edge,
+# and the unit's insertion delay cancels. The chip's tree must clock the
+# reference flops of all units within clock_skew of each other. The first
+# standard flop by name is taken, because its name survives every step.
+set reference_pins {}
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  if {[string match DFF* [get_property [get_cells -of_objects $pin] ref_name]]} {
+    lappend reference_pins [get_full_name $pin]
+  }
+}
+if {[llength $reference_pins] == 0} {
+  error "no flop to serve as the port reference"
+}
+set reference_pin [get_pins [lindex [lsort $reference_pins] 0]]
+
 # PORT BUDGETS
-# Every unit is laid out alone on its own propagated clock tree, whose
-# insertion delay must stay within clock_tree_max. The route report checks
-# it. A minimum input delay of 5 % covers clock-to-Q and wire from a
-# launching flop whose clock may come as early as the ideal edge. The minimum
-# output delay is negative, because the receiving flop's clock may come as
-# late as clock_tree_max. The bound is 5 % of the period, because at 10 %
-# the hold repair of the bdl_egress outputs reached the buffer limit of the
-# flow.
-set clock_tree_max [expr {round(0.05 * $clk_period)}]
+# An output holds its old value for clock_skew after the reference edge, so
+# a receiving flop clocked up to clock_skew later still sees it. An input
+# may therefore change on the reference edge itself, with no credit for
+# clock-to-Q or wire.
+set clock_skew [expr {round(0.025 * $clk_period)}]
 set input_delay_max [expr {round(0.30 * $clk_period)}]
-set input_delay_min [expr {round(0.05 * $clk_period)}]
+set input_delay_min 0
 set output_delay_max [expr {round(0.30 * $clk_period)}]
-set output_delay_min [expr {-$clock_tree_max}]
+set output_delay_min [expr {-$clock_skew}]
 
 set data_inputs [all_inputs -no_clocks]
 
-set_input_delay -max $input_delay_max -clock clk $data_inputs
-set_input_delay -min $input_delay_min -clock clk $data_inputs
-set_output_delay -max $output_delay_max -clock clk [all_outputs]
-set_output_delay -min $output_delay_min -clock clk [all_outputs]
+set_input_delay -max $input_delay_max -clock clk -reference_pin $reference_pin $data_inputs
+set_input_delay -min $input_delay_min -clock clk -reference_pin $reference_pin $data_inputs
+set_output_delay -max $output_delay_max -clock clk -reference_pin $reference_pin [all_outputs]
+set_output_delay -min $output_delay_min -clock clk -reference_pin $reference_pin [all_outputs]
 
 # EXCEPTIONS
 

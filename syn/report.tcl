@@ -139,18 +139,32 @@ if {$::env(BDL_REPORT) eq "route"} {
     }
   }
 
-  # The SDC assumes every unit's clock tree stays within clock_tree_max of the
-  # ideal edge. Take the bound from the SDC itself, not from a copy here.
-  set sdc [open $::env(SDC_FILE)]
+  # Every port delay must be taken from the reference flop of the SDC. A
+  # delay from the ideal edge would leave out the unit's clock insertion.
+  set sdc [open $::env(RESULTS_DIR)/6_final.sdc]
+  set port_delays 0
+  set unreferenced 0
+  set reference ""
   foreach line [split [read $sdc] \n] {
-    if {[regexp {^set (clk_period|clock_tree_max) } $line]} {
-      eval $line
+    if {![regexp {^set_(input|output)_delay } $line]} {
+      continue
+    }
+    incr port_delays
+    if {![regexp -- {-reference_pin \[get_pins \{([^\}]+)\}\]} $line match pin]} {
+      incr unreferenced
+    } elseif {$reference eq ""} {
+      set reference $pin
+    } elseif {$pin ne $reference} {
+      incr unreferenced
     }
   }
   close $sdc
-  if {![info exists clock_tree_max]} {
-    fail "clock_tree_max is not set in $::env(SDC_FILE)"
+  if {$port_delays == 0 || $reference eq ""} {
+    fail "6_final.sdc has no port delay from a reference flop"
   }
+  incr errors $unreferenced
+  lappend lines [format "%-24s %10d  of %d, reference %s" "unreferenced port delays" \
+    $unreferenced $port_delays $reference]
 
   set clock_pins [all_registers -clock_pins]
   if {[llength $clock_pins] == 0} {
@@ -168,12 +182,13 @@ if {$::env(BDL_REPORT) eq "route"} {
       set latency_max $late
     }
   }
-  if {$latency_max > $clock_tree_max} {
-    incr errors
-  }
+  set reference_pin [get_pins $reference]
   lappend lines [format "%-24s %10.1f" "clock insertion min (ps)" $latency_min]
-  lappend lines [format "%-24s %10.1f  bound %s ps" "clock insertion max (ps)" $latency_max \
-    $clock_tree_max]
+  lappend lines [format "%-24s %10.1f" "clock insertion max (ps)" $latency_max]
+  lappend lines [format "%-24s %10.1f" "reference min (ps)" \
+    [get_property $reference_pin arrival_min_rise]]
+  lappend lines [format "%-24s %10.1f" "reference max (ps)" \
+    [get_property $reference_pin arrival_max_rise]]
 
   set unrouted 0
   foreach net [[ord::get_db_block] getNets] {

@@ -52,6 +52,8 @@ export GDS_ALLOW_EMPTY = fake.*
 # Hold is repaired to 20 ps at every corner. Without it the write data into
 # the RAM macros ended 11 ps short at the fast corner after detailed routing.
 export HOLD_SLACK_MARGIN = 20
+export PRE_CTS_TCL = $(BDL_ROOT)/syn/repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(BDL_ROOT)/syn/repair.tcl
 
 # FLOORPLAN AND PLACEMENT
 # Units with many ports run out of pin slots on a 40 % core, so their core is

@@ -51,7 +51,12 @@ export GDS_ALLOW_EMPTY = fake.*
 # TIMING REPAIR
 # Hold is repaired to 20 ps at every corner. Without it the write data into
 # the RAM macros ended 11 ps short at the fast corner after detailed routing.
-export HOLD_SLACK_MARGIN = 20
+# In bdl_snap detailed routing takes more than 30 ps back on those paths
+# (trim-only ended at -12.5 ps from +20.1 ps after global routing), so its
+# margin is 60 ps.
+BDL_HOLD_MARGIN_bdl_snap = 60
+
+export HOLD_SLACK_MARGIN = $(or $(BDL_HOLD_MARGIN_$(BDL_UNIT)),20)
 export PRE_CTS_TCL = $(BDL_ROOT)/syn/repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(BDL_ROOT)/syn/repair.tcl
 

@@ -7,8 +7,9 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # Every unit is laid out alone on its own clock tree, so port delays are
 # given against the clock at one flop of the unit rather than the ideal edge,
 # and the unit's insertion delay cancels. The chip's tree must clock the
-# reference flops of all units within clock_skew of each other. The first
-# standard flop by name is taken, because its name survives every step.
+# reference flops of all units within clock_skew of each other. The reference
+# is the first flop cell by name in the synthesized netlist, whose names the
+# later steps keep.
 set reference_pins {}
 foreach pin [all_registers -edge_triggered -clock_pins] {
   if {[string match DFF* [get_property [get_cells -of_objects $pin] ref_name]]} {
@@ -40,10 +41,16 @@ set_output_delay -min $output_delay_min -clock clk -reference_pin $reference_pin
 
 # EXCEPTIONS
 
-# The board reset rst_n is asserted and released with no relation to clk and
-# only reaches the reset synchronizer, whose flops absorb a release that lands
+# The board reset is asserted and released with no relation to clk and only
+# reaches the reset synchronizer, whose flops absorb a release that lands
 # inside the recovery window. Recovery and removal are therefore not timed from
-# this port. In every other unit rst_n is the synchronized reset and stays timed.
-if {[current_design] in {bdl_top bdl_reset_sync}} {
-  set_false_path -from [get_ports rst_n]
+# that port. In every other unit rst_n is the synchronized reset and stays timed.
+set board_reset_ports {bdl_top rst_n bdl_reset_sync rst_async_n}
+set board_reset_design [current_design]
+if {[dict exists $board_reset_ports $board_reset_design]} {
+  set board_reset [get_ports -quiet [dict get $board_reset_ports $board_reset_design]]
+  if {[llength $board_reset] == 0} {
+    error "board reset port of $board_reset_design not found"
+  }
+  set_false_path -from $board_reset
 }

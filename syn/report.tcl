@@ -139,32 +139,77 @@ if {$::env(BDL_REPORT) eq "route"} {
     }
   }
 
-  # Every port delay must be taken from the reference flop of the SDC. A
-  # delay from the ideal edge would leave out the unit's clock insertion.
-  set sdc [open $::env(RESULTS_DIR)/6_final.sdc]
-  set port_delays 0
-  set unreferenced 0
-  set reference ""
+  # Every data port must carry exactly one minimum and one maximum delay of
+  # the SDC's budget, both from the one reference flop. A delay from the ideal
+  # edge would leave out the unit's clock insertion. The budget is read from
+  # the SDC itself, not from a copy here.
+  set sdc [open $::env(SDC_FILE)]
   foreach line [split [read $sdc] \n] {
-    if {![regexp {^set_(input|output)_delay } $line]} {
-      continue
-    }
-    incr port_delays
-    if {![regexp -- {-reference_pin \[get_pins \{([^\}]+)\}\]} $line match pin]} {
-      incr unreferenced
-    } elseif {$reference eq ""} {
-      set reference $pin
-    } elseif {$pin ne $reference} {
-      incr unreferenced
+    if {[regexp {^set (clk_period|clock_skew|(input|output)_delay_(min|max)) } $line]} {
+      eval $line
     }
   }
   close $sdc
-  if {$port_delays == 0 || $reference eq ""} {
-    fail "6_final.sdc has no port delay from a reference flop"
+  foreach name {input_delay_min input_delay_max output_delay_min output_delay_max} {
+    if {![info exists $name]} {
+      fail "$name is not set in $::env(SDC_FILE)"
+    }
   }
-  incr errors $unreferenced
-  lappend lines [format "%-24s %10d  of %d, reference %s" "unreferenced port delays" \
-    $unreferenced $port_delays $reference]
+
+  set delays {}
+  set references {}
+  set sdc [open $::env(RESULTS_DIR)/6_final.sdc]
+  foreach line [split [read $sdc] \n] {
+    if {![regexp {^set_(input|output)_delay (\S+) .*\[get_ports \{([^\}]+)\}\]$} $line \
+        match direction value port]} {
+      continue
+    }
+    set reference ""
+    regexp -- {-reference_pin \[get_pins \{([^\}]+)\}\]} $line match reference
+    lappend references $reference
+    set kinds {}
+    foreach kind {min max} {
+      if {[string first " -$kind " $line] >= 0} {
+        lappend kinds $kind
+      }
+    }
+    if {[llength $kinds] == 0} {
+      set kinds {min max}
+    }
+    foreach kind $kinds {
+      dict lappend delays "$direction $kind $port" $value
+    }
+  }
+  close $sdc
+  set references [lsort -unique $references]
+  if {[llength $references] != 1 || [lindex $references 0] eq ""} {
+    fail "port delays of 6_final.sdc do not all name one reference flop: $references"
+  }
+  set reference [lindex $references 0]
+
+  set ports {}
+  foreach port [all_inputs -no_clocks] {
+    lappend ports input [get_full_name $port]
+  }
+  foreach port [all_outputs] {
+    lappend ports output [get_full_name $port]
+  }
+  set off_budget 0
+  foreach {direction port} $ports {
+    foreach kind {min max} {
+      set key "$direction $kind $port"
+      set expected [set ${direction}_delay_$kind]
+      if {![dict exists $delays $key] || [llength [dict get $delays $key]] != 1
+          || abs([dict get $delays $key] - $expected) > 0.01} {
+        incr off_budget
+      }
+      dict unset delays $key
+    }
+  }
+  incr off_budget [dict size $delays]
+  incr errors $off_budget
+  lappend lines [format "%-24s %10d  of %d ports, reference %s" "port delays off budget" \
+    $off_budget [expr {[llength $ports] / 2}] $reference]
 
   set clock_pins [all_registers -clock_pins]
   if {[llength $clock_pins] == 0} {

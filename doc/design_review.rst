@@ -243,7 +243,7 @@ as cases. Each fix keeps the latencies of 16 and 6 cycles.
        for layout
      - minor
      - lane modules, so each unit can be laid out whole or as one lane
-     - ``make pnr`` (bdl_front_lane and bdl_skewfir_lane routed)
+     - ``make pnr`` (bdl_front_lane and bdl_skewfir_lane)
    * - Each constant tap of bdl_skewfir was built as two partial products
        with a register rank between them
      - minor
@@ -443,3 +443,21 @@ Findings from verification of the solver
        L_APPLY holds for 132 cycles before every landing
      - ``lapply_near_landing`` (ten write offsets around one landing, both
        variants), the model self-test
+   * - Port delays were taken from the ideal edge, while every unit is laid
+       out alone on its own clock tree. The minimum input delay ignored the
+       unit's own insertion delay, and the output hold checks assumed a
+       receiving clock no later than a bound of 111 ps, which the trees of
+       eight of the twelve routed layouts passed (117.5 to 153.2 ps).
+       bdl_snap stopped in CTS at the resizer's buffer limit, with hold into
+       the read_beat flops, which the input port regs_snap_read_beat loads,
+       at -138.4 ps
+     - serious
+     - every port delay is given against the clock of one flop of the unit
+       (the first DFF by name), so the unit's insertion delay cancels. Inputs
+       have a minimum delay of 0 and outputs of -2.5 % of the period (-56 ps),
+       the skew the chip's tree must keep between the reference flops of all
+       units. The route report checks that every port delay of the final SDC
+       names the reference flop, and prints the clock insertion and the
+       reference arrival in place of the bound
+     - ``make pnr``, with every layout re-run under these constraints. No run
+       checks the skew between units, which is listed in the known issues

@@ -310,16 +310,29 @@ the same in both variants is laid out once, and its row serves both.
   (15 and 17 bits). The class sums are laid out for residue 0, whose 13 taps
   make it the largest of the sixteen residues.
 
-Every data input has a maximum delay of 30 % of the period and a minimum of
-5 %, and every output a maximum of 30 % and a minimum of -5 %, for a
-receiving clock that arrives up to 111 ps late. `syn/report.tcl` reads the
-routed database, its parasitics and the router's DRC report. It prints setup
-and hold slack at the slow (WC) and fast (BC) corners, the clock insertion
-delay at the register clock pins (the least, at BC, and the most, at WC),
-the unrouted nets and the DRC count, and fails when a section is missing or
-a figure fails. The target is every net routed, no router DRC violation, no
-negative setup or hold slack at either corner at 450 MHz and no clock
-insertion delay past 111 ps.
+Every layout is timed on its own propagated clock tree, so the port delays
+are given against the clock at one flop of the unit, the reference flop, and
+not against the ideal edge. The unit's insertion delay to that flop then
+cancels. The reference is the first flop by name whose cell is one of the
+library's DFF cells. Every data input has a maximum delay of 30 % of the
+period and a minimum of 0, so an input may change on the reference edge
+itself. Every output has a maximum delay of 30 % and a minimum of -2.5 %
+(-56 ps), which means that it must hold its old value for 56 ps after the
+reference edge. That is the skew the chip's clock tree must keep between the
+reference flops of all units. The board reset `rst_n` is a false path only
+in bdl_reset_sync and in bdl_top as a whole, and is timed in every other unit.
+
+`syn/report.tcl` reads the routed database, its parasitics and the router's
+DRC report. It prints setup and hold slack at the slow (WC) and fast (BC)
+corners and the number of port delays in the final SDC that are not taken
+from the reference flop. It also prints the clock insertion delay at the
+register clock pins and the clock arrival at the reference flop (each as the
+least, at BC, and the most, at WC), the unrouted nets and the DRC count. The
+report fails when a section is missing or a figure fails. The target is every
+net routed, no router DRC violation, no negative setup or hold slack at
+either corner at 450 MHz, and every port delay taken from the reference
+flop. The clock insertion and the reference arrival are printed for the
+chip's clock tree and are not bounded.
 
 | unit | variant | cells after synthesis | setup WC | hold WC | setup BC | hold BC | clock insertion | result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -340,12 +353,9 @@ insertion delay past 111 ps.
 
 Every row was measured under the present config and SDC with `make pnr
 SYN_PNR_VARIANTS=<variant> SYN_PNR_UNITS_<variant>=<unit> SYN_PNR_MISSING=
-SYN_CORES=2`, two layouts side by side, each on its first attempt. The
-clock insertion runs from the least delay at BC to the most at WC. Hold is
-repaired with 20 ps to spare, and detailed routing takes part of that margin
-back (5.5 ps are left in bdl_front_lane at BC). A result of "clock tree past
-the bound" means that `make pnr` fails the layout, because its tree at WC is
-later than the 111 ps that the SDC allows the clock of a receiving unit.
+SYN_CORES=2`, one layout per run. The clock insertion runs from the least
+delay at BC to the most at WC. Hold is repaired with 20 ps to spare, and
+detailed routing can take part of that margin back.
 
 ### Gate level
 
@@ -449,21 +459,16 @@ solver has been simulated at gate level.
   restart stops the window schedule, and only that rule guards it. The window
   proof likewise assumes that a CANCEL never falls on the stop cycle of a new
   commit, which the timebase rules out.
-- `make pnr` is not complete, and the clock tree fails every routed layout
-  but bdl_reset_sync, the 33-tap bdl_stats_sol_diff_lane and the two class
-  sums. The other trees reach 117.5 to 153.2 ps at WC (bdl_timebase the
-  latest) against the 111 ps that the SDC allows a receiving clock, so the
-  output hold checks at WC are optimistic by up to 42.2 ps. A bound
-  of 10 % of the period would cover these trees, but the hold repair of the
-  bdl_egress outputs then stopped at the resizer's buffer limit during CTS.
-  Every routed layout has every net routed, no DRC violation and positive
-  setup and hold slack at both corners.
-- bdl_snap has no layout under the present SDC in either variant. CTS
-  stopped at the resizer's buffer limit with the hold into the read_beat
-  flops at -138.4 ps in the corrector (-222.8 ps before repair) and
-  -306.1 ps before repair in trim-only, 20 ps margin included. The
-  corrector's bdl_snap met hold under the earlier SDC, whose minimum input
-  delay was 333 ps.
+- The layouts rest on two assumptions at chip level that no run checks,
+  because there is no top-level layout. The chip's clock tree must clock the
+  reference flops of all units within 56 ps of each other, or the hold that
+  every output keeps after its reference edge no longer covers the receiving
+  unit. The maximum delays of 30 % at inputs and at outputs also do not add up
+  to one period between two units. Each side may spend the rest of the period
+  between its flops and the port, so a path from a flop of one unit to a flop
+  of another may get 140 % of the period in total, and no layout checks such
+  a path.
+- bdl_snap has no routed layout under the present SDC in either variant.
 - Some units have not been laid out. bdl_trim of trim-only (66,927 cells
   after synthesis) and of the corrector (41,779), bdl_stats_sol_moment,
   bdl_loop_solver_steps and bdl_loop are past 40,000 cells with no smaller

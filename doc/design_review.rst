@@ -443,21 +443,33 @@ Findings from verification of the solver
        L_APPLY holds for 132 cycles before every landing
      - ``lapply_near_landing`` (ten write offsets around one landing, both
        variants), the model self-test
+   * - The layout flow elaborated every unit as the corrector with default
+       parameters, so neither trim-only's units (bdl_trim with
+       bdl_trim_seek, the 15-tap statistics differentiator) nor the
+       corrector's 33-tap regressor lane were laid out
+     - serious
+     - ``syn/syn.mk`` lists the layouts per variant and passes each unit the
+       parameters of its instance. A unit that is the same in both variants
+       is laid out once
+     - ``make pnr``, whose table in the README names the variant and the
+       size of every row
    * - Port delays were taken from the ideal edge, while every unit is laid
        out alone on its own clock tree. The minimum input delay ignored the
        unit's own insertion delay, and the output hold checks assumed a
        receiving clock no later than a bound of 111 ps, which the trees of
-       eight of the twelve routed layouts passed (117.5 to 153.2 ps).
+       eight of the twelve routed layouts exceeded (117.5 to 153.2 ps).
        bdl_snap stopped in CTS at the resizer's buffer limit, with hold into
        the read_beat flops, which the input port regs_snap_read_beat loads,
        at -138.4 ps
      - serious
      - every port delay is given against the clock of one flop of the unit
-       (the first DFF by name), so the unit's insertion delay cancels. Inputs
-       have a minimum delay of 0 and outputs of -2.5 % of the period (-56 ps),
-       the skew the chip's tree must keep between the reference flops of all
-       units. The route report checks that every port delay of the final SDC
-       names the reference flop, and prints the clock insertion and the
-       reference arrival in place of the bound
-     - ``make pnr``, with every layout re-run under these constraints. No run
-       checks the skew between units, which is listed in the known issues
+       (the first flop cell by name), so the unit's insertion delay cancels.
+       Inputs have a minimum delay of 0 and outputs of -2.5 % of the period
+       (-56 ps), the skew the chip's tree must keep between the reference
+       flops of all units. The route report checks that every data port has
+       one minimum and one maximum delay of that budget from the reference
+       flop, and prints the clock insertion and the reference arrival in
+       place of the bound
+     - ``make pnr``, with the layouts re-run under these constraints (the
+       README lists those not run). No run checks the skew between units,
+       which is listed in the known issues

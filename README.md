@@ -313,49 +313,79 @@ the same in both variants is laid out once, and its row serves both.
 Every layout is timed on its own propagated clock tree, so the port delays
 are given against the clock at one flop of the unit, the reference flop, and
 not against the ideal edge. The unit's insertion delay to that flop then
-cancels. The reference is the first flop by name whose cell is one of the
-library's DFF cells. Every data input has a maximum delay of 30 % of the
-period and a minimum of 0, so an input may change on the reference edge
-itself. Every output has a maximum delay of 30 % and a minimum of -2.5 %
-(-56 ps), which means that it must hold its old value for 56 ps after the
-reference edge. That is the skew the chip's clock tree must keep between the
-reference flops of all units. The board reset `rst_n` is a false path only
-in bdl_reset_sync and in bdl_top as a whole, and is timed in every other unit.
+cancels. The reference is the first flop cell by name in the synthesized
+netlist. Every data input has a maximum delay of 30 % of the period and a
+minimum of 0, so an input may change on the reference edge itself. Every
+output has a maximum delay of 30 % and a minimum of -2.5 % (-56 ps), which
+means that it must hold its old value for 56 ps after the reference edge.
+That is the skew the chip's clock tree must keep between the reference flops
+of all units. The board reset is a false path only in bdl_reset_sync
+(`rst_async_n`) and in bdl_top (`rst_n`), and the synchronized reset is timed
+in every other unit.
+
+Hold is repaired with 20 ps to spare, and with 60 ps in bdl_snap, where
+detailed routing took more than 30 ps back on the write data into the RAM
+macros. The repairs after the clock tree may insert hold buffers up to half
+the instance count (`syn/repair.tcl`), because the resizer's default limit
+of 20 % stopped the units with hundreds of registered ports in CTS.
 
 `syn/report.tcl` reads the routed database, its parasitics and the router's
 DRC report. It prints setup and hold slack at the slow (WC) and fast (BC)
-corners and the number of port delays in the final SDC that are not taken
-from the reference flop. It also prints the clock insertion delay at the
-register clock pins and the clock arrival at the reference flop (each as the
-least, at BC, and the most, at WC), the unrouted nets and the DRC count. The
-report fails when a section is missing or a figure fails. The target is every
-net routed, no router DRC violation, no negative setup or hold slack at
-either corner at 450 MHz, and every port delay taken from the reference
-flop. The clock insertion and the reference arrival are printed for the
-chip's clock tree and are not bounded.
+corners and the number of data ports whose delays in the final SDC are not
+exactly one minimum and one maximum of the budget, from the one reference
+flop. It also prints the clock insertion delay at the register clock pins
+and the clock arrival at the reference flop (each as the least, at BC, and
+the most, at WC), the unrouted nets and the DRC count. The report fails when
+a section is missing or a figure fails. The target is every net routed, no
+router DRC violation, no negative setup or hold slack at either corner at
+450 MHz, and every port on budget. The clock insertion and the reference
+arrival are printed for the chip's clock tree and are not bounded.
 
-| unit | variant | cells after synthesis | setup WC | hold WC | setup BC | hold BC | clock insertion | result |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| bdl_reset_sync | both | 5 | 1256.5 ps | 51.8 ps | 1415.9 ps | 23.1 ps | 22.7 to 48.1 ps | routed, no DRC violation, slack met |
-| bdl_timebase | both | 4,546 | 171.8 ps | 37.0 ps | 554.0 ps | 12.1 ps | 67.3 to 153.2 ps | routed, no DRC violation, slack met, clock tree past the bound |
-| bdl_front_lane | both | 2,741 | 299.1 ps | 33.3 ps | 982.4 ps | 5.5 ps | 51.3 to 126.8 ps | routed, no DRC violation, slack met, clock tree past the bound |
-| bdl_skewfir_lane | corrector | 5,629 | 692.8 ps | 40.5 ps | 1174.5 ps | 9.2 ps | 60.3 to 129.3 ps | routed, no DRC violation, slack met, clock tree past the bound |
-| bdl_egress | both | 2,218 | 789.1 ps | 32.1 ps | 1203.9 ps | 10.3 ps | 63.3 to 146.6 ps | routed, no DRC violation, slack met, clock tree past the bound |
-| bdl_snap | corrector | 5,646 (four of them RAM macros) | | | | | | stopped in CTS, hold repair at the buffer limit with -138.4 ps |
-| bdl_snap | trim-only | 5,709 (four of them RAM macros) | | | | | | stopped in CTS, hold repair at the buffer limit |
-| bdl_stats_lane | both | 6,275 | 452.2 ps | 36.8 ps | 1047.4 ps | 8.0 ps | 58.0 to 121.0 ps | routed, no DRC violation, slack met, clock tree past the bound |
-| bdl_stats_sol_correct | both | 4,151 | 523.9 ps | 33.2 ps | 1085.9 ps | 15.7 ps | 56.0 to 122.8 ps | routed, no DRC violation, slack met, clock tree past the bound |
-| bdl_stats_sol_diff_lane, HALF = 16 | both | 8,263 | 441.4 ps | 74.5 ps | 1038.3 ps | 16.7 ps | 45.4 to 97.1 ps | routed, no DRC violation, slack met |
-| bdl_stats_sol_diff_lane, HALF = 7 | trim-only | 4,021 | 668.3 ps | 67.0 ps | 1141.8 ps | 8.4 ps | 46.7 to 117.5 ps | routed, no DRC violation, slack met, clock tree past the bound |
-| bdl_stats_sol_class, y | both | 2,571 | 666.2 ps | 91.0 ps | 1146.9 ps | 18.3 ps | 34.7 to 72.6 ps | routed, no DRC violation, slack met |
-| bdl_stats_sol_class, d | both | 2,982 | 661.5 ps | 103.8 ps | 1142.7 ps | 18.8 ps | 35.9 to 76.6 ps | routed, no DRC violation, slack met |
-| bdl_stats_sol_lane | both | 9,993 | 418.8 ps | 57.9 ps | 1027.7 ps | 8.1 ps | 57.7 to 119.8 ps | routed, no DRC violation, slack met, clock tree past the bound |
+| unit | variant | cells after synthesis | setup WC | hold WC | setup BC | hold BC | clock insertion | reference | result |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| bdl_reset_sync | both | 5 | 1381.1 ps | 73.7 ps | 1475.1 ps | 21.0 ps | 22.7 to 48.2 ps | 22.7 to 48.0 ps | signed off |
+| bdl_timebase | both | 4,546 | 167.1 ps | 34.8 ps | 550.8 ps | 15.4 ps | 67.4 to 154.6 ps | 68.5 to 146.3 ps | signed off |
+| bdl_front_lane | both | 2,741 | 175.7 ps | 44.3 ps | 922.5 ps | 14.3 ps | 51.7 to 126.1 ps | 53.9 to 121.1 ps | signed off |
+| bdl_skewfir_lane | corrector | 5,629 | 572.4 ps | 42.9 ps | 1111.3 ps | 19.5 ps | 60.4 to 129.3 ps | 63.0 to 124.7 ps | signed off |
+| bdl_egress | both | 2,218 | 930.0 ps | 37.1 ps | 1216.5 ps | 16.4 ps | 63.5 to 146.9 ps | 68.6 to 144.1 ps | signed off |
+| bdl_regs | corrector | 15,227 | 156.8 ps | 23.9 ps | 555.0 ps | 10.7 ps | 89.2 to 186.5 ps | 92.2 to 173.5 ps | signed off |
+| bdl_snap | corrector | 5,646 (four of them RAM macros) | | | | | | | detailed routing not finished, see below |
+| bdl_snap | trim-only | 5,709 (four of them RAM macros) | 226.1 ps | 30.8 ps | 570.4 ps | -12.5 ps | 106.6 to 345.7 ps | 135.1 to 228.0 ps | routed, no DRC violation, misses hold at BC (20 ps margin) |
+| bdl_stats_lane | both | 6,275 | 567.5 ps | 40.1 ps | 1111.7 ps | 17.3 ps | 57.9 to 121.6 ps | 61.0 to 117.8 ps | signed off |
+| bdl_stats_sol_correct | both | 4,151 | 381.0 ps | 35.8 ps | 1012.2 ps | 16.1 ps | 56.3 to 121.6 ps | 57.3 to 120.0 ps | signed off |
+| bdl_stats_sol_diff_lane, HALF = 16 | both | 8,263 | 346.5 ps | 74.5 ps | 986.6 ps | 25.1 ps | 45.4 to 97.1 ps | 46.6 to 94.9 ps | signed off |
+| bdl_stats_sol_diff_lane, HALF = 7 | trim-only | 4,021 | 554.7 ps | 61.8 ps | 1088.3 ps | 17.3 ps | 46.7 to 118.3 ps | 47.7 to 116.5 ps | signed off |
+| bdl_stats_sol_class, y | both | 2,571 | 593.3 ps | 47.8 ps | 1108.8 ps | 22.7 ps | 34.7 to 72.4 ps | 35.7 to 71.9 ps | signed off |
+| bdl_stats_sol_class, d | both | 2,982 | 587.0 ps | 69.5 ps | 1103.9 ps | 25.7 ps | 35.9 to 76.6 ps | 37.1 to 75.9 ps | signed off |
+| bdl_stats_sol_history, y | both | 21,258 | | | | | | | detailed routing not finished, see below |
+| bdl_stats_sol_lane | both | 9,993 | 302.8 ps | 54.6 ps | 976.7 ps | 16.0 ps | 57.7 to 120.0 ps | 59.9 to 117.2 ps | signed off |
+| bdl_loop_solver_engines | both | 35,015 | | | | | | | detailed routing not finished, see below |
 
-Every row was measured under the present config and SDC with `make pnr
-SYN_PNR_VARIANTS=<variant> SYN_PNR_UNITS_<variant>=<unit> SYN_PNR_MISSING=
-SYN_CORES=2`, one layout per run. The clock insertion runs from the least
-delay at BC to the most at WC. Hold is repaired with 20 ps to spare, and
-detailed routing can take part of that margin back.
+Every row was measured with `make pnr SYN_PNR_VARIANTS=<variant>
+SYN_PNR_UNITS_<variant>=<unit> SYN_PNR_MISSING= SYN_CORES=2`, one layout
+per run and up to four runs side by side, and its summary was taken again
+with the present `syn/report.tcl`. The layouts that had passed the clock
+tree when the buffer limit and the bdl_snap margin were raised did not reach
+that limit. The clock insertion and the reference arrival run from the least
+delay at BC to the most at WC. Trim-only's bdl_snap row is from the 20 ps
+margin. With 60 ps its clock-tree repair took 3,605 hold buffers and its
+global route repair 554, both reaching the margin, and it was stopped at the
+start of detailed routing.
+
+Three more layouts were stopped in detailed routing to free memory and time
+for the others, so they count as not laid out:
+
+- bdl_snap of the corrector, with 3,913 hold buffers from the clock tree
+  repair and 851 from the global route repair to reach the 60 ps margin,
+  had 3,204 violations after the first routing pass and 2,337 at 40 % of the
+  second.
+- bdl_stats_sol_history in its y form, with 2,345 hold buffers, had 8,910
+  violations after the first pass and 6,854 at 30 % of the second, mostly
+  end-of-line spacing and shorts on M2. Its 3,015 outputs each needed hold
+  buffers for the -56 ps output minimum, which filled 46 % of the 40 % core
+  after the clock tree. A 30 % core, as bdl_regs has, is the candidate.
+- bdl_loop_solver_engines, with 346 hold buffers, had 7,300 violations after
+  the first pass and 5,588 at 40 % of the second.
 
 ### Gate level
 
@@ -463,22 +493,58 @@ solver has been simulated at gate level.
   because there is no top-level layout. The chip's clock tree must clock the
   reference flops of all units within 56 ps of each other, or the hold that
   every output keeps after its reference edge no longer covers the receiving
-  unit. The maximum delays of 30 % at inputs and at outputs also do not add up
-  to one period between two units. Each side may spend the rest of the period
-  between its flops and the port, so a path from a flop of one unit to a flop
-  of another may get 140 % of the period in total, and no layout checks such
-  a path.
-- bdl_snap has no routed layout under the present SDC in either variant.
-- Some units have not been laid out. bdl_trim of trim-only (66,927 cells
-  after synthesis) and of the corrector (41,779), bdl_stats_sol_moment,
-  bdl_loop_solver_steps and bdl_loop are past 40,000 cells with no smaller
-  layout unit. Both forms of bdl_stats_sol_history, bdl_regs of both
-  variants and the loop solver's engines, moments and vector modules were
-  not run for lack of time. The class sums are laid out only for residue 0,
-  not for the fifteen residues of 12 taps.
-- bdl_front_lane and bdl_timebase keep less than 15 % of the period (333 ps)
-  as setup slack at WC (299.1 ps and 171.8 ps), on paths from ports that the
-  SDC budgets at 30 %.
+  unit. The maximum delays also do not add up between units. An output may
+  settle as late as 70 % of the period after its reference edge, while the
+  receiving unit assumes its input by 30 %, so a path between abutting units
+  is timed 40 % of the period (889 ps) short. Two consistent splits were
+  tried on ten routed layouts. With outputs valid by 30 % and inputs by 30 %
+  plus the skew, the outputs of bdl_snap (read data from the RAM macros,
+  -405.3 ps), bdl_stats_lane (-320.5 ps) and bdl_timebase (-198.5 ps) miss.
+  With 50 % each way, the inputs of bdl_front_lane (-324.3 ps), bdl_regs
+  (-275.3 ps) and bdl_stats_sol_correct (-119.0 ps) miss. The combinational
+  paths through bdl_regs (APB address and strobes to the commit, snapshot
+  and loop strobes), bdl_timebase (SYSREF settings to the counter readback
+  and the commit and loop strobes) and bdl_snap (stage-1 realignment, marker
+  and count to its status) miss under either split (-787.2, -776.9 and
+  -717.9 ps), and some chain across units in one cycle (the APB address
+  through bdl_regs into bdl_timebase's loop stop). Only `make synth` of the
+  whole design times such paths, without wires. The figures were read from
+  the routed layouts with a temporary OpenROAD script, and no make target
+  gives them.
+- `make pnr` does not sign off. bdl_snap misses in both variants: trim-only
+  routed with hold at -12.5 ps at BC on the write data into the RAM macros
+  under the 20 ps margin, and both variants with the 60 ps margin were
+  stopped in detailed routing for time (see Place and route). The reference
+  flop of bdl_snap sits on the earliest leaf of its tree, so every input-fed
+  flop pays the unit's own skew in hold buffers. In trials of the clock-tree stage alone,
+  the corrector's bdl_snap reached the 20 ps margin with 1,321 buffers with
+  a CTS cluster diameter of 20 um, and with 854 cells with the library's
+  hold buffers (HB1xp67 to HB4xp67) allowed. Neither was taken through
+  routing.
+- Some units have no layout. bdl_stats_sol_history (y form, 21,258 cells)
+  and bdl_loop_solver_engines (35,015 cells) were stopped in detailed
+  routing. The d form of bdl_stats_sol_history, bdl_regs of trim-only and the
+  loop solver's moments (35,971 cells) and vector (9,294 cells) modules were
+  not run. Synthesized alone (`make synth SYN_UNIT=<unit>
+  SYN_VARIANTS=<variant>`), these are past 40,000 cells with no smaller
+  layout unit: bdl_trim of the corrector (45,051 cells, +342 ps at WC) and
+  of trim-only (74,864 cells, +297 ps, of which bdl_trim_seek is 37,556),
+  bdl_stats_sol_moment (65,084 cells, +562 ps) and bdl_loop_solver_steps
+  (49,710 cells, +937 ps). bdl_loop is 229,555 cells in the corrector
+  (+124 ps) and 230,536 in trim-only. Of its parts, bdl_loop_seq (1,956
+  cells), bdl_loop_integrator (14,419), bdl_loop_skew (7,741) and
+  bdl_loop_eval (29,876) are small enough but were not run. The class sums
+  are laid out only for residue 0, not for the fifteen residues of 12 taps.
+- Trim-only's bdl_loop synthesized alone misses setup at WC by 64 ps on 30
+  endpoints (`make synth SYN_UNIT=bdl_loop SYN_VARIANTS=trim_only`). The path
+  runs from the `regs_l_apply` port through the decision compare of
+  bdl_loop_seq to the front write-enable outputs, 952 ps against the 889 ps
+  that the two 30 % port budgets leave. The corrector meets the same path
+  with +124 ps. Registering the L_APPLY sums in bdl_loop_seq is the
+  candidate fix.
+- bdl_timebase, bdl_front_lane and bdl_regs keep less than 15 % of the
+  period (333 ps) as setup slack at WC (167.1, 175.7 and 156.8 ps), on paths
+  from ports that the SDC budgets at 30 %.
 - The out-of-band statistics are large. Synthesized alone, the corrector's
   bdl_stats takes 744,439 cells at +258 ps of setup slack at the slow corner
   (`make synth SYN_UNIT=bdl_stats SYN_VARIANTS=corrector`, second attempt,

@@ -368,9 +368,11 @@ with the present `syn/report.tcl`. The layouts that had passed the clock
 tree when the buffer limit and the bdl_snap margin were raised did not reach
 that limit. The clock insertion and the reference arrival run from the least
 delay at BC to the most at WC. Trim-only's bdl_snap row is from the 20 ps
-margin. With 60 ps its clock-tree repair took 3,605 hold buffers and its
-global route repair 554, both reaching the margin, and it was stopped at the
-start of detailed routing.
+margin, with the summary of the route report before the per-port check (no
+port delay without the reference, 1,530 in all), because its run with 60 ps
+replaced that layout. With 60 ps its clock-tree repair took 3,605 hold
+buffers and its global route repair 554, both reaching the margin, and it
+was stopped at the start of detailed routing.
 
 Three more layouts were stopped in detailed routing to free memory and time
 for the others, so they count as not laid out:

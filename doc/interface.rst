@@ -1066,9 +1066,10 @@ statistics see every lane as if the loop's whole correction had been applied.
 A lane is *held* when WG_k differs from G_k or WT_k from T_k.
 
 **Status.** SOLVER_STATUS holds the FALLBACK bits (bit m set when pattern m
-fell back) and the HELD bits (bit 16 + k for lane k) of the last solve. It
-may read either value from the cycle after the window's last beat to the
-decision cycle of its update.
+fell back) and the HELD bits (bit 16 + k for lane k) of the last solve. From
+the cycle after the window's last beat to the decision cycle of its update,
+the FALLBACK bits, and the HELD bit of each lane, may each read the old or
+the new value.
 
 In statistics-only mode the solver is idle. SOLVER_STATUS, the moment
 average, the wanted values and the held values keep what they hold.

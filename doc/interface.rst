@@ -19,8 +19,10 @@ Two variants are built from one source tree with the top-level parameter
 
 Both variants calibrate offset, gain and skew in the background. The reset
 mode is hybrid, in which an out-of-band solver takes gain and skew from the
-band between 3.2 GHz and Nyquist and falls back, pattern by pattern, to the
-in-band statistics where that band cannot resolve them. Statistics-only and
+band between 3.2 GHz and Nyquist. Where the input cannot resolve every lane
+pattern from that band, every pattern falls back to the in-band statistics,
+and a pattern whose band carries no skew sensitivity falls back alone.
+Statistics-only and
 out-of-band-only modes can be selected. The snapshot buffer is built.
 
 Ports
@@ -726,9 +728,10 @@ the configuration in effect when the loops run on a completed window:
 The offset loop is the same in every mode. The solver needs the input to stay
 below 3.2 GHz, because a signal between 3.2 GHz and Nyquist passes G and is
 taken for a mismatch image. The solver also needs input of its own in the
-band of every pattern. On a tone, or on any input that leaves one pattern's
-band without it, every pattern falls back, so hybrid mode behaves as
-statistics-only mode on a single tone.
+band of every pattern, spread widely enough in frequency to resolve that
+pattern's gain from its skew. On a tone or a few tones, or on any input that
+leaves one pattern's band without such input, every pattern falls back, so
+hybrid mode behaves as statistics-only mode there.
 
 Integrators
 ~~~~~~~~~~~
@@ -979,24 +982,64 @@ lands CAL_CTRL clear the average and n.
 
 **Fallback tests.** For each pattern the four averaged sums are brought to
 24 bits by their own normalizing shift, giving p0, p1 = p1r + i p1i and p2.
-The pattern is *solved* when all of the following hold, and falls back
-otherwise:
+Pattern m is *resolved* when p0 p2 > 0 and
+
+  det = p0 p2 - p1r^2 - p1i^2 >= (p0 p2) >>> max(0, DET_SHIFT - R[m])
+
+with R[m] from the table below. A pattern is *solved* when all of the
+following hold, and falls back otherwise:
 
 * the average has been loaded and n >= WARM_UP, where n counts the present
   window when it enters the average
-* p0 p2 > 0 and det = p0 p2 - p1r^2 - p1i^2 >= (p0 p2) >>> DET_SHIFT
-* the averaged P2_m >= (sum over m of the averaged P2_m) >>> P2_SHIFT
+* every pattern m' = 1 to 8 is resolved
 * every pattern's band holds input: for each m' = 1 to 8, the averaged
   P0_m' >= (sum over m of the averaged P0_m) >>> 7, with the sum 59-bit
   unsigned
+* the averaged P2_m >= (sum over m of the averaged P2_m) >>> P2_SHIFT
 
-The last test is common to all patterns. A single tone fills the bands of
-at most three patterns, and its mismatch images fill the others at far less
-than 2^-7 of the sum. Moments made of images can still reach full rank, but
-they correlate one pattern's regressors with another's, which the solve
-assumes never happens, and the sign steps then move gain and skew away from
-their values. Band-limited noise below 3.2 GHz leaves at least 2^-5 of the
-sum in every band.
+.. list-table::
+   :header-rows: 1
+
+   * - m
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+     - 8
+   * - R[m]
+     - 2
+     - 4
+     - 5
+     - 5
+     - 6
+     - 7
+     - 9
+     - 12
+
+The resolution and band tests are common to all patterns, so either every
+pattern passes them or every pattern falls back. The solve assumes that no
+pattern's regressors correlate with another's. The mismatch images in the
+output correlate them at the level of the mismatch itself. While every band
+holds input that resolves its pattern, that correlation only slows the
+solve, because it shrinks with the errors. A band that holds a single tone
+is resolved only by images, and then the steps of its pattern follow the
+other patterns' errors along the direction that the tone cannot see, and
+the images they leave pull the other patterns as well.
+
+det / (p0 p2) measures the spread of frequency over the input of the
+pattern's band, so its value on broadband input differs per pattern. White
+noise below 3.2 GHz gives about 2^-10 for pattern 1, whose band is the
+narrowest in relative terms, and 2^-8 to 2^-3 for patterns 2 to 7, and 1
+for pattern 8. At the reset DET_SHIFT of 14 every threshold lies about two
+bits under these values. A single tone fills the bands of at most three
+patterns and leaves the others to its images, far below 2^-7 of the sum, so
+the band test alone makes every pattern fall back. Four or more tones can
+fill every band, but a band that holds one tone then fails its resolution
+test, except pattern 1, whose images can reach 2^-11. Pattern 8 is real and
+is resolved by one tone in its band.
 
 **Gradient.** For every lane, b_k = N B_k - A A_k and c_k = N C_k - A A'_k,
 exact. If any of them reaches 2^69 in magnitude, gain and skew are frozen for

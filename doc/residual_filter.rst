@@ -154,32 +154,51 @@ both variants:
   lane. The gains take g -= step and the totals T += step, followed by the
   midrange re-centering, the clamps and the trim.
 
-A pattern falls back when det(M_m) < (P0 P2) >> DET_SHIFT (14), when its P2
-is below the sum of P2 over the patterns shifted right by P2_SHIFT (10),
-during the first WARM_UP (8) windows after a clear, and when the band of any
-pattern holds less than 2^-7 of the sum of P0 over the patterns. The last
-test, the band test, is common to all patterns. In hybrid mode a pattern
-that falls back takes its step from the in-band errors of the same window,
-transformed the same way: the variance differences for gain and the
-running-sum MSD errors for skew. Its skew step waits until the gain gear is
-within GEAR_SLACK (6) bits of final, because the solver's gain gear runs for
-288 windows. Out-of-band-only mode gives such a pattern no step.
+Every pattern falls back during the first WARM_UP (8) windows after a
+clear, when the band of any pattern holds less than 2^-7 of the sum of P0
+over the patterns (the band test), and when any pattern is not resolved,
+that is when its det(M_m) < (P0 P2) >> (DET_SHIFT - R[m]) with DET_SHIFT of
+14 and R[m] from 2 for pattern 1 to 12 for pattern 8. A pattern whose P2 is
+below the sum of P2 over the patterns shifted right by P2_SHIFT (10) falls
+back alone. In hybrid mode a pattern that falls back takes its step from the
+in-band errors of the same window, transformed the same way: the variance
+differences for gain and the running-sum MSD errors for skew. Its skew step
+waits until the gain gear is within GEAR_SLACK (6) bits of final, because the
+solver's gain gear runs for 288 windows. Out-of-band-only mode gives such a
+pattern no step.
 
-The fixed point is b = c = 0 whatever the moment estimates, as long as M_m
-stays non-singular, so errors in the moments cost speed, never bias. A sign
-step per degree of freedom moves weak and strong patterns at the same rate.
-An overrange on any lane freezes gain and skew for the window, because its
-clipped statistics enter every pattern.
+The exact Newton step has its fixed point at b = c = 0, and errors in the
+moments then cost speed, never bias, but only where every pattern's b and c
+vanish at the right gains and skews alone. The sign steps see the moments of
+the corrected output, whose mismatch images correlate each pattern's
+regressors with the others' at the level of the mismatch. On broadband input
+that correlation shrinks with the errors, and the solve converges. A band
+that holds one tone leaves its pattern's b and c at zero along a whole line
+G_m = -j w T_m, and its moments are made full-rank by the images alone. The
+steps then follow the other patterns' errors along that line and walk gain
+and skew away, and the power-spread freeze later holds them there. The
+resolution test keeps such inputs out of the solve. A sign step per degree
+of freedom moves weak and strong patterns at the same rate. An overrange on
+any lane freezes gain and skew for the window, because its clipped
+statistics enter every pattern.
 
-The reset SOLVER_CFG is 0x0866_0A0E. The band test handles tones. A single
-tone fills the bands of at most three patterns, and the others hold only its
-mismatch images, far below 2^-7 of the sum. Those images can still give a
-pattern full-rank moments, but they correlate its regressors with another
-pattern's, which the Newton step assumes never happens. Without the band
-test, patterns solved on single tones at 100 to 350 MHz, 0.8 GHz and 1.0 GHz
-and walked gain and skew away. With it a single tone fails the test and
-every pattern falls back, while band-limited noise below 3.2 GHz leaves at
-least 2^-5 of the sum in every band.
+The reset SOLVER_CFG is 0x0866_0A0E. On band-limited noise below 3.2 GHz
+det(M_m)/(P0 P2) is about 2^-10 for pattern 1, 2^-7.7, 2^-7.2, 2^-6.6,
+2^-5.8, 2^-4.6 and 2^-2.8 for patterns 2 to 7 and 1 for pattern 8, and R[m]
+puts every threshold about two bits under these. A single tone fills the
+bands of at most three patterns, and the others hold only its mismatch
+images, far below 2^-7 of the sum, so the band test alone makes every
+pattern fall back. Without the band test, patterns solved on single tones at
+100 to 350 MHz, 0.8 GHz and 1.0 GHz and walked gain and skew away. Four tones
+at 210, 1130, 1990 and 2870 MHz fill every band, one or two bands each, and
+with the single DET_SHIFT of 14 patterns 5 to 8 solved on them and walked
+the gain error from 5,500 to 16,000 ppm rms. With a threshold per pattern,
+the images of one tone stay under it for patterns 2 to 7, but reach up to
+2^-11 for pattern 1, whose band reaches up to 3.55 GHz where the input leaves
+only images. Applied per pattern, the thresholds still let pattern 1 solve
+on 2 of 48 four- to six-tone inputs in the model and walk off, and applied
+to every pattern together they let none of 96 solve. Pattern 8 is real and
+one tone resolves it.
 
 P2_SHIFT keeps a pattern out of the solve when its own regressor band is
 weak against the others. On noise the threshold of 10 leaves pattern 8,

@@ -154,18 +154,18 @@ both variants:
   lane. The gains take g -= step and the totals T += step, followed by the
   midrange re-centering, the clamps and the trim.
 
-Every pattern falls back during the first WARM_UP (8) windows after a
-clear, when the band of any pattern holds less than 2^-7 of the sum of P0
-over the patterns (the band test), and when any pattern is not resolved,
-that is when its det(M_m) < (P0 P2) >> (DET_SHIFT - R[m]) with DET_SHIFT of
-14 and R[m] from 2 for pattern 1 to 12 for pattern 8. A pattern whose P2 is
-below the sum of P2 over the patterns shifted right by P2_SHIFT (10) falls
-back alone. In hybrid mode a pattern that falls back takes its step from the
+Every pattern falls back during the first WARM_UP (8) windows after a clear,
+when the band of any pattern holds less than 2^-7 of the sum of P0 over the
+patterns (the band test), and when any pattern is not resolved, that is when
+its det(M_m) < (P0 P2) >> max(0, DET_SHIFT - R[m]) with DET_SHIFT of 14 and
+R[m] from 2 for pattern 1 to 12 for pattern 8. A pattern whose P2 is below
+the sum of P2 over the patterns shifted right by P2_SHIFT (10) falls back
+alone. In hybrid mode a pattern that falls back takes its step from the
 in-band errors of the same window, transformed the same way: the variance
 differences for gain and the running-sum MSD errors for skew. Its skew step
-waits until the gain gear is within GEAR_SLACK (6) bits of final, because the
-solver's gain gear runs for 288 windows. Out-of-band-only mode gives such a
-pattern no step.
+waits until the gain gear is within GEAR_SLACK (6) bits of final, because
+the solver's gain gear runs for 288 windows. Out-of-band-only mode gives
+such a pattern no step.
 
 The exact Newton step has its fixed point at b = c = 0, and errors in the
 moments then cost speed, never bias, but only where every pattern's b and c

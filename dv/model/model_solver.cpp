@@ -190,6 +190,36 @@ bool every_band_filled(const std::array<int64_t, kPatterns + 1>& p0) {
   return true;
 }
 
+PatternMoments normalized_moments(const Moments& average, int m) {
+  const int64_t values[4] = {average.p0[m], average.p1_re[m], average.p1_im[m], average.p2[m]};
+  const int shift = normalizing_shift(values, 4, kSolverMomentWidth);
+  return {values[0] >> shift, values[1] >> shift, values[2] >> shift, values[3] >> shift};
+}
+
+bool pattern_resolved(const PatternMoments& moments, int m, int det_shift) {
+  const int64_t product = moments.p0 * moments.p2;
+  const int64_t det = product - moments.p1_re * moments.p1_re - moments.p1_im * moments.p1_im;
+  const int shift = std::max(0, det_shift - kResolutionDrop[m]);
+  return product > 0 && det >= (product >> shift);
+}
+
+uint16_t fallback_bits(const Moments& average, bool warm, int det_shift, int p2_shift) {
+  bool every_resolved = true;
+  for (int m = 1; m <= kPatterns; ++m) {
+    if (!pattern_resolved(normalized_moments(average, m), m, det_shift)) every_resolved = false;
+  }
+  const bool common = warm && every_resolved && every_band_filled(average.p0);
+
+  int64_t p2_total = 0;
+  for (int m = 1; m <= kPatterns; ++m) p2_total += average.p2[m];
+  uint16_t bits = 0;
+  for (int m = 1; m <= kPatterns; ++m) {
+    const bool blind = average.p2[m] < (p2_total >> p2_shift);
+    if (!common || blind) bits |= static_cast<uint16_t>(1u << m);
+  }
+  return bits;
+}
+
 // STUDY HOOKS
 
 const int64_t* statistics_derivative_taps(int* half) {
@@ -455,38 +485,36 @@ bool ModelState::run_solver(const CompletingWindow& window, const std::array<int
     if (loop.averaged < 255) ++loop.averaged;
   }
 
-  // Pattern tests on the averaged moments
+  // Pattern tests on the averaged moments. The resolution and band tests
+  // are common to all patterns, because a band resolved only by the images
+  // of tones in other bands steers its pattern along the other patterns'
+  // errors.
   const int det_shift = static_cast<int>(config_field(kSolverCfg, 0, 6));
   const int p2_shift = static_cast<int>(config_field(kSolverCfg, 8, 6));
   const int warm_up = static_cast<int>(config_field(kSolverCfg, 24, 8));
-  int64_t p2_total = 0;
-  for (int m = 1; m <= kPatterns; ++m) p2_total += loop.average.p2[m];
-
-  // Test common to all patterns: every pattern's band holds input of its
-  // own. A tone fills at most three bands and leaves only its images in the
-  // others, whose moments correlate one pattern's regressors with another's.
-  const bool bands_filled = every_band_filled(loop.average.p0);
-  report.bands_filled = bands_filled;
+  const bool warm = loop.loaded && loop.averaged >= warm_up;
+  const uint16_t fell_back = fallback_bits(loop.average, warm, det_shift, p2_shift);
+  report.bands_filled = every_band_filled(loop.average.p0);
   report.averaged = loop.averaged;
+
+  // Report figures
+  int64_t p2_total = 0;
   double p0_total = 0.0;
-  for (int m = 1; m <= kPatterns; ++m) p0_total += static_cast<double>(loop.average.p0[m]);
+  for (int m = 1; m <= kPatterns; ++m) {
+    p2_total += loop.average.p2[m];
+    p0_total += static_cast<double>(loop.average.p0[m]);
+  }
   std::array<bool, kPatterns + 1> solved{};
   std::array<int64_t, kPatterns + 1> p0{}, p1_re{}, p1_im{}, p2{};
-  uint16_t fell_back = 0;
   for (int m = 1; m <= kPatterns; ++m) {
-    const int64_t values[4] = {loop.average.p0[m], loop.average.p1_re[m], loop.average.p1_im[m],
-                               loop.average.p2[m]};
-    const int shift = normalizing_shift(values, 4, kSolverMomentWidth);
-    p0[m] = values[0] >> shift;
-    p1_re[m] = values[1] >> shift;
-    p1_im[m] = values[2] >> shift;
-    p2[m] = values[3] >> shift;
+    const PatternMoments moments = normalized_moments(loop.average, m);
+    p0[m] = moments.p0;
+    p1_re[m] = moments.p1_re;
+    p1_im[m] = moments.p1_im;
+    p2[m] = moments.p2;
+    solved[m] = ((fell_back >> m) & 1u) == 0;
     const int64_t product = p0[m] * p2[m];
     const int64_t det = product - p1_re[m] * p1_re[m] - p1_im[m] * p1_im[m];
-    const bool singular = product <= 0 || det < (product >> det_shift);
-    const bool blind = loop.average.p2[m] < (p2_total >> p2_shift);
-    solved[m] = loop.loaded && loop.averaged >= warm_up && !singular && !blind && bands_filled;
-    if (!solved[m]) fell_back |= static_cast<uint16_t>(1u << m);
     report.det_ratio[m] = product > 0 ? static_cast<double>(det) / static_cast<double>(product) : 0.0;
     report.p2_share[m] =
         p2_total > 0 ? static_cast<double>(loop.average.p2[m]) / static_cast<double>(p2_total) : 0.0;

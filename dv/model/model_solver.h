@@ -38,6 +38,9 @@ constexpr int kBandShift = 7;         // every band holds at least 2^-7 of the a
 constexpr int kBandSumWidth = 59;     // sum of the averaged P0, unsigned
 constexpr int kWantedWidth = 36;      // wanted gain and total skew, beyond the clamps
 
+// R[m], taken from DET_SHIFT for pattern m's resolution threshold
+constexpr std::array<int, kPatterns + 1> kResolutionDrop = {0, 2, 4, 5, 5, 6, 7, 9, 12};
+
 // Taps a_1 to a_L over 2^15 of the differentiator that the statistics use
 const int64_t* statistics_derivative_taps(int* half);
 
@@ -61,6 +64,23 @@ struct Moments {
   std::array<int64_t, kPatterns + 1> p1_im{};
   std::array<int64_t, kPatterns + 1> p2{};
 };
+
+// One pattern's averaged sums brought to 24 bits by their own shift
+struct PatternMoments {
+  int64_t p0 = 0;
+  int64_t p1_re = 0;
+  int64_t p1_im = 0;
+  int64_t p2 = 0;
+};
+
+PatternMoments normalized_moments(const Moments& average, int m);
+
+// det = p0 p2 - |p1|^2 >= (p0 p2) >>> max(0, DET_SHIFT - R[m]), with p0 p2 > 0
+bool pattern_resolved(const PatternMoments& moments, int m, int det_shift);
+
+// FALLBACK bits 1 to 8 of a solve. Warm means the average is loaded and
+// holds WARM_UP windows.
+uint16_t fallback_bits(const Moments& average, bool warm, int det_shift, int p2_shift);
 
 struct SolverStats {
   std::array<SolverBeat, kSolverRing> ring{};

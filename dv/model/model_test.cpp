@@ -1353,6 +1353,97 @@ void test_band_threshold() {
   expect(bdl::every_band_filled(full), name + " every band at the top");
 }
 
+// RESOLUTION TEST
+// R[m] of the fallback tests, pattern m's threshold shift below DET_SHIFT
+constexpr std::array<int, 9> kResolution = {0, 2, 4, 5, 5, 6, 7, 9, 12};
+
+// Moments of pattern m with det exactly at (p0 p2) >>> s for s > 0, with
+// t = 22 - s: p0 = |p1| = (2^s - 1) 2^t and p2 = 2^22 give
+// det = (2^s - 1) 2^2t = (p0 p2) >> s. Odd patterns carry p1 in the
+// imaginary part.
+bdl::PatternMoments at_threshold(int m, int s, int64_t extra) {
+  const int64_t root = ((int64_t{1} << s) - 1) << (22 - s);
+  bdl::PatternMoments moments;
+  moments.p0 = root;
+  moments.p2 = int64_t{1} << 22;
+  (m % 2 == 0 ? moments.p1_re : moments.p1_im) = root + extra;
+  return moments;
+}
+
+void test_resolution_threshold() {
+  const std::string name = "resolution test";
+  for (int m = 1; m <= 8; ++m) {
+    const std::string pattern = name + " pattern " + std::to_string(m);
+    const int s = 14 - kResolution[m];
+    expect(bdl::pattern_resolved(at_threshold(m, s, 0), m, 14), pattern + " det exactly at the threshold");
+    expect(!bdl::pattern_resolved(at_threshold(m, s, 1), m, 14), pattern + " det just under the threshold");
+
+    // DET_SHIFT at or below R[m] leaves a shift of 0, so det must equal p0 p2
+    bdl::PatternMoments diagonal;
+    diagonal.p0 = 5000000;
+    diagonal.p2 = 3000000;
+    bdl::PatternMoments tilted = diagonal;
+    tilted.p1_re = 1;
+    for (int det_shift = 0; det_shift <= kResolution[m]; ++det_shift) {
+      const std::string when = pattern + " DET_SHIFT " + std::to_string(det_shift);
+      expect(bdl::pattern_resolved(diagonal, m, det_shift), when + " p1 = 0");
+      expect(!bdl::pattern_resolved(tilted, m, det_shift), when + " p1 = 1");
+    }
+    expect(bdl::pattern_resolved(tilted, m, kResolution[m] + 1), pattern + " DET_SHIFT R[m] + 1, p1 = 1");
+
+    bdl::PatternMoments empty = diagonal;
+    empty.p2 = 0;
+    expect(!bdl::pattern_resolved(empty, m, 14), pattern + " p2 = 0");
+  }
+}
+
+// Seven patterns with p0 = p2 = 2^50 and p1 = 0, and pattern m at its own
+// threshold scaled by 2^28, which its normalizing shift takes off again.
+// One more in p1 fails only pattern m's resolution, and every pattern falls
+// back. The P2 test stays per pattern.
+void test_resolution_fallback() {
+  const std::string name = "resolution fallback";
+  constexpr int kDetShift = 14;
+  constexpr int kP2Shift = 10;
+  for (int m = 1; m <= 8; ++m) {
+    const std::string pattern = name + " pattern " + std::to_string(m);
+    auto moments = [&](int64_t extra, int det_shift) {
+      bdl::Moments average;
+      for (int n = 1; n <= 8; ++n) {
+        average.p0[n] = int64_t{1} << 50;
+        average.p2[n] = int64_t{1} << 50;
+      }
+      const int s = det_shift - kResolution[m];
+      const bdl::PatternMoments own =
+          s > 0 ? at_threshold(m, s, extra) : bdl::PatternMoments{1 << 22, extra, 0, 1 << 22};
+      average.p0[m] = own.p0 << 28;
+      average.p1_re[m] = own.p1_re << 28;
+      average.p1_im[m] = own.p1_im << 28;
+      average.p2[m] = own.p2 << 28;
+      return average;
+    };
+
+    const bdl::Moments at = moments(0, kDetShift);
+    const bdl::Moments under = moments(1, kDetShift);
+    expect(bdl::every_band_filled(under.p0), pattern + " bands filled");
+    expect_eq(bdl::fallback_bits(at, true, kDetShift, kP2Shift), 0, pattern + " at the threshold");
+    expect_eq(bdl::fallback_bits(under, true, kDetShift, kP2Shift), 0x1FE, pattern + " just under the threshold");
+    expect_eq(bdl::fallback_bits(at, false, kDetShift, kP2Shift), 0x1FE, pattern + " during the warm-up");
+
+    const int low = kResolution[m] - 1;
+    expect_eq(bdl::fallback_bits(moments(0, low), true, low, kP2Shift), 0,
+              pattern + " DET_SHIFT R[m] - 1, p1 = 0");
+    expect_eq(bdl::fallback_bits(moments(1, low), true, low, kP2Shift), 0x1FE,
+              pattern + " DET_SHIFT R[m] - 1, p1 = 1");
+
+    bdl::Moments blind = at;
+    const int other = m % 8 + 1;
+    blind.p2[other] = int64_t{1} << 38;
+    expect_eq(bdl::fallback_bits(blind, true, kDetShift, kP2Shift), 1 << other,
+              pattern + " pattern " + std::to_string(other) + " blind");
+  }
+}
+
 // A tone at 100.1 MHz with lane gain and timing errors leaves only images in
 // the bands of patterns 1 to 6. From the end of the warm-up every pattern
 // falls back, although some pattern passes its own tests on the images.
@@ -1384,7 +1475,8 @@ void test_band_fallback(bool trim_only) {
       ++warm;
       expect(!report.bands_filled, when + " bands of patterns 1 to 6 short");
       for (int m = 1; m <= 8; ++m) {
-        if (report.det_ratio[m] >= std::ldexp(1.0, -13) && report.p2_share[m] >= std::ldexp(1.0, -9)) {
+        const bool resolved = report.det_ratio[m] >= std::ldexp(1.0, kResolution[m] - 13);
+        if (resolved && report.p2_share[m] >= std::ldexp(1.0, -9)) {
           ++passing;
           break;
         }
@@ -1394,6 +1486,56 @@ void test_band_fallback(bool trim_only) {
   }
   expect(warm >= 4, name + " windows after the warm-up");
   expect_eq(passing, warm, name + " windows on which a pattern passes its own tests");
+}
+
+// Four tones at bins 1911, 10285, 18113 and 26123 of 65,536 samples
+// (210, 1130, 1990 and 2870 MHz) at -13.3 dBFS, with the lane errors of the
+// band case, fill every band. The bands of patterns 1 to 7 each hold one
+// tone and are resolved only by images, while pattern 8 is resolved by its
+// own tone and passes its P2 test. From the end of the warm-up every pattern
+// falls back.
+void test_tone_resolution_fallback(bool trim_only) {
+  Bench bench(trim_only);
+  const std::string name = variant(bench) + " four-tone fallback";
+  std::array<double, 16> gain{}, delay{};
+  for (int k = 0; k < 16; ++k) {
+    gain[k] = 0.02 * std::cos(2.0 * M_PI * (3 * k + 1) / 16.0);
+    delay[k] = 0.0144 * std::sin(2.0 * M_PI * (5 * k + 2) / 16.0);  // 2 ps in samples
+  }
+  const std::array<double, 4> bins = {1911.0, 10285.0, 18113.0, 26123.0};
+  const double amplitude = 2048.0 * std::pow(10.0, -13.3 / 20.0);
+  bench.source = [=](uint64_t c, bdl::InBeat& in) {
+    for (int k = 0; k < 16; ++k) {
+      const double n = 16.0 * static_cast<double>(c) + k + delay[k];
+      double value = 0.0;
+      for (size_t i = 0; i < bins.size(); ++i) {
+        const double turns = std::fmod(bins[i] / 65536.0 * n, 1.0);
+        value += std::sin(2.0 * M_PI * turns + 0.7 + 1.3 * static_cast<double>(i));
+      }
+      in.code[k] = static_cast<int16_t>(std::lround(amplitude * (1.0 + gain[k]) * value));
+    }
+  };
+  uint64_t from = 0;
+  int warm = 0;
+  for (int w = 0; w < 12; ++w) {
+    const uint64_t land = next_update(bench, from);
+    bench.run_to(land + 2);
+    const std::string when = name + " window " + std::to_string(w);
+    expect_eq(bench.read(kSolverStatus) & 0x1FEu, 0x1FE, when + " SOLVER_STATUS FALLBACK");
+    const bdl::SolverReport report = bench.solver_report();
+    if (report.averaged >= 8) {
+      ++warm;
+      expect(report.bands_filled, when + " every band filled");
+      for (int m = 1; m <= 7; ++m) {
+        expect(report.det_ratio[m] < std::ldexp(1.0, kResolution[m] - 14),
+               when + " pattern " + std::to_string(m) + " unresolved");
+      }
+      expect(report.det_ratio[8] >= std::ldexp(1.0, kResolution[8] - 13), when + " pattern 8 resolved");
+      expect(report.p2_share[8] >= std::ldexp(1.0, -9), when + " pattern 8 P2 test");
+    }
+    from = land;
+  }
+  expect(warm >= 4, name + " windows after the warm-up");
 }
 
 // L_APPLY REFUSAL BEFORE A LANDING
@@ -1867,6 +2009,7 @@ int main() {
     test_solver_registers(trim_only);
     test_solver_clear(trim_only);
     test_band_fallback(trim_only);
+    test_tone_resolution_fallback(trim_only);
     test_l_apply_guard(trim_only);
     test_l_apply_after_restart(trim_only);
     test_timebase(trim_only);
@@ -1890,6 +2033,8 @@ int main() {
     test_irq(trim_only);
   }
   test_band_threshold();
+  test_resolution_threshold();
+  test_resolution_fallback();
   test_skew_recentre();
   test_trim_bracket();
   test_trim_limits();

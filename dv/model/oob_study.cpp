@@ -44,11 +44,13 @@ struct Options {
   uint32_t gain_gear = ~0u;
   uint32_t solver_cfg = 0;
   double tone_hz = 0.0;  // a -1 dBFS tone instead of noise
+  std::vector<double> tone_bins;  // coherent tones of a 65,536-point record instead
   double tone_dbfs = -1.0;
   bool tone_headroom = false;  // tone amplitude lowered by the gain limit and then the offset limit
   int windows = 0;             // stop after this many updates instead of --cycles
   bool shares = false;         // print each pattern's share of the averaged P0
   bool spurs = false;          // worst interleaving spur of the output after the run
+  bool dets = false;           // det/(P0 P2) and P0 shares on every report line
   bool tone_and_noise = false;
   bool trim_only = false;
   int check_window = 0;   // run the gradient check on this window
@@ -296,25 +298,28 @@ int filter_report(bool trim_only) {
   return worst_db <= kBudgetDb ? 0 : 1;
 }
 
-// Whether pattern m's band holds a tone at f: the tone moved by m fs/16
+// Whether pattern m's band holds one of the tones: the tone moved by m fs/16
 // either way lands between 3.2 GHz and Nyquist
-bool holds_tone(double freq_hz, int m) {
-  for (const double sign : {1.0, -1.0}) {
-    double shifted = std::fmod(freq_hz + sign * m * tb::kSampleRate / 16.0, tb::kSampleRate);
-    if (shifted < 0.0) shifted += tb::kSampleRate;
-    const double folded = std::min(shifted, tb::kSampleRate - shifted);
-    if (folded >= 3.2e9) return true;
+bool holds_tone(const std::vector<double>& tones_hz, int m) {
+  for (const double freq_hz : tones_hz) {
+    for (const double sign : {1.0, -1.0}) {
+      double shifted = std::fmod(freq_hz + sign * m * tb::kSampleRate / 16.0, tb::kSampleRate);
+      if (shifted < 0.0) shifted += tb::kSampleRate;
+      const double folded = std::min(shifted, tb::kSampleRate - shifted);
+      if (folded >= 3.2e9) return true;
+    }
   }
   return false;
 }
 
-// Shares of the averaged P0 once the average is warm, and with a tone the
-// largest share among the patterns whose band holds only its images
-void print_shares(const bdl::SolverReport& report, int window, double tone_hz) {
+// Shares of the averaged P0 once the average is warm, and with tones the
+// largest share among the patterns whose band holds only images
+void print_shares(const bdl::SolverReport& report, int window, const std::vector<double>& tones_hz) {
+  const bool tones = !tones_hz.empty();
   int low = 1, image = 0;
   for (int m = 1; m <= 8; ++m) {
     if (report.p0_share[m] < report.p0_share[low]) low = m;
-    if (tone_hz > 0.0 && !holds_tone(tone_hz, m) && (image == 0 || report.p0_share[m] > report.p0_share[image])) {
+    if (tones && !holds_tone(tones_hz, m) && (image == 0 || report.p0_share[m] > report.p0_share[image])) {
       image = m;
     }
   }
@@ -322,7 +327,7 @@ void print_shares(const bdl::SolverReport& report, int window, double tone_hz) {
   if (image > 0) std::printf(" images max %.3e (m %d)", report.p0_share[image], image);
   std::printf(" bands %s :", report.bands_filled ? "filled" : "SHORT");
   for (int m = 1; m <= 8; ++m) {
-    std::printf(" %d%s%.3e", m, tone_hz > 0.0 && holds_tone(tone_hz, m) ? "*" : ":", report.p0_share[m]);
+    std::printf(" %d%s%.3e", m, tones && holds_tone(tones_hz, m) ? "*" : ":", report.p0_share[m]);
   }
   std::printf("\n");
 }
@@ -342,8 +347,8 @@ double component(const std::vector<double>& x, const std::vector<double>& w, dou
 }
 
 // Worst interleaving spur of 4096 beats: offset spurs at m fs/16 and the
-// gain and skew images at m fs/16 +- f
-void print_spurs(const std::vector<std::array<int16_t, tb::kLanes>>& beats, double tone_hz) {
+// gain and skew images at m fs/16 +- f of every tone
+void print_spurs(const std::vector<std::array<int16_t, tb::kLanes>>& beats, const std::vector<double>& tones_hz) {
   std::vector<double> x, w;
   for (const auto& beat : beats) {
     for (int16_t sample : beat) x.push_back(sample / 16.0);
@@ -353,14 +358,15 @@ void print_spurs(const std::vector<std::array<int16_t, tb::kLanes>>& beats, doub
     const double phase = 2.0 * M_PI * static_cast<double>(n) / size;
     w.push_back(0.35875 - 0.48829 * std::cos(phase) + 0.14128 * std::cos(2 * phase) - 0.01168 * std::cos(3 * phase));
   }
-  const double tone = component(x, w, tone_hz);
   double worst = -400.0, worst_hz = 0.0;
   const char* kind = "";
   auto consider = [&](double freq, const char* what) {
     freq = std::fmod(freq, tb::kSampleRate);
     if (freq < 0.0) freq += tb::kSampleRate;
     if (freq > tb::kSampleRate / 2) freq = tb::kSampleRate - freq;
-    if (std::fabs(freq - tone_hz) < 1e6) return;
+    for (const double tone_hz : tones_hz) {
+      if (std::fabs(freq - tone_hz) < 1e6) return;
+    }
     const double dbfs = 20.0 * std::log10(std::max(component(x, w, freq), 1e-12) / tb::kFullScale);
     if (dbfs > worst) {
       worst = dbfs;
@@ -369,12 +375,17 @@ void print_spurs(const std::vector<std::array<int16_t, tb::kLanes>>& beats, doub
     }
   };
   for (int m = 1; m <= 8; ++m) consider(m * tb::kSampleRate / 16.0, "offset");
-  for (int m = 1; m <= 15; ++m) {
-    consider(m * tb::kSampleRate / 16.0 + tone_hz, "image");
-    consider(m * tb::kSampleRate / 16.0 - tone_hz, "image");
+  for (const double tone_hz : tones_hz) {
+    for (int m = 1; m <= 15; ++m) {
+      consider(m * tb::kSampleRate / 16.0 + tone_hz, "image");
+      consider(m * tb::kSampleRate / 16.0 - tone_hz, "image");
+    }
   }
-  std::printf("tone_dbfs %.2f\nworst_spur_dbfs %.1f\nworst_spur_mhz %.1f %s\n",
-              20.0 * std::log10(tone / tb::kFullScale), worst, worst_hz / 1e6, kind);
+  std::printf("tone_dbfs");
+  for (const double tone_hz : tones_hz) {
+    std::printf(" %.2f", 20.0 * std::log10(component(x, w, tone_hz) / tb::kFullScale));
+  }
+  std::printf("\nworst_spur_dbfs %.1f\nworst_spur_mhz %.1f %s\n", worst, worst_hz / 1e6, kind);
 }
 
 Options parse(int argc, char** argv) {
@@ -405,6 +416,13 @@ Options parse(int argc, char** argv) {
     if (const char* v = value("--tone=")) options.tone_hz = std::atof(v);
     if (const char* v = value("--tone-dbfs=")) options.tone_dbfs = std::atof(v);
     if (const char* v = value("--tone-bin=")) options.tone_hz = std::atof(v) * tb::kSampleRate / 65536.0;
+    if (const char* v = value("--tones=")) {
+      for (const char* bin = v; bin != nullptr;) {
+        options.tone_bins.push_back(std::atof(bin));
+        bin = std::strchr(bin, ',');
+        if (bin != nullptr) ++bin;
+      }
+    }
     if (const char* v = value("--windows=")) options.windows = std::atoi(v);
     if (const char* v = value("--trace=")) options.trace_pattern = std::atoi(v);
     if (const char* v = value("--set-skew=")) {
@@ -424,6 +442,7 @@ Options parse(int argc, char** argv) {
     if (std::strcmp(arg, "--tone-headroom") == 0) options.tone_headroom = true;
     if (std::strcmp(arg, "--shares") == 0) options.shares = true;
     if (std::strcmp(arg, "--spurs") == 0) options.spurs = true;
+    if (std::strcmp(arg, "--dets") == 0) options.dets = true;
   }
   return options;
 }
@@ -442,11 +461,21 @@ int main(int argc, char** argv) {
   tb::Random random(options.seed * 7919 + 13);
   Run run(options.seed, options.trim_only);
   inject(run, random, options);
-  if (options.tone_hz > 0.0) {
-    run.adc.tones = {{options.tone_hz, options.tone_dbfs, 0.0}};
-    run.adc.prepare();
+
+  // Input
+  if (options.tone_hz > 0.0) run.adc.tones = {{options.tone_hz, options.tone_dbfs, 0.0}};
+  if (!options.tone_bins.empty()) {
+    run.adc.tones.clear();
+    for (size_t i = 0; i < options.tone_bins.size(); ++i) {
+      const double freq_hz = options.tone_bins[i] * tb::kSampleRate / 65536.0;
+      run.adc.tones.push_back({freq_hz, options.tone_dbfs, 0.7 + 1.3 * static_cast<double>(i)});
+    }
   }
-  if (options.tone_hz <= 0.0 || options.tone_and_noise) {
+  std::vector<double> tones_hz;
+  for (const tb::Tone& tone : run.adc.tones) tones_hz.push_back(tone.freq_hz);
+  const bool tones = !tones_hz.empty();
+  if (tones) run.adc.prepare();
+  if (!tones || options.tone_and_noise) {
     run.adc.set_noise(options.noise_rms, options.seed * 31 + 5);
   }
   run.dtc.reset(random);
@@ -473,8 +502,12 @@ int main(int argc, char** argv) {
   const bool solver_on = ((cal_ctrl >> 5) & 3u) != 0 || options.switch_window > 0;
   std::printf("%s, mode %s, seed %llu, ", options.trim_only ? "trim-only" : "corrector", mode_name(cal_ctrl),
               static_cast<unsigned long long>(options.seed));
-  if (options.tone_hz > 0.0) std::printf("tone %.7g Hz at %.2f dBFS, ", options.tone_hz, options.tone_dbfs);
-  if (options.tone_hz <= 0.0 || options.tone_and_noise) std::printf("noise %.0f LSB rms, ", options.noise_rms);
+  if (tones) {
+    std::printf("%s", tones_hz.size() > 1 ? "tones" : "tone");
+    for (const double freq_hz : tones_hz) std::printf(" %.7g", freq_hz);
+    std::printf(" Hz at %.2f dBFS, ", options.tone_dbfs);
+  }
+  if (!tones || options.tone_and_noise) std::printf("noise %.0f LSB rms, ", options.noise_rms);
   if (options.windows > 0) {
     std::printf("%d windows\n", options.windows);
   } else {
@@ -505,7 +538,7 @@ int main(int argc, char** argv) {
         if (report.fell_back != 0) ++any_fell_back;
         for (int m = 1; m <= 8; ++m) {
           lowest_share = std::min(lowest_share, report.p0_share[m]);
-          if (options.tone_hz > 0.0 && !holds_tone(options.tone_hz, m)) {
+          if (tones && !holds_tone(tones_hz, m)) {
             highest_image = std::max(highest_image, report.p0_share[m]);
           }
         }
@@ -545,9 +578,15 @@ int main(int argc, char** argv) {
         if ((status >> 16) != 0) std::printf(" held 0x%04x", status >> 16);
       }
       if (options.exclude >= 0) std::printf(" lane %d residual %.1f fs", options.exclude, run.held_residual);
-      std::printf("\n");
       const bdl::SolverReport report = run.model.solver_report();
-      if (options.shares && report.averaged >= warm_up) print_shares(report, run.windows, options.tone_hz);
+      if (options.dets) {
+        std::printf("  det");
+        for (int m = 1; m <= 8; ++m) std::printf(" %.2e", report.det_ratio[m]);
+        std::printf("  p0");
+        for (int m = 1; m <= 8; ++m) std::printf(" %.2e", report.p0_share[m]);
+      }
+      std::printf("\n");
+      if (options.shares && report.averaged >= warm_up) print_shares(report, run.windows, tones_hz);
     }
   }
   const double rms = run.residual_rms(&peak);
@@ -562,7 +601,7 @@ int main(int argc, char** argv) {
     std::printf("warm solves %d, every pattern fell back on %d, some pattern on %d\n", warm_solves, all_fell_back,
                 any_fell_back);
     std::printf("lowest P0 share %.3e", lowest_share);
-    if (options.tone_hz > 0.0) std::printf(", highest share of an image-only pattern %.3e", highest_image);
+    if (tones) std::printf(", highest share of an image-only pattern %.3e", highest_image);
     std::printf("\n");
     std::printf("pattern det/(P0 P2) and P2 share:");
     for (int m = 1; m <= 8; ++m) std::printf(" %d:%.2e/%.2e", m, report.det_ratio[m], report.p2_share[m]);
@@ -574,7 +613,7 @@ int main(int argc, char** argv) {
               static_cast<unsigned long long>(reached_cycle));
 
   // 4096 beats between two updates, from two beats after the next one
-  if (options.spurs && options.tone_hz > 0.0) {
+  if (options.spurs && tones) {
     std::vector<std::array<int16_t, tb::kLanes>> beats;
     while ((run.last.tuser & (1u << 18)) == 0) run.step();
     run.step();
@@ -582,7 +621,7 @@ int main(int argc, char** argv) {
     run.capture = &beats;
     while (beats.size() < 4096) run.step();
     run.capture = nullptr;
-    print_spurs(beats, options.tone_hz);
+    print_spurs(beats, tones_hz);
   }
   std::printf("dtc_code_changes %llu from window %d to %d\n",
               static_cast<unsigned long long>(run.dtc.strobes() - settled_strobes), settled_window, run.windows);

@@ -525,11 +525,13 @@ at lanes p and p + 8 and the moments on every sixteenth instant.
 The reference keeps the moment average and the wanted values exactly, because
 they are integer recursions in the specification. The gradient with its
 Nyquist term, the transforms of B, C and the in-band errors, e_G = P2 b - P1 c
-and e_T = P0 c - conj(P1) b, and the pattern tests are computed in double
-precision. A sign is compared only where its double value is further from
-zero than 1.5 times the worst error of the fixed-point path (the 24-bit
-normalization, the 2^14 twiddles and the moment shifts), and a pattern test
-only where the flooring of the moments cannot change its outcome. For every
+and e_T = P0 c - conj(P1) b, and the P2 share test are computed in double
+precision. The band and resolution tests are integer arithmetic on the
+average in the specification, so the reference computes them exactly. A
+sign is compared only where its double value is further from zero than 1.5
+times the worst error of the fixed-point path (the 24-bit normalization, the
+2^14 twiddles and the moment shifts), and the P2 share test only where the
+rounding of the double sum cannot change its outcome. For every
 window the testbench then forms the integrator update for every combination
 of the signs left open, by the exact integer inverse transform with lane 0
 re-referenced, the leak, the midrange and the saturations, and the RTL's
@@ -550,9 +552,22 @@ checked on every window.
      - a pure gain or skew error on each pattern, as cos and sin and of both
        signs, is solved with the sign that removes it
    * - ``singular_blind``
-     - a pattern with W_m = Z_m (singular) or W_m = 0 (blind) falls back alone,
-       takes its in-band step in hybrid mode and in mode 3, and no step in
-       out-of-band-only mode
+     - a pattern with W_m = Z_m (singular) or with no skew moments at all
+       (p0 p2 = 0) is not resolved, so every pattern falls back (0x1FE). A
+       pattern whose W_m is uncorrelated but under the P2 share (blind)
+       falls back alone. The pattern takes its in-band step in hybrid mode
+       and in mode 3, and out-of-band-only mode takes no step for it, and
+       none at all when every pattern falls back
+   * - ``band``
+     - a band at the 2^-7 share of the P0 sum passes and one LSB below it
+       sends every pattern to fallback, and a tone whose images leave the
+       other bands empty falls back everywhere
+   * - ``resolution``
+     - pattern m with det exactly at its threshold (p0 p2 >>> (14 - R[m]))
+       is resolved, and with det one below it every pattern falls back
+       while the others pass every test, for each m. With DET_SHIFT at 0 and
+       at R[m] - 1 the shift of pattern m is 0, so it is resolved with
+       p1 = 0 and not with p1 = 1
    * - ``closed_loop``
      - 240 windows with random errors, gears, and frozen, overrange, invalid,
        saturated and discarded windows. The error must fall to 1/20
@@ -657,8 +672,9 @@ Cover points
 
 The unit testbench counts the following and fails when one is missed:
 
-- every pattern falling back, in ``singular_blind`` (one pattern at a time,
-  in each mode) and ``warm_up`` (all of them)
+- every pattern falling back, in ``singular_blind`` (one pattern at a time
+  when blind, all of them when one is not resolved, in each mode),
+  ``resolution`` and ``warm_up``
 - every sign of every degree of freedom: in ``closed_loop`` the real and
   imaginary part of every pattern (the real part alone for m = 8) must take
   a negative and a positive step for gain and for skew, and at least 2000

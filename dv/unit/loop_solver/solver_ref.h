@@ -28,6 +28,11 @@ constexpr int kHeldWidth = 16;
 constexpr int kAccWidth = 56;
 constexpr int kBandShift = 7;
 
+// R[m], taken off DET_SHIFT for the resolution threshold of pattern m
+constexpr std::array<int, kPatterns + 1> kResolutionMargin = {0, 2, 4, 5, 5, 6, 7, 9, 12};
+
+inline int resolution_shift(int det_shift, int m) { return std::max(0, det_shift - kResolutionMargin[m]); }
+
 constexpr std::array<i64, 16> kTwiddleCos = {16384,  15137,  11585,  6270,  0,     -6270, -11585, -15137,
                                              -16384, -15137, -11585, -6270, 0,     6270,  11585,  15137};
 constexpr std::array<i64, 16> kTwiddleSin = {0,     6270,   11585,  15137,  16384,  15137,  11585,  6270,
@@ -74,7 +79,7 @@ struct Outcome {
   // Reasons, for the testbench's tally only
   bool overflow = false;
   bool warming = false;
-  unsigned singular = 0;
+  unsigned unresolved = 0;  // patterns that fail their resolution test, so every pattern falls back
   unsigned blind = 0;
   unsigned band_short = 0;  // patterns whose band fails, so every pattern falls back
 };
@@ -228,10 +233,12 @@ class Solver {
       p2[m] = values[3] >> shift;
       const i64 product = p0[m] * p2[m];
       const i64 det = product - p1_re[m] * p1_re[m] - p1_im[m] * p1_im[m];
-      const bool singular = product <= 0 || det < (product >> cfg.det_shift);
+      const bool resolved = product > 0 && det >= (product >> resolution_shift(cfg.det_shift, m));
+      out.unresolved |= resolved ? 0u : 1u << (m - 1);
+    }
+    for (int m = 1; m <= kPatterns; ++m) {
       const bool blind = average.p2[m] < (p2_total >> cfg.p2_shift);
-      solved[m] = loaded && averaged >= cfg.warm_up && !singular && !blind && out.band_short == 0;
-      out.singular |= singular ? 1u << (m - 1) : 0u;
+      solved[m] = loaded && averaged >= cfg.warm_up && out.unresolved == 0 && out.band_short == 0 && !blind;
       out.blind |= blind ? 1u << (m - 1) : 0u;
       if (!solved[m]) out.fallback |= 1u << (m - 1);
     }

@@ -8,6 +8,7 @@
 #include <memory>
 #include <random>
 #include <string>
+#include <vector>
 
 #include "Vtb_loop_solver.h"
 #include "solver_ref.h"
@@ -114,13 +115,18 @@ class Stimulus {
     }
   }
 
-  // Moments of one pattern, positive definite unless asked otherwise
+  // Moments of one pattern, positive definite unless asked otherwise. Some
+  // land within a bit of the pattern's resolution threshold at DET_SHIFT 14.
   void moments(std::array<i64, kAddrs>& bank, int m, int p0_exponent, double singular, double blind) {
     const int base = kAddrMoment + 4 * (m - 1);
     const double p0 = std::ldexp(0.5 + real(), p0_exponent);
     double p2 = std::ldexp(0.5 + real(), uniform(16, 53));
     if (chance(blind)) p2 = std::ldexp(real(), uniform(0, 12));
     double rho = std::sqrt(real());
+    if (chance(0.04)) {
+      const double ratio = std::ldexp(std::exp2(2.0 * real() - 1.0), -resolution_shift(14, m));
+      rho = std::sqrt(1.0 - ratio);
+    }
     if (chance(singular)) rho = chance(0.5) ? 1.0 : 1.0 - std::ldexp(1.0, -uniform(8, 20));
     const double theta = 2.0 * M_PI * real();
     const double p1 = rho * std::sqrt(p0 * p2);
@@ -153,7 +159,7 @@ class Stimulus {
       w.bank[kAddrAltB + k] = value(widest ? 43 : std::min(43, 18 + walk));
       w.bank[kAddrAltC + k] = value(widest ? 45 : std::min(45, 20 + walk));
     }
-    const double singular = chance(0.3) ? 0.5 : 0.05;
+    const double singular = chance(0.2) ? 0.3 : 0.02;
     const double blind = chance(0.2) ? 0.4 : 0.02;
     if (chance(0.08)) redraw_bands();
     const int scale = uniform(18, 53);
@@ -191,17 +197,47 @@ class Stimulus {
     }
   }
 
+  static void set_pattern(Window& w, int m, const std::array<i64, 4>& sums) {
+    for (int i = 0; i < 4; ++i) w.bank[kAddrMoment + 4 * (m - 1) + i] = sums[i];
+  }
+
  private:
   std::mt19937_64 rng_;
   std::array<int, kPatterns + 1> band_offset_{};
 };
 
+// THRESHOLD MOMENTS
+// Normalized moments p0 = x, p2 = x - x / 4 and p1 = a + i b, with x of 23
+// bits, whose det is exactly (p0 p2 >>> shift) + offset. x steps up from
+// start until p0 p2 - (p0 p2 >>> shift) - offset is a sum of two squares.
+
+inline i64 floor_sqrt(i64 value) {
+  i64 root = static_cast<i64>(std::sqrt(static_cast<double>(value)));
+  while (root * root > value) --root;
+  while ((root + 1) * (root + 1) <= value) ++root;
+  return root;
+}
+
+inline std::array<i64, 4> threshold_moments(int shift, i64 offset, i64 start) {
+  for (i64 x = start; x < (i64{1} << 23); ++x) {
+    const i64 p2 = x - x / 4;
+    const i64 product = x * p2;
+    const i64 square = product - (product >> shift) - offset;
+    if (square < 0) continue;
+    for (i64 b = 0; 2 * b * b <= square; ++b) {
+      const i64 a = floor_sqrt(square - b * b);
+      if (a * a + b * b == square) return {x, a, -b, p2};
+    }
+  }
+  return {0, 0, 0, 0};
+}
+
 // HARNESS
 struct Counts {
   int windows = 0, solved = 0, fallback = 0, gain_writes = 0, skew_loads = 0, limits = 0;
   int frozen = 0, discards = 0, cancels = 0, clears = 0, held = 0, statistics = 0;
-  int commits = 0, overflow = 0, warming = 0, singular = 0, blind = 0;
-  int band = 0, band_only = 0, directed = 0;
+  int commits = 0, overflow = 0, warming = 0, unresolved = 0, blind = 0;
+  int band = 0, band_only = 0, resolution_only = 0, directed = 0;
 };
 
 class Harness {
@@ -473,6 +509,7 @@ class Harness {
     clear_observed();
     const std::array<i64, kLanes> gain_before = applied_gain_, total_before = applied_total_;
     const Outcome expect = reference_.run(w, c, gain_before, total_before);
+    last_outcome_ = expect;
     const bool clear = stimulus_.chance(0.04);
     const int ready_at = ready_delay();
     const int clear_at = clear ? stimulus_.uniform(0, 250) : -1;
@@ -551,41 +588,117 @@ class Harness {
     counts_.held += reference_.held_lanes != 0;
     counts_.overflow += expect.overflow;
     counts_.warming += expect.warming;
-    counts_.singular += __builtin_popcount(expect.singular);
+    counts_.unresolved += __builtin_popcount(expect.unresolved);
     counts_.blind += __builtin_popcount(expect.blind);
     counts_.band += expect.band_short != 0;
-    if (expect.band_short != 0 && !expect.warming) {
-      counts_.band_only += __builtin_popcount(~(expect.singular | expect.blind) & 0xFF);
+    if (expect.band_short != 0 && expect.unresolved == 0 && !expect.warming) {
+      counts_.band_only += __builtin_popcount(~expect.blind & 0xFF);
+    }
+    if (expect.unresolved != 0 && expect.band_short == 0 && !expect.warming) {
+      counts_.resolution_only += __builtin_popcount(~(expect.unresolved | expect.blind) & 0xFF);
     }
   }
 
   // DIRECTED CASES
   // After a clear the window loads the average as it is, so with WARM_UP 1
   // the tests see the window's own moments. The expected masks are worked
-  // out here from the band rule, and solve() also holds the RTL to the
-  // reference.
-  void directed_solve(const char* what, const std::array<i64, kPatterns + 1>& p0, unsigned want) {
+  // out here from the band and resolution rules, and solve() also holds the
+  // RTL to the reference. A case built on the resolution rule also names the
+  // patterns that must fail it, and no other test may fail.
+  void directed_solve(const char* what, Window w, int det_shift, unsigned want, int unresolved = -1) {
     Config cfg = config_;
     cfg.mode = kHybrid;
     cfg.warm_up = 1;
-    cfg.det_shift = 14;
+    cfg.det_shift = det_shift;
     cfg.p2_shift = 12;
     config_ = cfg;
-    Window w = stimulus_.window();
     w.valid = true;
     w.sat = 0;
     w.overrange = false;
-    Stimulus::set_moments(w, p0);
     pulse_clear();
     reference_.clear();
     ++counts_.clears;
+    const int errors_before = errors_;
     solve(w, cfg);
     ++counts_.windows;
     ++counts_.directed;
     if (dut_->loop_regs_fallback != want) {
       fail("%s: fallback 0x%02x, expected 0x%02x", what, dut_->loop_regs_fallback, want);
     }
+    if (reference_.fallback != want) {
+      fail("%s: the reference gives fallback 0x%02x, expected 0x%02x", what, reference_.fallback, want);
+    }
+    if (unresolved >= 0 && (last_outcome_.unresolved != static_cast<unsigned>(unresolved) ||
+                            last_outcome_.blind != 0 || last_outcome_.band_short != 0)) {
+      fail("%s: the reference finds unresolved 0x%02x, blind 0x%02x, band 0x%02x", what, last_outcome_.unresolved,
+           last_outcome_.blind, last_outcome_.band_short);
+    }
+    if (errors_ != errors_before) failed_cases_.push_back(what);
     idle(10);
+  }
+
+  void directed_solve(const char* what, const std::array<i64, kPatterns + 1>& p0, unsigned want) {
+    Window w = stimulus_.window();
+    Stimulus::set_moments(w, p0);
+    directed_solve(what, w, 14, want);
+  }
+
+  // Pattern m takes the given normalized moments scaled by 2^20, so its
+  // normalizing shift gives them back exactly. The others stay well resolved.
+  Window resolution_window(int m, const std::array<i64, 4>& moments) {
+    constexpr int kScale = 20;
+    std::array<i64, kPatterns + 1> p0{};
+    p0.fill(moments[0] << kScale);
+    Window w = stimulus_.window();
+    Stimulus::set_moments(w, p0);
+    std::array<i64, 4> sums{};
+    for (int i = 0; i < 4; ++i) sums[i] = moments[i] * (i64{1} << kScale);
+    Stimulus::set_pattern(w, m, sums);
+    return w;
+  }
+
+  void directed_resolution() {
+    // Pattern m exactly at its own threshold, then one below it, at the
+    // reset DET_SHIFT. Below it every pattern falls back although the
+    // others pass every test.
+    for (int m = 1; m <= kPatterns; ++m) {
+      const int shift = resolution_shift(14, m);
+      for (const i64 offset : {i64{0}, i64{-1}}) {
+        const std::array<i64, 4> moments = threshold_moments(shift, offset, (i64{5} << 20) + 977 * m);
+        const i64 product = moments[0] * moments[3];
+        const i64 det = product - moments[1] * moments[1] - moments[2] * moments[2];
+        if (moments[0] == 0 || det != (product >> shift) + offset) {
+          fail("resolution case of pattern %d is not at its threshold", m);
+          continue;
+        }
+        char what[96];
+        std::snprintf(what, sizeof what, "pattern %d det %s its threshold at DET_SHIFT 14", m,
+                      offset == 0 ? "at" : "one below");
+        const int own = offset == 0 ? 0 : 1 << (m - 1);
+        directed_solve(what, resolution_window(m, moments), 14, offset == 0 ? 0x00 : 0xFF, own);
+      }
+    }
+
+    // DET_SHIFT below R[m] leaves pattern m a shift of 0, so it is resolved
+    // only with p1 = 0. A shift that wraps instead would pass p1 = 1.
+    for (int m = 1; m <= kPatterns; ++m) {
+      for (const int det_shift : {0, kResolutionMargin[m] - 1}) {
+        for (const i64 p1 : {i64{0}, i64{1}}) {
+          const i64 x = (i64{3} << 21) + 131 * m;
+          std::array<i64, kPatterns + 1> p0{};
+          p0.fill(x << 20);
+          Window w = stimulus_.window();
+          for (int pattern = 1; pattern <= kPatterns; ++pattern) {
+            Stimulus::set_pattern(w, pattern, {p0[pattern], 0, 0, p0[pattern]});
+          }
+          Stimulus::set_pattern(w, m, {x << 20, p1 << 20, 0, (x - x / 4) << 20});
+          char what[96];
+          std::snprintf(what, sizeof what, "pattern %d with p1 = %lld at DET_SHIFT %d", m, (long long)p1,
+                        det_shift);
+          directed_solve(what, w, det_shift, p1 == 0 ? 0x00 : 0xFF, p1 == 0 ? 0 : 1 << (m - 1));
+        }
+      }
+    }
   }
 
   void directed() {
@@ -622,6 +735,8 @@ class Harness {
       if (m != 3 && m != 4) tone[m] <<= 7;
     }
     directed_solve("tone with images at 2^-3", tone, 0x00);
+
+    directed_resolution();
   }
 
   void check_held(const char* what) {
@@ -660,20 +775,21 @@ class Harness {
     std::printf("patterns solved %d, fallen back %d; discards %d, cancels %d, clears %d, commits %d, "
                 "statistics-mode starts %d\n",
                 n.solved, n.fallback, n.discards, n.cancels, n.clears, n.commits, n.statistics);
-    std::printf("gradients past 70 bits %d, windows warming up %d, singular patterns %d, blind patterns %d\n",
-                n.overflow, n.warming, n.singular, n.blind);
+    std::printf("gradients past 70 bits %d, windows warming up %d, unresolved patterns %d, blind patterns %d\n",
+                n.overflow, n.warming, n.unresolved, n.blind);
     std::printf("windows with an empty band %d, patterns that fell back on the band test alone %d, "
-                "directed windows %d\n",
-                n.band, n.band_only, n.directed);
+                "on another pattern's resolution alone %d, directed windows %d\n",
+                n.band, n.band_only, n.resolution_only, n.directed);
     std::printf("cycles from start: gain write %llu, last trim load %llu, idle %llu, idle with the "
                 "evaluation ready on cycle 115 to 130 %llu\n",
                 (unsigned long long)max_gain_write_, (unsigned long long)max_last_command_,
                 (unsigned long long)max_busy_, (unsigned long long)max_busy_ready_);
+    for (const std::string& what : failed_cases_) std::printf("directed case failed: %s\n", what.c_str());
     // Every kind of window must have come up, or the run proves little
     if (n.gain_writes == 0 || n.skew_loads == 0 || n.frozen == 0 || n.limits == 0 || n.held == 0 ||
         n.solved == 0 || n.fallback == 0 || n.discards == 0 || n.cancels == 0 || n.clears == 0 ||
-        n.overflow == 0 || n.warming == 0 || n.singular == 0 || n.blind == 0 || n.commits == 0 ||
-        n.band == 0 || n.band_only == 0) {
+        n.overflow == 0 || n.warming == 0 || n.unresolved == 0 || n.blind == 0 || n.commits == 0 ||
+        n.band == 0 || n.band_only == 0 || n.resolution_only == 0) {
       fail("a kind of window never came up");
     }
   }
@@ -692,6 +808,8 @@ class Harness {
   int windows_;
   std::unique_ptr<Vtb_loop_solver> dut_;
   Solver reference_;
+  Outcome last_outcome_;
+  std::vector<std::string> failed_cases_;
   Config config_;
   Counts counts_;
   std::array<i64, kAddrs> bank_{};

@@ -26,6 +26,9 @@ constexpr double kPi = 3.14159265358979323846;
 constexpr int kAccWidth = 56;
 constexpr int kBandShift = 7;
 
+// R[m], taken off DET_SHIFT for the resolution threshold of pattern m
+constexpr std::array<int, kPatterns + 1> kResolutionMargin = {0, 2, 4, 5, 5, 6, 7, 9, 12};
+
 // Twiddles at 2^14, as the RTL package holds them
 constexpr std::array<i64, 16> kCos = {16384, 15137, 11585, 6270,   0,      -6270,  -11585, -15137,
                                       -16384, -15137, -11585, -6270, 0,     6270,   11585,  15137};
@@ -148,6 +151,8 @@ struct Expectation {
   int undecided = 0;
   bool frozen_by_gradient = false;
   uint32_t band_short = 0;  // bits 1 to 8, patterns whose band fails the test
+  uint32_t unresolved = 0;  // bits 1 to 8, patterns that fail the resolution test
+  uint32_t blind = 0;       // bits 1 to 8, patterns that fail the P2 share test
 };
 
 // LOOP STATE
@@ -172,39 +177,18 @@ struct State {
 
 inline bool hybrid(int mode) { return mode == kHybrid || mode == kHybridAlias; }
 
-// Singular test on the averaged moments with the flooring of the 24-bit
-// normalization taken as an interval. Returns +1 singular, 0 not, -1 unknown.
-inline int singular_test(i64 p0, i64 p1_re, i64 p1_im, i64 p2, int det_shift) {
+// Resolution test of pattern m on the averaged moments. It is integer
+// arithmetic in the specification and the average is exact, so it is
+// computed exactly: each sum floored to 24 bits by the pattern's own shift,
+// the products in 128 bits.
+inline bool resolved(i64 p0, i64 p1_re, i64 p1_im, i64 p2, int det_shift, int m) {
   const i128 values[4] = {p0, p1_re, p1_im, p2};
   const int shift = normalizing_shift(values, 4, kMomentWidth);
-  const double unit = std::ldexp(1.0, shift);
-  auto range = [&](i64 value, double* low, double* high) {
-    *high = static_cast<double>(value) / unit;
-    *low = *high - 1.0;
-  };
-  double p0_lo, p0_hi, p2_lo, p2_hi, re_lo, re_hi, im_lo, im_hi;
-  range(p0, &p0_lo, &p0_hi);
-  range(p2, &p2_lo, &p2_hi);
-  range(p1_re, &re_lo, &re_hi);
-  range(p1_im, &im_lo, &im_hi);
-  auto square_range = [](double low, double high, double* square_low, double* square_high) {
-    *square_high = std::max(low * low, high * high);
-    *square_low = (low <= 0.0 && high >= 0.0) ? 0.0 : std::min(low * low, high * high);
-  };
-  if (p0_hi <= 0.0 || p2_hi <= 0.0) return 1;
-  if (p0_lo < 1.0 || p2_lo < 1.0) return -1;
-  const double product_lo = p0_lo * p2_lo;
-  const double product_hi = p0_hi * p2_hi;
-  double re2_lo, re2_hi, im2_lo, im2_hi;
-  square_range(re_lo, re_hi, &re2_lo, &re2_hi);
-  square_range(im_lo, im_hi, &im2_lo, &im2_hi);
-  const double det_lo = product_lo - re2_hi - im2_hi;
-  const double det_hi = product_hi - re2_lo - im2_lo;
-  const double threshold_lo = product_lo / std::ldexp(1.0, det_shift) - 1.0;
-  const double threshold_hi = product_hi / std::ldexp(1.0, det_shift);
-  if (det_hi < threshold_lo) return 1;
-  if (det_lo >= threshold_hi) return 0;
-  return -1;
+  const i128 a = values[0] >> shift, re = values[1] >> shift, im = values[2] >> shift, d = values[3] >> shift;
+  const i128 product = a * d;
+  const i128 det = product - re * re - im * im;
+  const int threshold_shift = std::max(0, det_shift - kResolutionMargin[m]);
+  return product > 0 && det >= (product >> threshold_shift);
 }
 
 // Signs of the real and imaginary part of a transform, decided only where
@@ -258,7 +242,15 @@ inline Expectation solve(State& state, const Settings& settings, const Window& w
   }
   const bool band_empty = result.band_short != 0;
 
-  // Pattern tests
+  // Resolution test, common to every pattern
+  for (int m = 1; m <= kPatterns; ++m) {
+    if (!resolved(state.p0[m], state.p1_re[m], state.p1_im[m], state.p2[m], settings.det_shift, m)) {
+      result.unresolved |= 1u << m;
+    }
+  }
+  const bool unresolved = result.unresolved != 0;
+
+  // P2 share test, per pattern
   double p2_total = 0.0;
   for (int m = 1; m <= kPatterns; ++m) p2_total += static_cast<double>(state.p2[m]);
   const double blind_threshold = std::floor(p2_total / std::ldexp(1.0, settings.p2_shift));
@@ -267,13 +259,12 @@ inline Expectation solve(State& state, const Settings& settings, const Window& w
     const bool warm = state.loaded && state.averaged >= settings.warm_up;
     const double p2 = static_cast<double>(state.p2[m]);
     const int blind = p2 < blind_threshold - 1.0 ? 1 : (p2 >= blind_threshold + 1.0 ? 0 : -1);
-    const int singular =
-        singular_test(state.p0[m], state.p1_re[m], state.p1_im[m], state.p2[m], settings.det_shift);
     const uint32_t bit = 1u << m;
-    if (!warm || band_empty || blind == 1 || singular == 1) {
+    if (blind == 1) result.blind |= bit;
+    if (!warm || band_empty || unresolved || blind == 1) {
       result.fallback |= bit;
       result.fallback_known |= bit;
-    } else if (blind == 0 && singular == 0) {
+    } else if (blind == 0) {
       solved[m] = true;
       result.fallback_known |= bit;
     } else {

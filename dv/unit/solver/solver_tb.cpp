@@ -352,6 +352,7 @@ struct Taken {
   bool gain_update = false;
   bool skew_update = false;
   uint32_t fallback = 0;
+  uint32_t unresolved = 0, blind = 0, band_short = 0;  // the reference's reasons
   Outputs out;
 };
 
@@ -492,6 +493,9 @@ class Harness {
     }
     totals.fallback_compared += __builtin_popcount(expected.fallback_known);
     taken.fallback = out.fallback;
+    taken.unresolved = expected.unresolved;
+    taken.blind = expected.blind;
+    taken.band_short = expected.band_short;
     last_fallback_ = out.fallback;
     for (int m = 1; m <= kPatterns; ++m) {
       if (out.fallback >> m & 1u) {
@@ -713,20 +717,26 @@ void scenario_pure_patterns(Harness& harness) {
   }
 }
 
-// A pattern whose moments are singular (W_m = Z_m) or that sees no skew
-// (W_m = 0) falls back, in every mode that uses the solver
+// A pattern whose moments are singular (W_m = Z_m), or that sees no skew at
+// all (W_m = 0, so p0 p2 = 0), fails the resolution test, so every pattern
+// falls back. A pattern whose skew is weak but uncorrelated (W_m at 50,
+// under the P2 share) falls back alone. All three in every mode that uses
+// the solver. The lanes' rounding leaves W_m a few LSB where it should be
+// zero, so the no-skew case clears its moment sums in the bank.
 void scenario_singular_blind(Harness& harness) {
+  enum Kind { kSingular, kNoSkew, kBlind };
+  const char* const names[] = {"singular", "no skew", "blind"};
   for (const int mode : {kHybrid, kOutOfBand, kHybridAlias}) {
     harness.settings.mode = mode;
     for (int m = 1; m <= kPatterns; ++m) {
-      for (int blind = 0; blind < 2; ++blind) {
+      for (const Kind kind : {kSingular, kNoSkew, kBlind}) {
         harness.reset();
         Scene scene = Scene::broadband();
-        scene.coupling[m] = blind ? 0.0 : 1.0;
-        scene.independent[m] = 0.0;
-        if (!blind) scene.z_scale[m] = 2000.0;
+        scene.coupling[m] = kind == kSingular ? 1.0 : 0.0;
+        scene.independent[m] = kind == kBlind ? 50.0 : 0.0;
+        if (kind == kSingular) scene.z_scale[m] = 2000.0;
         scene.gain_error = pattern(m, false, 1e-3);
-        const std::string tag = format("%s m=%d mode %d", blind ? "blind" : "singular", m, mode);
+        const std::string tag = format("%s m=%d mode %d", names[kind], m, mode);
         Taken taken;
         for (int w = 0; w < harness.settings.warm_up + 2; ++w) {
           Window window = harness.window(scene);
@@ -737,16 +747,20 @@ void scenario_singular_blind(Harness& harness) {
             window.variance[k] += crafted(k, 1e9, 0.4);
             window.msd[k] += crafted(k, -3e9, 1.2);
           }
+          if (kind == kNoSkew) window.bank.p1_re[m] = window.bank.p1_im[m] = window.bank.p2[m] = 0;
           taken = harness.run(window, tag);
         }
-        if ((taken.fallback >> m & 1u) == 0) fail(tag + ": pattern did not fall back");
-        if ((taken.fallback & 0x1FEu) != (1u << m)) {
-          fail(format("%s: fallback 0x%03x, only pattern %d should fall back", tag.c_str(), taken.fallback, m));
+        const uint32_t want = kind == kBlind ? 1u << m : 0x1FEu;
+        if ((taken.fallback & 0x1FEu) != want) {
+          fail(format("%s: fallback 0x%03x, expected 0x%03x", tag.c_str(), taken.fallback, want));
         }
         const bool stepped = taken.gain[m][0] != 0 || taken.gain[m][1] != 0;
         if (hybrid(mode) && !stepped) fail(tag + ": hybrid mode took no in-band step");
         if (!hybrid(mode) && (stepped || taken.skew[m][0] != 0 || taken.skew[m][1] != 0)) {
           fail(tag + ": out-of-band-only mode stepped a pattern that fell back");
+        }
+        if (!hybrid(mode) && kind != kBlind && (taken.gain_update || taken.skew_update)) {
+          fail(tag + ": out-of-band-only mode stepped with every pattern fallen back");
         }
       }
     }
@@ -831,6 +845,104 @@ void scenario_band(Harness& harness) {
           fail(tag + ": out-of-band-only mode stepped with every pattern fallen back");
         }
         if (empty && mode == kHybrid && !taken.gain_update) fail(tag + ": hybrid mode took no in-band step");
+      }
+    }
+  }
+  harness.settings = Settings{};
+  harness.settings.trim_only = kTrimOnly;
+  harness.configure();
+}
+
+// Normalized moments p0 = x, p2 = x - x / 4 and p1 = a + i b, with x of 23
+// bits, whose det is exactly (p0 p2 >>> shift) + offset. x steps up from
+// start until p0 p2 - (p0 p2 >>> shift) - offset is a sum of two squares.
+std::array<i64, 4> threshold_moments(int shift, i64 offset, i64 start) {
+  auto floor_sqrt = [](i64 value) {
+    i64 root = static_cast<i64>(std::sqrt(static_cast<double>(value)));
+    while (root * root > value) --root;
+    while ((root + 1) * (root + 1) <= value) ++root;
+    return root;
+  };
+  for (i64 x = start; x < (i64{1} << 23); ++x) {
+    const i64 p2 = x - x / 4;
+    const i64 product = x * p2;
+    const i64 square = product - (product >> shift) - offset;
+    if (square < 0) continue;
+    for (i64 b = 0; 2 * b * b <= square; ++b) {
+      const i64 a = floor_sqrt(square - b * b);
+      if (a * a + b * b == square) return {x, a, -b, p2};
+    }
+  }
+  return {0, 0, 0, 0};
+}
+
+// A broadband window whose pattern m has the given normalized moments scaled
+// by 2^20, which its normalizing shift gives back exactly. The other
+// patterns are well resolved and every band and P2 share test passes.
+Window resolution_window(Harness& harness, int m, const std::array<i64, 4>& moments) {
+  constexpr int kScale = 20;
+  std::array<i64, kPatterns + 1> p0{};
+  p0.fill(moments[0] << kScale);
+  Window window = crafted_window(harness, p0);
+  window.bank.p0[m] = moments[0] * (i64{1} << kScale);
+  window.bank.p1_re[m] = moments[1] * (i64{1} << kScale);
+  window.bank.p1_im[m] = moments[2] * (i64{1} << kScale);
+  window.bank.p2[m] = moments[3] * (i64{1} << kScale);
+  return window;
+}
+
+// Pattern m with det exactly at its own threshold is resolved, and one
+// below it sends every pattern to fallback although the others pass every
+// test. Then DET_SHIFT below R[m], which leaves pattern m a shift of 0 and
+// so resolves it only with p1 = 0. A shift that wrapped would pass p1 = 1.
+void scenario_resolution(Harness& harness) {
+  harness.reset();
+  harness.settings.warm_up = 1;
+  harness.configure();
+  auto expect = [&](const Window& window, const std::string& tag, int m, bool resolved) {
+    harness.clear();
+    const Taken taken = harness.run(window, tag);
+    const uint32_t want = resolved ? 0u : 0x1FEu;
+    if (taken.fallback != want) fail(format("%s: fallback 0x%03x, expected 0x%03x", tag.c_str(), taken.fallback, want));
+    const uint32_t own = resolved ? 0u : 1u << m;
+    if (taken.unresolved != own || taken.blind != 0 || taken.band_short != 0) {
+      fail(format("%s: the reference finds unresolved 0x%03x, blind 0x%03x, band 0x%03x", tag.c_str(),
+                  taken.unresolved, taken.blind, taken.band_short));
+    }
+  };
+
+  for (int m = 1; m <= kPatterns; ++m) {
+    const int shift = std::max(0, harness.settings.det_shift - kResolutionMargin[m]);
+    for (const i64 offset : {i64{0}, i64{-1}}) {
+      const std::array<i64, 4> moments = threshold_moments(shift, offset, (i64{5} << 20) + 977 * m);
+      const i64 product = moments[0] * moments[3];
+      const i64 det = product - moments[1] * moments[1] - moments[2] * moments[2];
+      if (moments[0] == 0 || det != (product >> shift) + offset) {
+        fail(format("resolution case of pattern %d is not at its threshold", m));
+      }
+      const std::string tag = format("pattern %d det %s its threshold at DET_SHIFT %d", m,
+                                     offset == 0 ? "at" : "one below", harness.settings.det_shift);
+      expect(resolution_window(harness, m, moments), tag, m, offset == 0);
+    }
+  }
+
+  for (int m = 1; m <= kPatterns; ++m) {
+    for (const int det_shift : {0, kResolutionMargin[m] - 1}) {
+      harness.settings.det_shift = det_shift;
+      harness.configure();
+      for (const i64 p1 : {i64{0}, i64{1}}) {
+        const i64 x = (i64{3} << 21) + 131 * m;
+        std::array<i64, kPatterns + 1> p0{};
+        p0.fill(x << 20);
+        Window window = crafted_window(harness, p0);
+        for (int pattern = 1; pattern <= kPatterns; ++pattern) {
+          window.bank.p1_re[pattern] = window.bank.p1_im[pattern] = 0;
+        }
+        window.bank.p1_re[m] = p1 << 20;
+        window.bank.p2[m] = (x - x / 4) << 20;
+        const std::string tag = format("pattern %d with p1 = %lld at DET_SHIFT %d", m, static_cast<long long>(p1),
+                                       det_shift);
+        expect(window, tag, m, p1 == 0);
       }
     }
   }
@@ -977,6 +1089,7 @@ int run(Device& device, uint64_t seed, const std::string& only) {
       {"pure_patterns", scenario_pure_patterns},
       {"singular_blind", scenario_singular_blind},
       {"band", scenario_band},
+      {"resolution", scenario_resolution},
       {"closed_loop", scenario_closed_loop},
       {"held_lane", scenario_held_lane},
       {"gain_saturation", scenario_gain_saturation},

@@ -57,6 +57,9 @@ module bdl_loop_solver
   localparam int PRODUCT_HALF_W = PRODUCT_W / 2;
   localparam int MOMENT_WORDS = 4 * SOL_PATTERNS;
   localparam int OUTPUTS = 2 * SOL_PATTERNS;  // re and im of m = 1 to 8, im of 8 is zero
+  localparam logic [SOL_PATTERNS:1][5:0] DET_SHIFT_OFFSET = {
+    6'd12, 6'd9, 6'd7, 6'd6, 6'd5, 6'd5, 6'd4, 6'd2
+  };  // R[m], pattern 8 first
 
   // SCHEDULE
   // The solve starts with the bank copy. The bank is read once, five words a
@@ -65,7 +68,10 @@ module bdl_loop_solver
   // two cycles later. The pattern transforms of B and C follow. Everything
   // that needs the evaluation runs on a second count, which starts once the
   // evaluation is ready and the engines are free: the average update, the
-  // moment normalization, the pattern tests and the pattern slots.
+  // moment normalization, the pattern tests and the pattern slots. The tests
+  // start once the first pair of patterns is normalized. Every slot waits for
+  // the last test, because the resolution test is common to all patterns and
+  // decides what the slot issues.
   localparam int READ_LANES_AT = 2;
   localparam int READ_MOMENTS_AT = READ_LANES_AT + 5 * LANES;
   localparam int READ_STEPS = READ_MOMENTS_AT + MOMENT_WORDS - LANES;
@@ -78,9 +84,11 @@ module bdl_loop_solver
   localparam int DFT_CYCLES = 30;  // checked by the engines against their program
   localparam int TRANSFORM_AT = LANES_FOLD_AT + 2;
   localparam int MOMENTS_DONE_AT = READ_STEPS + 10;  // last word averaged, lengths and P2 total
-  localparam int TEST_AT = SOL_PATTERNS + 1;  // on the second count from here on
+  localparam int NORMALIZE_LAG = 1;  // on the second count from here on, pattern m ready at m + 1
+  localparam int BAND_AT = SOL_PATTERNS + NORMALIZE_LAG + 1;
+  localparam int TEST_AT = NORMALIZE_LAG + 2;
   localparam int LATE_AT = TRANSFORM_AT + DFT_CYCLES - TEST_AT - 1;
-  localparam int PATTERN_AT = TEST_AT + 2 * SOL_PATTERNS;
+  localparam int PATTERN_AT = TEST_AT + 2 * SOL_PATTERNS + LATENCY;  // every pattern tested
   localparam int PATTERN_CYCLES = 6 * SOL_PATTERNS - 3;  // no e_G, e_T im at m = 8
   localparam int SIGNS_AT = PATTERN_AT + PATTERN_CYCLES + LATENCY;
 
@@ -102,10 +110,15 @@ module bdl_loop_solver
   if (TRANSFORM_AT + DFT_CYCLES + LATENCY > LATE_AT + 1 + PATTERN_AT) begin : g_transform_late
     $error("transforms resolved too late");
   end
-  if (TEST_AT + 2 * SOL_PATTERNS + LATENCY + 1 > SIGNS_AT) begin : g_test_late
-    $error("pattern tests resolved too late");
+  for (genvar pair = 0; pair < SOL_PATTERNS / 2; pair++) begin : g_test_pair
+    if (TEST_AT + 4 * pair < 2 * pair + 2 + NORMALIZE_LAG) begin : g_early
+      $error("pattern tests issued before their moments are normalized");
+    end
   end
-  if (TEST_AT + 1 > PATTERN_AT) begin : g_band_late
+  if (TEST_AT + 2 * SOL_PATTERNS + LATENCY > PATTERN_AT) begin : g_test_late
+    $error("pattern tests resolved after the first pattern slot");
+  end
+  if (BAND_AT > PATTERN_AT) begin : g_band_late
     $error("band test resolved too late");
   end
 
@@ -244,7 +257,7 @@ module bdl_loop_solver
   logic run_loaded;
   logic [7:0] run_averaged;
   logic [2:0] run_average_shift;
-  logic [5:0] run_det_shift;
+  logic [SOL_PATTERNS:1][5:0] run_det_shift;  // less R[m], floored at zero
   logic [5:0] run_p2_shift;
   logic [7:0] run_warm_up;
   logic [EXP_W-1:0] run_gain_exp;
@@ -289,11 +302,14 @@ module bdl_loop_solver
       run_valid <= stats_loop_sol_valid && stats_loop_sol_sat == '0;
       run_average_shift <= averaged_length > 4'(regs_cal_cfg.solver.moment_leak) ?
           regs_cal_cfg.solver.moment_leak : 3'(averaged_length);
-      run_det_shift <= regs_cal_cfg.solver.det_shift;
-      run_p2_shift <= regs_cal_cfg.solver.p2_shift;
-      run_warm_up <= regs_cal_cfg.solver.warm_up;
-      run_gain_exp <= int_solver_gain_exp;
-      run_skew_exp <= skew_solver_exp;
+      for (int m = 1; m <= SOL_PATTERNS; m++) begin
+        run_det_shift[m] <= regs_cal_cfg.solver.det_shift > DET_SHIFT_OFFSET[m] ?
+            regs_cal_cfg.solver.det_shift - DET_SHIFT_OFFSET[m] : '0;
+      end
+      run_p2_shift  <= regs_cal_cfg.solver.p2_shift;
+      run_warm_up   <= regs_cal_cfg.solver.warm_up;
+      run_gain_exp  <= int_solver_gain_exp;
+      run_skew_exp  <= skew_solver_exp;
       run_gain_leak <= regs_cal_cfg.gain_step.leak_shift;
       run_skew_leak <= regs_cal_cfg.skew_step.leak_shift;
     end
@@ -639,16 +655,18 @@ module bdl_loop_solver
   sign_t [OUTPUTS-1:0] skew_error_sign;
 
   // PATTERN TESTS
-  // A pattern is solved once the average is warm, its moments are neither
-  // singular (P0 P2 <= 0 or det(M) < (P0 P2) >>> det_shift) nor blind, and
-  // no pattern's band is empty.
+  // A pattern is solved once the average is warm, no pattern is singular
+  // (P0 P2 <= 0 or det(M) < (P0 P2) >>> (det_shift - R[m])), no pattern's
+  // band is empty, and its own moments are not blind.
   logic [SOL_PATTERNS:1] singular;
+  logic resolved;  // every pattern
   logic [SOL_PATTERNS:1] solved;
+
+  assign resolved = singular == '0;
 
   always_comb begin
     for (int m = 1; m <= SOL_PATTERNS; m++) begin
-      solved[m] = run_loaded && run_averaged >= run_warm_up && !singular[m] && !blind[m] &&
-          !band_empty;
+      solved[m] = run_loaded && run_averaged >= run_warm_up && resolved && !blind[m] && !band_empty;
     end
   end
 
@@ -760,7 +778,7 @@ module bdl_loop_solver
       value = e == 0 ? mac_a_value : mac_b_value;
       if (valid && tag.kind == TAG_PRODUCT) begin
         product_positive[e] <= !value[MAC_W-1] && value != '0;
-        product_shifted[e]  <= $signed(value[PRODUCT_W-1:0]) >>> run_det_shift;
+        product_shifted[e]  <= $signed(value[PRODUCT_W-1:0]) >>> run_det_shift[tag.index[3:0]];
       end
       if (valid && tag.kind == TAG_DET) begin
         singular[tag.index[3:0]] <= !product_positive[e] ||

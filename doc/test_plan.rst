@@ -646,11 +646,45 @@ cycles. Trim-only is held to the same targets and reports its floor of
        on, and the spurs of the same tone after 240 windows (600 in
        trim-only) must stay under -78 dBFS and their analytic bound. CI runs
        bins 911 (100.1 MHz), 7281 (799.9 MHz) and 9103 (1000.1 MHz)
+   * - ``solver_few_tones``
+     - coherent tones chosen by their bins (``+bins``), each at one level so
+       that their sum peaks at -1 dBFS less 2 % and 20 LSB, with the
+       mismatch of ``solver_tone_fallback``, from the reset configuration.
+       From window WARM_UP on, neither the rms gain error nor the rms skew
+       error may exceed its value after update WARM_UP - 1 by more than 5 %.
+       After 48 windows (``+windows``) the worst spur must be no more than
+       3 dB above the worst spur of the statistics-only reference after as
+       many windows, and the spurs of both runs must stay under their
+       analytic bound. CI runs four tones at bins 1911, 10285, 18113 and
+       26123 (209.9, 1129.9, 1990.0 and 2870.0 MHz) and six at bins 1585,
+       3497, 8007, 15407, 19247 and 26773 (174.1, 384.2, 879.7, 1692.7,
+       2114.5 and 2941.4 MHz)
    * - ``solver_readiness``
      - L_APPLY = 127 with windows of 2^12 beats on noise, run past window 48,
        whose gap is within 24 beats of the minimum. The loop checker's
        readiness assertion fails the test when a value is late, and the run
        must end with every pattern solved and a total moved
+
+Each tone set of ``solver_few_tones`` fills the band of every pattern,
+which for pattern m is [3.2 - 0.45 m, min(4.0 - 0.45 m, 3.2)] GHz in signed
+frequency, where a tone at f counts at +f and -f. Every band holds a tone at
+least 30 MHz inside its edges, and no sum or difference of two tones lies
+within 10 MHz of a multiple of 450 MHz, so that no mismatch image of one tone
+falls near another tone. The band test therefore passes, and only the
+resolution test keeps the patterns out of the solve.
+
+The statistics-only reference is a second instance of the transaction model
+driven by its own sub-ADC bank and DTC model, built from the seed, errors and
+tones of the run. It commits MODE = 0 right after reset, runs the same number
+of windows and measures its spurs in the same way, and it never reads the
+design. The model drives its DTC port with each output beat, so the reference
+applies a strobe one cycle later than the testbench does.
+
+With a single DET_SHIFT threshold for every pattern, patterns 5 to 8 solved
+on the four tones from window 8, and every pattern solved on the six. In the
+corrector the gain error then rose from 6,869 ppm rms after update 7 to
+16,918 and 17,807 ppm rms, and the worst spur after 48 windows was -45.1 and
+-52.4 dBFS against -53.8 and -57.2 dBFS in statistics-only mode.
 
 Cover points
 ~~~~~~~~~~~~

@@ -46,6 +46,12 @@ double coherent(double freq_hz, int points) {
 SpurReport check_spurs(Bench& bench, const std::string& tag, const std::vector<Observed>& beats,
                        const ActiveCoefficients& active, bool coherent_record,
                        bool two_sided) {
+  return check_spurs(bench, bench.adc, bench.dtc, tag, beats, active, coherent_record, two_sided);
+}
+
+SpurReport check_spurs(Bench& bench, const AdcBank& adc, const DtcModel& dtc, const std::string& tag,
+                       const std::vector<Observed>& beats, const ActiveCoefficients& active,
+                       bool coherent_record, bool two_sided) {
   const std::string folder = make_folder(bench.options().out_dir);
   const std::string samples = folder + "/" + tag + ".bin";
   const std::string meta = folder + "/" + tag + ".json";
@@ -57,7 +63,6 @@ SpurReport check_spurs(Bench& bench, const std::string& tag, const std::vector<O
     }
   }
 
-  const AdcBank& adc = bench.adc;
   std::ofstream json(meta);
   json.precision(12);
   json << "{\"samples\": \"" << samples << "\", \"sample_rate\": " << kSampleRate
@@ -84,7 +89,7 @@ SpurReport check_spurs(Bench& bench, const std::string& tag, const std::vector<O
       std::complex<double> response =
           (1.0 + lane.gain) * (1.0 + active.gain[k] * 0x1.0p-20);
       if (lane.cutoff_hz > 0.0) response /= std::complex<double>(1.0, tone.freq_hz / lane.cutoff_hz);
-      const double late = adc.timing_error(k, bench.dtc.code(k));
+      const double late = adc.timing_error(k, dtc.code(k));
       response *= std::polar(1.0, 2 * kPi * tone.freq_hz * late);
       if (!bench.trim_only()) {
         response *= 1.0 - active.digital[k] * 0x1.0p-22 * differentiator(tone.freq_hz);

@@ -27,4 +27,9 @@ SpurReport check_spurs(Bench& bench, const std::string& tag, const std::vector<O
                        const ActiveCoefficients& active, bool coherent_record = true,
                        bool two_sided = false);
 
+// The same for a run on a sub-ADC bank and DTC model other than the bench's
+SpurReport check_spurs(Bench& bench, const AdcBank& adc, const DtcModel& dtc, const std::string& tag,
+                       const std::vector<Observed>& beats, const ActiveCoefficients& active,
+                       bool coherent_record = true, bool two_sided = false);
+
 }  // namespace tb

@@ -1,6 +1,8 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
+#include <string>
+#include <vector>
 
 #include "ops.h"
 #include "spectrum.h"
@@ -33,10 +35,10 @@ struct Residual {
   double gain_rms;
 };
 
-Residual residual(Bench& bench, const ActiveCoefficients& active) {
+Residual residual(const std::array<LaneErrors, kLanes>& lanes, const ActiveCoefficients& active) {
   std::array<double, kLanes> offset{}, gain{};
   for (int k = 0; k < kLanes; ++k) {
-    const LaneErrors& lane = bench.adc.lane[k];
+    const LaneErrors& lane = lanes[k];
     const double corrected = 1.0 + active.gain[k] * 0x1.0p-20;
     offset[k] = (lane.offset_lsb - active.offset[k] / 16.0) * corrected;
     gain[k] = (1.0 + lane.gain) * corrected;
@@ -59,6 +61,8 @@ Residual residual(Bench& bench, const ActiveCoefficients& active) {
   r.gain_rms = std::sqrt(r.gain_rms);
   return r;
 }
+
+Residual residual(Bench& bench, const ActiveCoefficients& active) { return residual(bench.adc.lane, active); }
 
 // The reset steps reach only about 16 LSB and 1.6 % before their gears run
 // out, so acquisition from 20 LSB and 2 % starts four times coarser
@@ -213,6 +217,141 @@ void converge_on_tone(Bench& bench, const Mismatch& limits, double freq_hz, doub
   check_tone(bench, report);
 }
 
+// STATISTICS-ONLY REFERENCE
+
+// The transaction model alone in statistics-only mode, committed right after
+// reset, on its own sub-ADC bank and DTC model. The bank takes the bench's
+// seed, injected errors and tones, so its thermal noise repeats the bench's
+// sample for sample.
+class Reference {
+ public:
+  explicit Reference(Bench& bench)
+      : adc(bench.options().seed * 7919 + 17), dtc(bench.dtc), bench_(bench), model_(bench.trim_only()) {
+    adc.lane = bench.adc.lane;
+    adc.tones = bench.adc.tones;
+    adc.prepare();
+    model_.reset();
+    write(reg::kCalCtrl, (reg::kCalCtrlReset & ~reg::kModeMask) | reg::kModeStatistics);
+    write(reg::kCommitCtrl, reg::kNow);
+  }
+
+  AdcBank adc;
+  DtcModel dtc;
+
+  // A strobe of cycle c is applied from cycle c + 1, one cycle late for
+  // L_apply = 0, because the model gives the port only with the output of c
+  void step() {
+    bdl::InBeat in{};
+    dtc.advance(cycle_);
+    adc.sample(cycle_, dtc, in);
+    bdl::DtcDrive drive;
+    const bdl::OutBeat out = model_.cycle(in, &drive);
+    for (int k = 0; k < kLanes; ++k) {
+      if ((drive.update >> k) & 1u) dtc.strobe(k, drive.code[k], cycle_, 0);
+    }
+    if ((out.tuser >> reg::kTuserUpdate) & 1u) ++updates_;
+    if (capture_ != nullptr && (capture_->size() > 0 || ((out.tuser >> reg::kTuserUpdate) & 1u))) {
+      if (capture_->size() < capture_count_) capture_->push_back({cycle_, out.sample, out.tuser});
+    }
+    ++cycle_;
+  }
+
+  void run_to_update(int update) {
+    while (updates_ < update) {
+      step();
+      bench_.check(cycle_ < 100000000, "reference reached no update " + std::to_string(update));
+    }
+  }
+
+  uint32_t read(uint16_t addr) {
+    bdl::ApbAccess access;
+    access.addr = addr;
+    access.strb = 0;
+    const uint32_t value = model_.apb(access).rdata;
+    step();
+    return value;
+  }
+
+  void write(uint16_t addr, uint32_t data) {
+    bdl::ApbAccess access;
+    access.write = true;
+    access.addr = addr;
+    access.wdata = data;
+    bench_.check(!model_.apb(access).slverr, "reference refused the write of " + hex(addr, 4));
+    step();
+  }
+
+  ActiveCoefficients active() {
+    ActiveCoefficients result;
+    for (int k = 0; k < kLanes; ++k) {
+      result.offset[k] = static_cast<int32_t>(read(reg::active_ofs(k)));
+      result.gain[k] = static_cast<int32_t>(read(reg::active_gain(k)));
+      result.total[k] = static_cast<int32_t>(read(reg::active_skew(k)));
+      const uint32_t trim = read(reg::active_trim(k));
+      result.code[k] = sign_extend(trim & 0xFFFFu, 16);
+      result.digital[k] = sign_extend(trim >> 16, 16);
+    }
+    return result;
+  }
+
+  // 4096 beats from the next update beat, measured as the bench's own
+  SpurReport measure() {
+    std::vector<Observed> beats;
+    capture_ = &beats;
+    capture_count_ = 4096;
+    while (beats.size() < 64) step();
+    const ActiveCoefficients coefficients = active();
+    while (beats.size() < capture_count_) step();
+    capture_ = nullptr;
+    for (int k = 0; k < kLanes; ++k) {
+      bench_.check(dtc.code(k) == coefficients.code[k], "reference DTC code moved during a capture");
+    }
+    for (size_t i = 1; i < beats.size(); ++i) {
+      bench_.check(!((beats[i].tuser >> reg::kTuserUpdate) & 1u), "update beat inside the reference capture");
+    }
+    gain_ppm = residual(adc.lane, coefficients).gain_rms * 1e6;
+    skew_fs = skew_rms(coefficients);
+    return check_spurs(bench_, adc, dtc, "reference", beats, coefficients);
+  }
+
+  double gain_ppm = 0.0;
+  double skew_fs = 0.0;
+
+ private:
+  double skew_rms(const ActiveCoefficients& active) {
+    std::array<double, kLanes> late{};
+    double mean = 0.0;
+    for (int k = 0; k < kLanes; ++k) {
+      const double fine = bench_.trim_only() ? 0.0 : active.digital[k] * kSkewUnit;
+      late[k] = (adc.timing_error(k, dtc.code(k)) - fine) * 1e15;
+      mean += late[k] / kLanes;
+    }
+    for (auto& value : late) value -= mean;
+    return rms(late);
+  }
+
+  Bench& bench_;
+  bdl::Model model_;
+  uint64_t cycle_ = 0;
+  int updates_ = 0;
+  std::vector<Observed>* capture_ = nullptr;
+  size_t capture_count_ = 0;
+};
+
+// Odd bins of a 65,536-point record, comma separated
+std::vector<long long> bin_list(Bench& bench, const std::string& key, const std::vector<long long>& fallback) {
+  if (!bench.options().has(key)) return fallback;
+  std::vector<long long> bins;
+  const std::string& text = bench.options().args.at(key);
+  size_t start = 0;
+  while (start <= text.size()) {
+    const size_t comma = std::min(text.find(',', start), text.size());
+    bins.push_back(std::stoll(text.substr(start, comma - start)));
+    start = comma + 1;
+  }
+  return bins;
+}
+
 }  // namespace
 
 // Offset and gain loops from the injected mismatch to their final gear, from
@@ -275,6 +414,115 @@ TB_TEST(solver_tone_fallback) {
   converge_on_tone(bench, Mismatch{}, static_cast<double>(bin) * kSampleRate / 65536, level, windows);
 }
 
+
+// A few tones that fill the band of every pattern, each at one level so
+// that their sum peaks at -1 dBFS less 2 % and 20 LSB, with offsets, gains
+// and skews injected, from reset in hybrid mode. Every pattern falls back
+// on such input, so neither rms error may grow after the warm-up, and the
+// worst spur at the end must be no worse than statistics-only mode gives on
+// the same input after as many windows.
+TB_TEST(solver_few_tones) {
+  constexpr double kGrowth = 0.05;   // of the value at the end of the warm-up
+  constexpr double kSpurSlack = 3.0;  // dB over the statistics-only reference
+
+  const std::vector<long long> bins = bin_list(bench, "bins", {1911, 10285, 18113, 26123});
+  for (const long long bin : bins) {
+    bench.check(bin > 0 && bin < 32768 && bin % 2 == 1, "solver_few_tones needs odd +bins below 32768");
+  }
+  const double amplitude = (dbfs_to_lsb(-1.0) * 0.98 - 20.0) / static_cast<double>(bins.size());
+  const double level = 20.0 * std::log10(amplitude / kFullScale);
+  const int warm_up = static_cast<int>((reg::kSolverCfgReset >> 24) & 0xFFu);
+  const int windows = static_cast<int>(bench.options().integer("windows", 48));
+  bench.check(windows > warm_up, "solver_few_tones needs more +windows than the warm-up");
+
+  inject(bench, Mismatch{});
+  bench.adc.tones.clear();
+  for (size_t i = 0; i < bins.size(); ++i) {
+    bench.adc.tones.push_back({static_cast<double>(bins[i]) * kSampleRate / 65536, level, 0.3 + 1.7 * i});
+  }
+  UpdateWatch watch(bench);
+  bench.hardware_reset();
+  Reference reference(bench);
+
+  const int every = static_cast<int>(bench.options().integer("report", 8));
+  double gain_start = 0.0, skew_start = 0.0, gain_worst = 0.0, skew_worst = 0.0, gain = 0.0, skew = 0.0;
+  int gain_worst_at = 0, skew_worst_at = 0, solved = 0, first_solved = -1;
+  uint32_t status = 0, first_status = 0;
+  for (int w = 1; w <= windows; ++w) {
+    watch.next_update();
+    status = bench.read(reg::kSolverStatus);
+    const ActiveCoefficients active = read_trim(bench, kResetQ);
+    gain = residual(bench, active).gain_rms * 1e6;
+    skew = rms(skew_residual(bench, active));
+    // The window that brings the average to WARM_UP windows is the first
+    // that can solve, so the warm-up ends with the update before it
+    if (w == warm_up - 1) {
+      gain_start = gain;
+      skew_start = skew;
+    }
+    if (w >= warm_up) {
+      if (gain > gain_worst) {
+        gain_worst = gain;
+        gain_worst_at = w;
+      }
+      if (skew > skew_worst) {
+        skew_worst = skew;
+        skew_worst_at = w;
+      }
+      if (reg::fallback_of(status) != reg::kFallbackAll && solved++ == 0) {
+        first_solved = w;
+        first_status = status;
+      }
+    }
+    if (w % every == 0 || w == windows) {
+      std::printf("update %d gain %.1f ppm rms, skew %.2f fs rms, SOLVER_STATUS %s\n", w, gain, skew,
+                  hex(status).c_str());
+    }
+  }
+  bench.observer = nullptr;
+  const SpurReport report = measure_converged(bench);
+  std::printf("%s", report.text.c_str());
+
+  reference.run_to_update(windows);
+  const SpurReport statistics = reference.measure();
+  std::printf("statistics-only reference\n%s", statistics.text.c_str());
+  std::printf("worst spur %.1f dBFS at %.1f MHz, statistics-only %.1f dBFS at %.1f MHz\n", report.worst_dbfs,
+              report.worst_mhz, statistics.worst_dbfs, statistics.worst_mhz);
+
+  bench.figure("tones", std::to_string(bins.size()));
+  bench.figure("tone_dbfs", level, 2);
+  bench.figure("windows", std::to_string(windows));
+  bench.figure("gain_rms_ppm_warm_up", gain_start, 1);
+  bench.figure("skew_rms_fs_warm_up", skew_start, 2);
+  bench.figure("gain_rms_ppm", gain, 1);
+  bench.figure("skew_rms_fs", skew, 2);
+  bench.figure("gain_rms_ppm_worst", gain_worst, 1);
+  bench.figure("skew_rms_fs_worst", skew_worst, 2);
+  bench.figure("solver_status", hex(status));
+  bench.figure("solved_windows", std::to_string(solved));
+  bench.figure("worst_spur_dbfs", report.worst_dbfs, 1);
+  bench.figure("worst_spur_mhz", report.worst_mhz, 1);
+  bench.figure("statistics_worst_spur_dbfs", statistics.worst_dbfs, 1);
+  bench.figure("statistics_worst_spur_mhz", statistics.worst_mhz, 1);
+  bench.figure("statistics_gain_rms_ppm", reference.gain_ppm, 1);
+  bench.figure("statistics_skew_rms_fs", reference.skew_fs, 2);
+
+  const std::string solves = solved == 0 ? std::string(", no pattern solved")
+                                         : ", first solve on update " + std::to_string(first_solved) +
+                                               " with SOLVER_STATUS " + hex(first_status);
+  bench.check(gain_worst <= gain_start * (1.0 + kGrowth),
+              "gain error grew after the warm-up from " + one_decimal(gain_start) + " to " +
+                  one_decimal(gain_worst) + " ppm rms on update " + std::to_string(gain_worst_at) + solves);
+  bench.check(skew_worst <= skew_start * (1.0 + kGrowth),
+              "skew error grew after the warm-up from " + one_decimal(skew_start) + " to " +
+                  one_decimal(skew_worst) + " fs rms on update " + std::to_string(skew_worst_at) + solves);
+  bench.check(report.bound_miss == 0, std::to_string(report.bound_miss) + " spurs above the analytic bound");
+  bench.check(statistics.bound_miss == 0,
+              std::to_string(statistics.bound_miss) + " spurs of the reference above the analytic bound");
+  bench.check(report.worst_dbfs <= statistics.worst_dbfs + kSpurSlack,
+              "worst spur " + one_decimal(report.worst_dbfs) + " dBFS at " + one_decimal(report.worst_mhz) +
+                  " MHz against " + one_decimal(statistics.worst_dbfs) + " dBFS in statistics-only mode" + solves);
+}
 }  // namespace tb
 
 namespace tb {

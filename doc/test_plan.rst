@@ -695,20 +695,11 @@ of windows and measures its spurs in the same way, and it never reads the
 design. The model drives its DTC port with each output beat, so the reference
 applies a strobe one cycle later than the testbench does.
 
-With a single DET_SHIFT threshold for every pattern, patterns 5 to 8 solved
-on the four tones from window 8, and every pattern solved on the six. The gain
-error then rose from 6,869 ppm rms after update 7 to about 16,900 ppm rms on
-the four tones and 17,807 ppm rms on the six in both variants. After 48
-windows the worst spur was -45.1 and -52.4 dBFS in the corrector and -46.1 and
--52.4 dBFS in trim-only, against -53.8 and -57.2 dBFS in statistics-only
-mode.
-
-With the resolution test common to all patterns, every pattern falls back on
-both sets from the warm-up on. In both variants the gain error falls to
-383 ppm rms after 48 windows and the worst spur is -55.4 and -58.7 dBFS. No
-skew moves in these 48 windows, because the skew steps of the patterns that
-fall back wait for the gain gear, so the skew error stays at 1,249 fs rms. A
-run takes about a minute in either variant.
+Every pattern falls back on both sets from the warm-up on. No skew moves in
+these 48 windows, because the skew steps of the patterns that fall back
+wait for the gain gear, so the skew check holds trivially there and bites
+only where a solved pattern moves skew. A run takes about a minute in either
+variant.
 
 Cover points
 ~~~~~~~~~~~~

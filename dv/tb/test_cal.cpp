@@ -414,7 +414,6 @@ TB_TEST(solver_tone_fallback) {
   converge_on_tone(bench, Mismatch{}, static_cast<double>(bin) * kSampleRate / 65536, level, windows);
 }
 
-
 // A few tones that fill the band of every pattern, each at one level so
 // that their sum peaks at -1 dBFS less 2 % and 20 LSB, with offsets, gains
 // and skews injected, from reset in hybrid mode. Every pattern falls back
@@ -523,6 +522,7 @@ TB_TEST(solver_few_tones) {
               "worst spur " + one_decimal(report.worst_dbfs) + " dBFS at " + one_decimal(report.worst_mhz) +
                   " MHz against " + one_decimal(statistics.worst_dbfs) + " dBFS in statistics-only mode" + solves);
 }
+
 }  // namespace tb
 
 namespace tb {

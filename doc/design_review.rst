@@ -430,6 +430,32 @@ Findings from verification of the solver
      - ``solver_tone_fallback`` (three tones, both variants), the band
        cases of ``unit-loop-solver`` and ``unit-solver``, the model
        self-test
+   * - In hybrid mode on four coherent tones at 209.9, 1129.9, 1990.0 and
+       2870.0 MHz, each at -13.3 dBFS, every band held more than 2^-7 of the
+       P0 sum, so the band test passed. Patterns 5 to 8 passed their
+       determinant tests from window 8, on bands that each held one tone
+       and were made full-rank by the mismatch images. Their sign steps
+       followed the other patterns' errors, and the gain error rose from
+       6,869 to about 16,900 ppm rms within 48 windows in both variants,
+       with the skew error up by up to 75 % and the worst spur 5 to 9 dB above
+       statistics-only mode on the same input
+     - serious
+     - a resolution test common to all patterns. Pattern m is resolved when
+       det >= (p0 p2) >>> max(0, DET_SHIFT - R[m]), with R[m] from 2 to 12,
+       which puts every threshold about two bits under what white noise
+       below 3.2 GHz gives that pattern, and a pattern is solved only when
+       every pattern is resolved. With the thresholds applied per pattern
+       instead, pattern 1, whose band reaches past 3.2 GHz where the input
+       leaves only images, still solved on 2 of 48 four- to six-tone inputs
+       in the model and walked off. In common, none of 96 such inputs and
+       none of 48 with seven to ten tones solved, against 28 of 48 of each
+       that walked off before, and the model's noise runs are unchanged
+     - ``solver_few_tones`` (four and six tones, both variants, against a
+       statistics-only run of the model on the same input), the resolution
+       cases of ``unit-loop-solver`` and ``unit-solver``, the model
+       self-test, ``solver_residual`` and ``solver_drift`` (``make
+       test-long``). The few-tone sweeps ran ``make model-study`` with
+       ``--tones`` from a temporary script that is not in the tree
    * - With L_APPLY at 40, a write of 100 acting on X - 43 left the strobe of
        a handover at E_{X-40}, so the DTC applied the code at X + 60 while c
        changed at X, and analog and digital skew differed by one DTC step

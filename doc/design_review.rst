@@ -448,8 +448,10 @@ Findings from verification of the solver
        instead, pattern 1, whose band reaches past 3.2 GHz where the input
        leaves only images, still solved on 2 of 48 four- to six-tone inputs
        in the model and walked off. In common, none of 96 such inputs and
-       none of 48 with seven to ten tones solved, against 28 of 48 of each
-       that walked off before, and the model's noise runs are unchanged
+       none of 48 with seven to ten tones solved. The single threshold let
+       28 of another 48 four- to six-tone inputs and 28 of the same 48
+       seven- to ten-tone inputs walk off. The model's noise runs are
+       unchanged
      - ``solver_few_tones`` (four and six tones, both variants, against a
        statistics-only run of the model on the same input), the resolution
        cases of ``unit-loop-solver`` and ``unit-solver``, the model

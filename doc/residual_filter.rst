@@ -184,21 +184,26 @@ statistics enter every pattern.
 
 The reset SOLVER_CFG is 0x0866_0A0E. On band-limited noise below 3.2 GHz
 det(M_m)/(P0 P2) is about 2^-10 for pattern 1, 2^-7.7, 2^-7.2, 2^-6.6,
-2^-5.8, 2^-4.6 and 2^-2.8 for patterns 2 to 7 and 1 for pattern 8, and R[m]
-puts every threshold about two bits under these. A single tone fills the
-bands of at most three patterns, and the others hold only its mismatch
-images, far below 2^-7 of the sum, so the band test alone makes every
-pattern fall back. Without the band test, patterns solved on single tones at
-100 to 350 MHz, 0.8 GHz and 1.0 GHz and walked gain and skew away. Four tones
-at 210, 1130, 1990 and 2870 MHz fill every band, one or two bands each, and
-with the single DET_SHIFT of 14 patterns 5 to 8 solved on them and walked
-the gain error from 5,500 to 16,000 ppm rms. With a threshold per pattern,
-the images of one tone stay under it for patterns 2 to 7, but reach up to
-2^-11 for pattern 1, whose band reaches up to 3.55 GHz where the input leaves
-only images. Applied per pattern, the thresholds still let pattern 1 solve
-on 2 of 48 four- to six-tone inputs in the model and walk off, and applied
-to every pattern together they let none of 96 solve. Pattern 8 is real and
-one tone resolves it.
+2^-5.8, 2^-4.6 and 2^-2.8 for patterns 2 to 7 and 1 for pattern 8 (``make
+model-study MODEL_STUDY_ARGS="--dets"``), and R[m] puts every threshold about
+two bits under these. A single tone fills the bands of at most three
+patterns, and the others hold only its mismatch images, far below 2^-7 of the
+sum, so the band test alone makes every pattern fall back. Without the band
+test, patterns solved on single tones at 100 to 350 MHz, 0.8 GHz and 1.0 GHz
+and walked gain and skew away.
+
+Four tones at 210, 1130, 1990 and 2870 MHz fill every band, each holding one
+or two of them. With the single DET_SHIFT of 14 for every pattern, patterns
+5 to 8 solved on them and the gain error rose from about 5,500 to 16,000 ppm
+rms over the first 44 windows. A threshold per pattern keeps the images of
+one tone under it for patterns 2 to 7, but pattern 1, whose band reaches up
+to 3.55 GHz where band-limited input leaves only images, reached up to 2^-11
+on them. Applied per pattern, the thresholds still let pattern 1 solve on 2
+of 48 four- to six-tone inputs and walk off. Applied to every pattern
+together, as specified, they let none of 96 such inputs and none of 48 with
+seven to ten tones solve. These sweeps ran the model study with ``--tones``
+over tone sets drawn by a temporary script that is not in the tree. Pattern
+8 is real and one tone resolves it.
 
 P2_SHIFT keeps a pattern out of the solve when its own regressor band is
 weak against the others. On noise the threshold of 10 leaves pattern 8,

@@ -195,8 +195,8 @@ and walked gain and skew away.
 Four tones at 210, 1130, 1990 and 2870 MHz fill every band, each holding one
 or two of them. With the single DET_SHIFT of 14 for every pattern, patterns
 5 to 8 solved on them and the gain error rose from 5,650 ppm rms at window 8
-to 17,100 at window 44 (``make model-study MODEL_STUDY_ARGS="--tones=1911,
-10285,18113,26123 --tone-dbfs=-13.3"`` before the change). A threshold per pattern keeps the images of
+to 17,100 at window 44, in ``make model-study`` with
+``--tones=1911,10285,18113,26123 --tone-dbfs=-13.3`` before the change. A threshold per pattern keeps the images of
 one tone under it for patterns 2 to 7, but pattern 1, whose band reaches up
 to 3.55 GHz where band-limited input leaves only images, reached up to 2^-11
 on them. Applied per pattern, the thresholds still let pattern 1 solve on 2

@@ -37,7 +37,7 @@ SYN_PARAMS_bdl_stats_sol_class.y ?= RESIDUE 0 TAPS 13 OPERAND_W 15 SUM_W 22
 SYN_PARAMS_bdl_stats_sol_class.d ?= RESIDUE 0 TAPS 13 OPERAND_W 17 SUM_W 24
 SYN_PARAMS_bdl_stats_sol_history.y ?= WIDTH 15 SPAN 201 ARRIVAL_BASE 176
 SYN_PARAMS_bdl_stats_sol_history.d ?= WIDTH 17 SPAN 201 ARRIVAL_BASE 176
-SYN_PARAMS_bdl_loop_solver_engines ?= TRANSFORM_AT 100
+SYN_PARAMS_bdl_loop_solver_engines ?= TRANSFORM_AT 100 TEST_AT 3
 
 # Past 40,000 cells with no smaller layout unit yet, so make pnr fails on them
 SYN_PNR_MISSING ?= corrector/bdl_trim trim_only/bdl_trim both/bdl_stats_sol_moment \

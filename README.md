@@ -135,9 +135,10 @@ is given in parentheses.
 | worst interleaving spur, offset and gain mismatch, 8 tones at -1 dBFS from 100 MHz to 3.2 GHz, each converged on itself with acquisition gears programmed (`spur_sweep +tone=0` to `7`) | 3199.8 MHz: -98.2 dBFS corrector, -101.5 dBFS trim-only; the other seven tones: -100.4 to -102.7 dBFS corrector, -98.2 to -104.6 dBFS trim-only | -78 dBFS | `make test` (3199.8 MHz), `make test-long` (the others) |
 | worst spur with offsets, gains and skews (+-2 ps) at their limits, each of 8 tones from 100 MHz to 3.2 GHz converged on itself for 1400 windows from reset (`spur_sweep_skew +tone=0` to `7`) | corrector -101.9 to -105.8 dBFS (worst on 3199.8 MHz, 0.68 to 13.87 fs rms), every pattern fallen back; trim-only -104.1, -94.5 and -89.2 dBFS on tones 0 to 2, tones 3 to 7 not run | -78 dBFS | `make test-long` |
 | one -1 dBFS tone (less 2 % and 20 LSB) at 100.1, 799.9 and 1000.1 MHz from reset, offsets, gains and skews injected, hybrid mode (`solver_tone_fallback`) | every pattern falls back on every solve after the warm-up (SOLVER_STATUS 0x1FE); worst spur -100.5, -103.4 and -102.1 dBFS corrector after 240 windows, -98.3, -88.6 and -86.5 dBFS trim-only after 600 windows | -78 dBFS | `make test` |
+| four tones at 209.9, 1129.9, 1990.0 and 2870.0 MHz and six at 174.1, 384.2, 879.7, 1692.7, 2114.5 and 2941.4 MHz, each set filling every pattern's band, summing to -1 dBFS less 2 % and 20 LSB, offsets, gains and skews injected, hybrid mode from reset, 48 windows (`solver_few_tones`) | every pattern falls back on every solve after the warm-up (SOLVER_STATUS 0x1FE); gain error from 6,868.5 to 383.1 ppm rms, no growth of the gain or skew error after the warm-up; worst spur -55.4 and -58.7 dBFS against -53.8 and -57.2 dBFS in statistics-only mode on the same input, both variants | no growth after the warm-up (5 % allowed), worst spur within 3 dB of statistics-only mode | `make test` |
 | residual skew on a -1 dBFS tone from +-2 ps, 240 windows (`skew_converge`) | 4.16 fs rms corrector, 18.4 fs rms trim-only | 10 fs rms | `make test` |
-| residual skew on white noise band-limited to 3.2 GHz, 2^21 cycles, skews, gains and offsets injected, 0.3 LSB rms of thermal noise per sub-ADC (`solver_residual`, seeds 1 to 3, run with the band test, every pattern solved) | corrector 7.50, 8.13 and 6.82 fs rms (under 10 fs from window 397, 309 and 372 of 431), gain error 210, 164 and 166 ppm rms; trim-only 15.31, 13.61 and 16.12 fs rms | 10 fs rms | `make test-long` |
-| residual skew under a drift of 1 fs per 2^16 cycles on the same noise, worst after 2^21 cycles (`solver_drift`, seeds 1 to 3, run with the band test) | corrector 12.13, 11.08 and 9.61 fs rms; trim-only 28.78 fs rms (seed 1) | 15 fs | `make test-long` |
+| residual skew on white noise band-limited to 3.2 GHz, 2^21 cycles, skews, gains and offsets injected, 0.3 LSB rms of thermal noise per sub-ADC (`solver_residual`, seeds 1 to 3, run with the band and resolution tests, every pattern solved) | corrector 7.50, 8.13 and 6.82 fs rms (under 10 fs from window 397, 309 and 372 of 431), gain error 210, 164 and 166 ppm rms; trim-only 15.31, 13.61 and 16.12 fs rms | 10 fs rms | `make test-long` |
+| residual skew under a drift of 1 fs per 2^16 cycles on the same noise, worst after 2^21 cycles (`solver_drift`, seeds 1 to 3, run with the band and resolution tests) | corrector 12.13, 11.08 and 9.61 fs rms; trim-only 28.78 fs rms (seed 1) | 15 fs | `make test-long` |
 | output step at a trim handover, 3.2 GHz tone under drift, corrector (`handover_drift`, `handover_lapply127`) | statistics-only mode 0.37 LSB worst over 17 handovers, 0.35 LSB over 15 with L_apply = 127; hybrid 0.86 LSB over 43 and 0.85 LSB over 24 | under 1 LSB | `make test` |
 | handover under the specified drift of 1 fs per 2^16 cycles, 3.2 GHz tone, corrector, statistics-only mode (`handover_drift` seed 2, release 1.0 figure) | 17 handovers, 0.35 LSB worst step, residual 18.4 fs rms worst over the run and 2.5 fs rms at its end | under 1 LSB | `make test-long` |
 | offset and gain acquisition from +-20 LSB and +-2 %, lane 0 at +2 % and lane 9 at -2 % (`cal_converge`) | within bound after 48 (offset) and 132 (gain) windows, 0.028 LSB rms and 47.4 ppm rms left | | `make test` |
@@ -434,6 +435,20 @@ solver has been simulated at gate level.
   corrector ends at 31.89 fs rms and trim-only at 40.74 fs rms after 2^21
   cycles, against 10 fs. The tone's images take patterns out of the solve
   while the noise still drives the others.
+- The resolution thresholds sit about two bits under what white noise below
+  3.2 GHz gives each pattern. Broadband input whose spectrum leaves a
+  pattern's band narrow or dominated by a few lines (noise that stops well
+  below 3.2 GHz, which narrows pattern 1's band of 2.75 to 3.2 GHz, or a
+  strong tone over noise) can leave one pattern unresolved, and then every
+  pattern falls back to the in-band errors, where before only that pattern
+  did. Only `solver_mixed` measures such an input.
+- The images of one tone can resolve pattern 1 on their own (up to 2^-11
+  in the model, against its threshold of 2^-12), because its band reaches
+  past 3.2 GHz, where band-limited input leaves only images. The common test
+  keeps the few-tone inputs out of the solve only because some other pattern
+  then fails its own test. An input that resolves patterns 2 to 8 with two
+  or more well-spread tones each and holds one tone in pattern 1's band
+  would solve pattern 1 on its images. No such input was run.
 - With one lane's skew past the DTC code range the other lanes end at
   154.95 fs rms (`solver_held_lane`, long). The held part is applied in the
   statistics path, but the pattern transform still couples the held lane to

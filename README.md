@@ -442,13 +442,24 @@ solver has been simulated at gate level.
   strong tone over noise) can leave one pattern unresolved, and then every
   pattern falls back to the in-band errors, where before only that pattern
   did. Only `solver_mixed` measures such an input.
-- The images of one tone can resolve pattern 1 on their own (up to 2^-11
-  in the model, against its threshold of 2^-12), because its band reaches
-  past 3.2 GHz, where band-limited input leaves only images. The common test
-  keeps the few-tone inputs out of the solve only because some other pattern
-  then fails its own test. An input that resolves patterns 2 to 8 with two
-  or more well-spread tones each and holds one tone in pattern 1's band
-  would solve pattern 1 on its images. No such input was run.
+- The fallback decision still solves pattern 1 on an input that cannot
+  resolve it (`solver_few_tones` on eight tones at 2820.1, 2450.1, 2080.0,
+  1600.2, 1230.1, 830.0, 430.1 and 130.0 MHz, listed in
+  `dv/known_failures.txt`). Patterns 2 to 8 hold two tones each, and the band
+  of pattern 1 holds one tone whose regressor lies in the transition of G
+  near 3.27 GHz. Pattern 1's band reaches up to 3.55 GHz, where band-limited
+  input leaves only mismatch images, and those images resolve it on their
+  own: det/(P0 P2) reaches 9.4e-4 in the model with the tone at 2810 MHz,
+  as much as white noise gives (9.1e-4). Every pattern but the blind
+  pattern 8 is then solved, and the gain error grows from 6,868.5 ppm rms
+  after the warm-up to 10,856.5 (corrector) and 9,584.1 (trim-only) within
+  48 windows. In the model the images' share of resolving power, det/(P0 P2)
+  times the band's share of P0, stays near 1.05e-5 wherever the tone sits,
+  against 4.8e-5 on white noise, so no threshold on det/(P0 P2) alone can
+  separate the two for pattern 1, and a test on that product would keep
+  only a factor of 4.5. These model figures come from `make model-study`
+  with `--tones` and `--dets`, with the tone of pattern 1 moved from 2760 to
+  3190 MHz in steps of 10 MHz by a temporary script that is not in the tree.
 - With one lane's skew past the DTC code range the other lanes end at
   154.95 fs rms (`solver_held_lane`, long). The held part is applied in the
   statistics path, but the pattern transform still couples the held lane to

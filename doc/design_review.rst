@@ -451,13 +451,16 @@ Findings from verification of the solver
        none of 48 with seven to ten tones solved. The single threshold let
        28 of another 48 four- to six-tone inputs and 28 of the same 48
        seven- to ten-tone inputs walk off. The model's noise runs are
-       unchanged
+       unchanged. Eight tones that resolve patterns 2 to 8 with two tones
+       each and leave one tone in the transition of G for pattern 1 still
+       solve pattern 1 on images, which stays open
      - ``solver_few_tones`` (four and six tones, both variants, against a
        statistics-only run of the model on the same input), the resolution
        cases of ``unit-loop-solver`` and ``unit-solver``, the model
        self-test, ``solver_residual`` and ``solver_drift`` (``make
        test-long``). The few-tone sweeps ran ``make model-study`` with
-       ``--tones`` from a temporary script that is not in the tree
+       ``--tones`` from a temporary script that is not in the tree. The
+       eight-tone case runs in ``solver_few_tones`` as a known failure
    * - With L_APPLY at 40, a write of 100 acting on X - 43 left the strobe of
        a handover at E_{X-40}, so the DTC applied the code at X + 60 while c
        changed at X, and analog and digital skew differed by one DTC step

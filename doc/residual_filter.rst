@@ -203,8 +203,12 @@ on them. Applied per pattern, the thresholds still let pattern 1 solve on 2
 of 48 four- to six-tone inputs and walk off. Applied to every pattern
 together, as specified, they let none of 96 such inputs and none of 48 with
 seven to ten tones solve. These sweeps ran the model study with ``--tones``
-over tone sets drawn by a temporary script that is not in the tree. Pattern
-8 is real and one tone resolves it.
+over tone sets drawn by a temporary script that is not in the tree. A set
+drawn on purpose still gets through: when patterns 2 to 8 hold two tones
+each and pattern 1 holds one tone between 2.81 and 2.83 GHz, whose regressor
+lies in the transition of G, the images resolve pattern 1 and every pattern
+is solved. The README lists it among the known issues. Pattern 8 is real and
+one tone resolves it.
 
 P2_SHIFT keeps a pattern out of the solve when its own regressor band is
 weak against the others. On noise the threshold of 10 leaves pattern 8,

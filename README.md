@@ -432,9 +432,13 @@ solver has been simulated at gate level.
   more. With 1 LSB rms the model ends at 9 to 35 fs rms on three seeds,
   against 10 fs.
 - On a -10 dBFS tone at 1.3 GHz over noise (`solver_mixed`, long) the
-  corrector ends at 31.89 fs rms and trim-only at 40.74 fs rms after 2^21
-  cycles, against 10 fs. The tone's images take patterns out of the solve
-  while the noise still drives the others.
+  corrector ends at 145.84 fs rms and trim-only at 181.39 fs rms after 2^21
+  cycles, against 10 fs. The tone dominates the bands of the patterns that
+  hold it, which then fail their resolution test, so every pattern falls
+  back to the in-band errors. Before the resolution test was common, those
+  patterns fell back alone and the noise drove the others, to 31.89 and
+  40.74 fs rms. In the model study of this input, statistics-only mode
+  with the reset gears ends at 804 fs rms.
 - The resolution thresholds sit about two bits under what white noise below
   3.2 GHz gives each pattern. Broadband input whose spectrum leaves a
   pattern's band narrow or dominated by a few lines (noise that stops well

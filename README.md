@@ -55,8 +55,8 @@ coefficient changes land on exact sample indices. Registers sit on APB4.
   holds no input of its own or input that does not resolve its gain from its
   skew, as on one or a few tones, and a pattern whose band has no skew
   sensitivity falls back alone. The loop keeps the corrections it wants
-  beyond the clamps and applies the held part in the statistics path. Statistics-only and out-of-band-only modes are
-  selected by CAL_CTRL.MODE.
+  beyond the clamps and applies the held part in the statistics path.
+  Statistics-only and out-of-band-only modes are selected by CAL_CTRL.MODE.
 - Sign-LMS offset loop referenced to lane 0, and in statistics-only mode the
   lane-wise gain and skew loops of release 1.0, with step gears, leak,
   midrange re-centering, saturating integrators and eight qualification
@@ -464,6 +464,11 @@ solver has been simulated at gate level.
   only a factor of 4.5. These model figures come from `make model-study`
   with `--tones` and `--dets`, with the tone of pattern 1 moved from 2760 to
   3190 MHz in steps of 10 MHz by a temporary script that is not in the tree.
+  A common test of that product against 2^-15, tried in a temporary copy of
+  the model only, made every pattern fall back over the whole scan (two
+  mismatch seeds) and left the noise runs of seeds 1 to 3 unchanged. It is
+  the candidate fix, and it needs two more products per pattern on the
+  solver's engines.
 - With one lane's skew past the DTC code range the other lanes end at
   154.95 fs rms (`solver_held_lane`, long). The held part is applied in the
   statistics path, but the pattern transform still couples the held lane to

@@ -374,7 +374,7 @@ with the model. The open ones are in the README known issues.
        multiplier
      - minor
      - two multipliers, and the solve starts on the bank copy, beside the
-       in-band evaluation. It ends 252 cycles after the copy, 52 cycles
+       in-band evaluation. It ends 257 cycles after the copy, 47 cycles
        ahead of the decision at L_apply = 127 and a 512-beat gap
      - the readiness assertion in every run, ``solver_readiness``, and the
        margin computed by ``unit-loop``

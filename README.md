@@ -145,7 +145,7 @@ is given in parentheses.
 | residual skew, bowed profile 20 k (16 - k) fs, statistics-only mode (`skew_bowed`) | 2.99 fs rms corrector, 15.2 fs rms trim-only | | `make test` |
 | acquisition with the largest start step, 2^31, statistics-only mode (`skew_large_step`, corrector) | 0.56 fs rms, 1124 handovers | | `make test` |
 | tone at 3.55 GHz in hybrid mode (`solver_nyquist`) | FRZ_GUARD and FRZ_SENS on all 40 windows, no gain or skew moved | loops freeze near Nyquist | `make test` |
-| solver run time from the statistics bank copy, L_apply = 127, 512-beat gap (`unit-loop`, `solver_readiness`) | 252 cycles, 52 cycles ahead of the decision | ready by X - L_apply - 1 | `make unit`, `make test` |
+| solver run time from the statistics bank copy, L_apply = 127, 512-beat gap (`unit-loop`, `solver_readiness`) | 257 cycles, 47 cycles ahead of the decision | ready by X - L_apply - 1 | `make unit`, `make test` |
 | trim-only code between two DTC steps, statistics-only mode (`trim_settle`) | last code move on update 9, no strobe over the next 40 updates | no hunting | `make test` |
 | trim-only code between two DTC steps on noise, hybrid mode (`solver_trim_noise`) | 18.31 fs rms, no code change over 40 updates after 2^21 cycles | no hunting | `make test-long` |
 | false gain pattern, tones not coherent with the windows (`gap_dither`, `gap_dither_alias_10`, `gap_dither_alias_20`) | 63 ppm, 34 ppm, 32 ppm | | `make test` |

@@ -360,7 +360,7 @@ arrival are printed for the chip's clock tree and are not bounded.
 | bdl_stats_sol_class, d | both | 2,982 | 587.0 ps | 69.5 ps | 1103.9 ps | 25.7 ps | 35.9 to 76.6 ps | 37.1 to 75.9 ps | signed off |
 | bdl_stats_sol_history, y | both | 21,258 | | | | | | | detailed routing not finished, see below |
 | bdl_stats_sol_lane | both | 9,993 | 302.8 ps | 54.6 ps | 976.7 ps | 16.0 ps | 57.7 to 120.0 ps | 59.9 to 117.2 ps | signed off |
-| bdl_loop_solver_engines | both | 35,015 | | | | | | | detailed routing not finished, see below |
+| bdl_loop_solver_engines (TEST_AT 3, 30 % core) | both | 34,790 | 121.3 ps | 66.3 ps | 529.5 ps | 10.3 ps | 92.8 to 197.3 ps | 96.3 to 174.6 ps | signed off |
 
 Every row was measured with `make pnr SYN_PNR_VARIANTS=<variant>
 SYN_PNR_UNITS_<variant>=<unit> SYN_PNR_MISSING= SYN_CORES=2`, one layout
@@ -375,7 +375,13 @@ replaced that layout. With 60 ps its clock-tree repair took 3,605 hold
 buffers and its global route repair 554, both reaching the margin, and it
 was stopped at the start of detailed routing.
 
-Three more layouts were stopped in detailed routing to free memory and time
+bdl_loop_solver_engines was laid out again with the TEST_AT of its instance
+(3) on a 30 % core (`make pnr SYN_PNR_VARIANTS=both
+SYN_PNR_UNITS_both=bdl_loop_solver_engines SYN_PNR_MISSING= SYN_CORES=4`).
+Detailed routing took 6,983 violations after its first pass down to none.
+Its earlier layout on a 40 % core had been stopped at 5,588 violations.
+
+Two more layouts were stopped in detailed routing to free memory and time
 for the others, so they count as not laid out:
 
 - bdl_snap of the corrector, with 3,913 hold buffers from the clock tree
@@ -387,8 +393,6 @@ for the others, so they count as not laid out:
   end-of-line spacing and shorts on M2. Its 3,015 outputs each needed hold
   buffers for the -56 ps output minimum, which filled 46 % of the 40 % core
   after the clock tree. A 30 % core, as bdl_regs has, is the candidate.
-- bdl_loop_solver_engines, with 346 hold buffers, had 7,300 violations after
-  the first pass and 5,588 at 40 % of the second.
 
 ### Gate level
 
@@ -559,8 +563,8 @@ solver has been simulated at gate level.
   hold buffers (HB1xp67 to HB4xp67) allowed. Neither was taken through
   routing.
 - Some units have no layout. bdl_stats_sol_history (y form, 21,258 cells)
-  and bdl_loop_solver_engines (35,015 cells) were stopped in detailed
-  routing. The d form of bdl_stats_sol_history, bdl_regs of trim-only and the
+  was stopped in detailed routing. The d form of bdl_stats_sol_history,
+  bdl_regs of trim-only and the
   loop solver's moments (35,971 cells) and vector (9,294 cells) modules were
   not run. Synthesized alone (`make synth SYN_UNIT=<unit>
   SYN_VARIANTS=<variant>`), these are past 40,000 cells with no smaller

@@ -63,7 +63,7 @@ export PRE_GLOBAL_ROUTE_TCL = $(BDL_ROOT)/syn/repair.tcl
 # FLOORPLAN AND PLACEMENT
 # Units with many ports run out of pin slots on a 40 % core, so their core is
 # sized for the pins instead. bdl_reset_sync needs room for one power strap.
-# The solver engines left thousands of shorts after two passes of detailed
+# The solver engines left thousands of violations after two passes of detailed
 # routing on a 40 % core.
 BDL_UTILIZATION_bdl_egress = 20
 BDL_UTILIZATION_bdl_loop_solver_engines = 30

@@ -378,7 +378,7 @@ was stopped at the start of detailed routing.
 bdl_loop_solver_engines was laid out again with the TEST_AT of its instance
 (3) on a 30 % core (`make pnr SYN_PNR_VARIANTS=both
 SYN_PNR_UNITS_both=bdl_loop_solver_engines SYN_PNR_MISSING= SYN_CORES=4`).
-Detailed routing took 6,983 violations after its first pass down to none.
+Detailed routing went from 6,983 violations after its first pass to none.
 Its earlier layout on a 40 % core had been stopped at 5,588 violations.
 
 Two more layouts were stopped in detailed routing to free memory and time

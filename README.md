@@ -350,6 +350,7 @@ arrival are printed for the chip's clock tree and are not bounded.
 | bdl_skewfir_lane | corrector | 5,629 | 572.4 ps | 42.9 ps | 1111.3 ps | 19.5 ps | 60.4 to 129.3 ps | 63.0 to 124.7 ps | signed off |
 | bdl_egress | both | 2,218 | 930.0 ps | 37.1 ps | 1216.5 ps | 16.4 ps | 63.5 to 146.9 ps | 68.6 to 144.1 ps | signed off |
 | bdl_regs | corrector | 15,227 | 156.8 ps | 23.9 ps | 555.0 ps | 10.7 ps | 89.2 to 186.5 ps | 92.2 to 173.5 ps | signed off |
+| bdl_regs | trim-only | 15,069 | 71.7 ps | 53.1 ps | 525.9 ps | 9.8 ps | 89.2 to 184.2 ps | 94.1 to 178.0 ps | signed off |
 | bdl_snap | corrector | 5,646 (four of them RAM macros) | | | | | | | detailed routing not finished, see below |
 | bdl_snap | trim-only | 5,709 (four of them RAM macros) | 226.1 ps | 30.8 ps | 570.4 ps | -12.5 ps | 106.6 to 345.7 ps | 135.1 to 228.0 ps | routed, no DRC violation, misses hold at BC (20 ps margin) |
 | bdl_stats_lane | both | 6,275 | 567.5 ps | 40.1 ps | 1111.7 ps | 17.3 ps | 57.9 to 121.6 ps | 61.0 to 117.8 ps | signed off |
@@ -563,9 +564,8 @@ solver has been simulated at gate level.
   hold buffers (HB1xp67 to HB4xp67) allowed. Neither was taken through
   routing.
 - Some units have no layout. bdl_stats_sol_history (y form, 21,258 cells)
-  was stopped in detailed routing. The d form of bdl_stats_sol_history,
-  bdl_regs of trim-only and the
-  loop solver's moments (35,971 cells) and vector (9,294 cells) modules were
+  was stopped in detailed routing. The d form of bdl_stats_sol_history and
+  the loop solver's moments (35,971 cells) and vector (9,294 cells) modules were
   not run. Synthesized alone (`make synth SYN_UNIT=<unit>
   SYN_VARIANTS=<variant>`), these are past 40,000 cells with no smaller
   layout unit: bdl_trim of the corrector (45,051 cells, +342 ps at WC) and

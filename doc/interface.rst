@@ -729,9 +729,13 @@ The offset loop is the same in every mode. The solver needs the input to stay
 below 3.2 GHz, because a signal between 3.2 GHz and Nyquist passes G and is
 taken for a mismatch image. The solver also needs input of its own in the
 band of every pattern, spread widely enough in frequency to resolve that
-pattern's gain from its skew. On a tone or a few tones, or on any input that
-leaves one pattern's band without such input, every pattern falls back, so
-hybrid mode behaves as statistics-only mode there.
+pattern's gain from its skew (see Fallback tests). A pattern whose band
+lacks such input falls back alone. On a tone, which leaves some bands
+without input, every pattern falls back, so hybrid mode behaves as
+statistics-only mode there. Pattern 1's band takes input from 2.75 to
+3.2 GHz. Without input near 3.2 GHz pattern 1 falls back and keeps skew
+errors of a few hundred fs, so the residual-skew figure needs input that
+reaches 3.2 GHz.
 
 Integrators
 ~~~~~~~~~~~
@@ -981,21 +985,27 @@ before the window is counted. Reset, calibration restart and a commit that
 lands CAL_CTRL clear the average and n.
 
 **Fallback tests.** For each pattern the four averaged sums are brought to
-24 bits by their own normalizing shift, giving p0, p1 = p1r + i p1i and p2.
-Pattern m is *resolved* when p0 p2 > 0 and
+24 bits by their own normalizing shift s_m, giving p0, p1 = p1r + i p1i and
+p2. Over the eight patterns, S0 and S2 are the sums of the averaged P0_m and
+P2_m, and C0 and C2 are the same sums with each term capped at an eighth of
+its total:
 
-  det = p0 p2 - p1r^2 - p1i^2 >= (p0 p2) >>> max(0, DET_SHIFT - R[m])
+  C0 = sum over m of min(P0_m, S0 >> 3), C2 = sum over m of min(P2_m, S2 >> 3)
+
+All four are 59-bit unsigned. With sigma_m = min(C0 >> s_m, 2^31 - 1),
+pattern m is *resolved* when p2 > 0 and
+
+  det = p0 p2 - p1r^2 - p1i^2 >= (p2 sigma_m) >>> max(0, DET_SHIFT - R[m])
 
 with R[m] from the table below. A pattern is *solved* when all of the
 following hold, and falls back otherwise:
 
 * the average has been loaded and n >= WARM_UP, where n counts the present
   window when it enters the average
-* every pattern m' = 1 to 8 is resolved
+* pattern m is resolved
 * every pattern's band holds input: for each m' = 1 to 8, the averaged
-  P0_m' >= (sum over m of the averaged P0_m) >>> 7, with the sum 59-bit
-  unsigned
-* the averaged P2_m >= (sum over m of the averaged P2_m) >>> P2_SHIFT
+  P0_m' >= S0 >> 7
+* the averaged P2_m >= C2 >> P2_SHIFT
 
 .. list-table::
    :header-rows: 1
@@ -1010,36 +1020,43 @@ following hold, and falls back otherwise:
      - 7
      - 8
    * - R[m]
+     - 0
      - 2
+     - 2
+     - 3
      - 4
      - 5
-     - 5
-     - 6
      - 7
      - 9
-     - 12
 
-The resolution and band tests are common to all patterns, so either every
-pattern passes them or every pattern falls back. The solve assumes that no
-pattern's regressors correlate with another's. The mismatch images in the
-output correlate them at the level of the mismatch itself. While every band
-holds input that resolves its pattern, that correlation only slows the
-solve, because it shrinks with the errors. A band that holds a single tone
-is resolved only by images, and then the steps of its pattern follow the
-other patterns' errors along the direction that the tone cannot see, and
-the images they leave pull the other patterns as well.
+The band test is common to all patterns, and the other tests are each
+pattern's own. det / p2 is the power of the pattern's gain regressor that
+its skew regressor does not explain, and sigma_m is the power of every band
+at the same scale. The solve assumes that no pattern's regressors correlate
+with another's, and the mismatch images correlate them at the level of the
+mismatch. While a band holds input that resolves its pattern, that
+correlation only slows the solve, because it shrinks with the errors. A band
+whose own input leaves det / p2 near the level of that correlation steers
+its pattern along the direction that the input cannot see, and gain and
+skew walk away.
 
-det / (p0 p2) measures the spread of frequency over the input of the
-pattern's band, so its value on broadband input differs per pattern. White
-noise below 3.2 GHz gives about 2^-10 for pattern 1, whose band is the
-narrowest in relative terms, and 2^-8 to 2^-3 for patterns 2 to 7, and 1
-for pattern 8. At the reset DET_SHIFT of 14 every threshold lies about two
-bits under these values. A single tone fills the bands of at most three
-patterns and leaves the others to its images, far below 2^-7 of the sum, so
-the band test alone makes every pattern fall back. Four or more tones can
-fill every band, but a band that holds one tone then fails its resolution
-test, except pattern 1, whose images can reach 2^-11. Pattern 8 is real and
-is resolved by one tone in its band.
+White noise below 3.2 GHz gives det / (p2 sigma_m) of about 2^-14.2 for
+pattern 1, 2^-10.5, 2^-10.0, 2^-9.4, 2^-8.5, 2^-7.4 and 2^-5.6 for patterns
+2 to 7, and 2^-2.8 for pattern 8. At the reset DET_SHIFT of 15 the
+thresholds lie 2.4 to 3.2 bits under these for patterns 2 to 8 and 0.8 bit
+under for pattern 1, whose band is the narrowest in relative terms. The caps
+keep a tone that dominates one or two bands from raising the threshold of
+the others. A tone added to broadband input adds a rank-one term to M_m,
+which leaves det / p2 of its own band near the value without it, so such
+input stays in the solve.
+
+A single tone fills the bands of at most three patterns and leaves the
+others below 2^-7 of S0, so the band test makes every pattern fall back.
+Several tones can fill every band. A band that holds one tone then stays
+1.3 bits or more under its threshold, except pattern 8, which is real and
+is resolved by one tone. Pattern 1 takes input from 2.75 to 3.2 GHz, and
+noise that stops at 3.0 GHz leaves it at about 2^-15.2, so it falls back
+there while the other patterns are solved.
 
 **Gradient.** For every lane, b_k = N B_k - A A_k and c_k = N C_k - A A'_k,
 exact. If any of them reaches 2^69 in magnitude, gain and skew are frozen for
@@ -1604,7 +1621,7 @@ HI word of those returns the latch.
    * - 0x0B8
      - SOLVER_CFG
      - shadow
-     - 0x08660A0E
+     - 0x08660A0F
      - [5:0] DET_SHIFT, [13:8] P2_SHIFT, [18:16] MOMENT_LEAK, [23:20]
        GEAR_SLACK, [31:24] WARM_UP
    * - 0x0C0 + 4i

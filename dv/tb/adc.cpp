@@ -108,9 +108,9 @@ double DelayKernel::apply(const double* base_at_n) const {
 
 // BAND-LIMITED NOISE
 
-BandNoise::BandNoise(uint64_t seed, double rms_lsb) : random_(seed), rms_(rms_lsb) {
-  const double pass = 3.0e9 / kSampleRate;
-  const double stop = 3.2e9 / kSampleRate;
+BandNoise::BandNoise(uint64_t seed, double rms_lsb, double edge_hz) : random_(seed), rms_(rms_lsb) {
+  const double pass = (edge_hz - 0.2e9) / kSampleRate;
+  const double stop = edge_hz / kSampleRate;
   const double cutoff = 0.5 * (pass + stop);
   const int half = kTaps / 2;
   filter_.resize(kTaps);
@@ -183,8 +183,8 @@ bool DtcModel::advance(uint64_t cycle) {
 
 AdcBank::AdcBank(uint64_t seed) : random_(seed) {}
 
-void AdcBank::set_noise(double rms_lsb, uint64_t seed) {
-  noise_ = std::make_unique<BandNoise>(seed, rms_lsb);
+void AdcBank::set_noise(double rms_lsb, uint64_t seed, double edge_hz) {
+  noise_ = std::make_unique<BandNoise>(seed, rms_lsb, edge_hz);
   kernel_valid_.fill(false);
 }
 

@@ -39,10 +39,10 @@ class DelayKernel {
 
 // BAND-LIMITED NOISE
 // White Gaussian noise at the aggregate rate through a linear-phase low-pass
-// (pass to 3.0 GHz, at least 100 dB down from 3.2 GHz).
+// that passes to 200 MHz below its edge and is at least 100 dB down from it.
 class BandNoise {
  public:
-  BandNoise(uint64_t seed, double rms_lsb);
+  BandNoise(uint64_t seed, double rms_lsb, double edge_hz = 3.2e9);
 
   // Base samples are generated on demand, so n must never fall more than
   // the ring depth behind the newest request.
@@ -119,7 +119,7 @@ class AdcBank {
   double square_lsb = 0.0;      // square wave amplitude, 0 = off
   double square_period = 64.0;  // in aggregate samples
 
-  void set_noise(double rms_lsb, uint64_t seed);
+  void set_noise(double rms_lsb, uint64_t seed, double edge_hz = 3.2e9);
   void clear_noise() { noise_.reset(); }
 
   // Recompute kernels and tone responses after changing lane or tones

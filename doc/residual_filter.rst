@@ -154,61 +154,84 @@ both variants:
   lane. The gains take g -= step and the totals T += step, followed by the
   midrange re-centering, the clamps and the trim.
 
-Every pattern falls back during the first WARM_UP (8) windows after a clear,
-when the band of any pattern holds less than 2^-7 of the sum of P0 over the
-patterns (the band test), and when any pattern is not resolved, that is when
-its det(M_m) < (P0 P2) >> max(0, DET_SHIFT - R[m]) with DET_SHIFT of 14 and
-R[m] from 2 for pattern 1 to 12 for pattern 8. A pattern whose P2 is below
-the sum of P2 over the patterns shifted right by P2_SHIFT (10) falls back
-alone. In hybrid mode a pattern that falls back takes its step from the
-in-band errors of the same window, transformed the same way: the variance
-differences for gain and the running-sum MSD errors for skew. Its skew step
-waits until the gain gear is within GEAR_SLACK (6) bits of final, because
-the solver's gain gear runs for 288 windows. Out-of-band-only mode gives
-such a pattern no step.
+Every pattern falls back during the first WARM_UP (8) windows after a clear
+and when the band of any pattern holds less than 2^-7 of the sum S0 of P0
+over the patterns (the band test). Each pattern also has two tests of its
+own. It falls back when det(M_m) < (P2 sigma_m) >> max(0, DET_SHIFT - R[m]),
+with DET_SHIFT of 15, R[m] from 0 for pattern 1 to 9 for pattern 8, and
+sigma_m the sum of P0 over the patterns, each term capped at S0 / 8, at the
+pattern's own scale (the resolution test). It falls back when its P2 is
+below the same capped sum of P2 shifted right by P2_SHIFT (10). In hybrid
+mode a pattern that falls back takes its step from the in-band errors of the
+same window, transformed the same way: the variance differences for gain and
+the running-sum MSD errors for skew. Its skew step waits until the gain gear
+is within GEAR_SLACK (6) bits of final, because the solver's gain gear runs
+for 288 windows. Out-of-band-only mode gives such a pattern no step.
 
 The exact Newton step has its fixed point at b = c = 0, and errors in the
 moments then cost speed, never bias, but only where every pattern's b and c
 vanish at the right gains and skews alone. The sign steps see the moments of
 the corrected output, whose mismatch images correlate each pattern's
 regressors with the others' at the level of the mismatch. On broadband input
-that correlation shrinks with the errors, and the solve converges. A band
-that holds one tone leaves its pattern's b and c at zero along a whole line
-G_m = -j w T_m, and its moments are made full-rank by the images alone. The
-steps then follow the other patterns' errors along that line and walk gain
-and skew away, and the power-spread freeze later holds them there. The
-resolution test keeps such inputs out of the solve. A sign step per degree
-of freedom moves weak and strong patterns at the same rate. An overrange on
-any lane freezes gain and skew for the window, because its clipped
-statistics enter every pattern.
+that correlation shrinks with the errors, and the solve converges. Where a
+pattern's own input leaves det(M_m) / P2, the power of its gain regressor
+that the skew regressor does not explain, near that level, its steps follow
+the other patterns' errors along G_m = -j w T_m and walk gain and skew
+away. The resolution test compares that power with the input power of every
+band, capped per band so that a tone that dominates one or two bands does
+not raise the bar of the others. A sign step per degree of freedom moves
+weak and strong patterns at the same rate. An overrange on any lane freezes
+gain and skew for the window, because its clipped statistics enter every
+pattern.
 
-The reset SOLVER_CFG is 0x0866_0A0E. On band-limited noise below 3.2 GHz
-det(M_m)/(P0 P2) is about 2^-10 for pattern 1, 2^-7.7, 2^-7.2, 2^-6.6,
-2^-5.8, 2^-4.6 and 2^-2.8 for patterns 2 to 7 and 1 for pattern 8 (``make
-model-study MODEL_STUDY_ARGS="--dets"``), and R[m] puts every threshold about
-two bits under these. A single tone fills the bands of at most three
-patterns, and the others hold only its mismatch images, far below 2^-7 of the
-sum, so the band test alone makes every pattern fall back. Without the band
-test, patterns solved on single tones at 100 to 350 MHz, 0.8 GHz and 1.0 GHz
-and walked gain and skew away.
+The reset SOLVER_CFG is 0x0866_0A0F. On band-limited noise below 3.2 GHz
+det(M_m) / (P2 sigma_m) is about 2^-14.2 for pattern 1, 2^-10.5, 2^-10.0,
+2^-9.4, 2^-8.5, 2^-7.4 and 2^-5.6 for patterns 2 to 7 and 2^-2.8 for
+pattern 8 (``make model-study MODEL_STUDY_ARGS="--dets"``). R[m] puts the
+threshold of patterns 2 to 8 about three bits under these, and that of
+pattern 1 at 2^-15, 0.8 bit under. The model study gave these outcomes:
 
-Four tones at 210, 1130, 1990 and 2870 MHz fill every band, each holding one
-or two of them. With the single DET_SHIFT of 14 for every pattern, patterns
-5 to 8 solved on them and the gain error rose from 5,650 ppm rms at window 8
-to 17,100 at window 44, in ``make model-study`` with
-``--tones=1911,10285,18113,26123 --tone-dbfs=-13.3`` before the change. A threshold per pattern keeps the images of
-one tone under it for patterns 2 to 7, but pattern 1, whose band reaches up
-to 3.55 GHz where band-limited input leaves only images, reached up to 2^-11
-on them. Applied per pattern, the thresholds still let pattern 1 solve on 2
-of 48 four- to six-tone inputs and walk off. Applied to every pattern
-together, as specified, they let none of 96 such inputs and none of 48 with
-seven to ten tones solve. These sweeps ran the model study with ``--tones``
-over tone sets drawn by a temporary script that is not in the tree. A set
-drawn on purpose still gets through: when patterns 2 to 8 hold two tones
-each and pattern 1 holds one tone between 2.81 and 2.83 GHz, whose regressor
-lies in the transition of G, the images resolve pattern 1 and every pattern
-is solved. The README lists it among the known issues. Pattern 8 is real and
-one tone resolves it.
+* A single tone fills the bands of at most three patterns and leaves the
+  others far below 2^-7 of S0, so the band test makes every pattern fall
+  back. Without the band test, patterns solved on single tones at 100 to
+  350 MHz, 0.8 GHz and 1.0 GHz and walked gain and skew away.
+* Four tones at 210, 1130, 1990 and 2870 MHz fill every band with one tone
+  each. Patterns 1 to 7 stay 2.8 to 6.8 bits under their thresholds and fall
+  back, and pattern 8, which is real, is resolved by its tone and solved.
+  The gain error falls from 4,700 ppm rms at window 8 to 383 ppm at window
+  64 (``--tones=1911,10285,18113,26123 --tone-dbfs=-13.31 --windows=64``).
+  With one threshold of 2^-14 on det(M_m) / (P0 P2) for every pattern,
+  applied per pattern, patterns 5 to 8 were solved here and the gain error
+  rose from 5,650 ppm rms at window 8 to 17,100 at window 44.
+* Eight tones from 130 to 2820 MHz put two tones in each band of patterns 2
+  to 8, and those patterns are solved and converge, while pattern 1, whose
+  band holds one tone in the transition of G, stays at 2^-16.3 and falls
+  back. The gain error falls from 4,800 ppm rms at window 8 to 412 ppm at
+  window 64. Moving that tone from 2760 to 3190 MHz in steps of 10 MHz,
+  with the other seven kept, left pattern 1 falling back at all 44 points,
+  with pattern 2 as well from 3.07 GHz and every pattern from 2.76 to
+  2.80 GHz. Wherever a pattern was solved the gain error fell. At 2.77 GHz,
+  where every pattern fell back, it rose from 5,780 to 7,130 ppm rms under
+  the in-band steps, and on seven sets the freezes held both loops.
+* A -10 dBFS tone at 1.3 GHz over noise of 300 LSB rms leaves every pattern
+  solved. After 400 windows the residual is 8.72 and 9.45 fs rms on two
+  draws of the errors, 12.20 fs in trim-only, and 9.81 fs on
+  ``solver_mixed``'s input. Without the caps pattern 1 fell to 2^-15.5 and
+  fell back, and without them on P2 pattern 8 fell back for want of P2, and
+  each left 100 to 330 fs in its pattern.
+* Noise that stops at 3.0 GHz leaves pattern 1's band with input from 2.75
+  to 3.0 GHz only, at 2^-15.2, and pattern 1 falls back while the others
+  are solved. Its skew then moves only with the in-band errors, and the
+  residual is 317.80 and 493.77 fs rms after 400 windows with the gain
+  error at 180 to 215 ppm. When pattern 1 was solved there, the gain error
+  stayed at 4,000 ppm on one draw. Noise that stops at 3.1 GHz gives
+  2^-14.9, every pattern solved, and 23.44 and 15.64 fs.
+
+These runs used ``make model-study`` with the options given, and
+``--offset=10 --gain=0.01 --skew=2000 --noise=300 --windows=400`` for the
+tone-over-noise and noise-edge cases (``--tone-bin=11833 --tone-dbfs=-10
+--tone-and-noise``, ``--edge=3.0``). The scan of the eighth tone was run by
+a temporary script that is not in the tree.
 
 P2_SHIFT keeps a pattern out of the solve when its own regressor band is
 weak against the others. On noise the threshold of 10 leaves pattern 8,

@@ -52,9 +52,9 @@ coefficient changes land on exact sample indices. Registers sit on APB4.
   pattern tests, one sign step per real degree of freedom in the direction of
   the Newton step, the inverse transform by constant twiddles, and a fallback
   to the in-band errors. Every pattern falls back when one pattern's band
-  holds no input of its own or input that does not resolve its gain from its
-  skew, as on one or a few tones, and a pattern whose band has no skew
-  sensitivity falls back alone. The loop keeps the corrections it wants
+  holds no input of its own, as on a tone. A pattern whose own input does
+  not resolve its gain from its skew against the power of the other bands,
+  or whose band has no skew sensitivity, falls back alone. The loop keeps the corrections it wants
   beyond the clamps and applies the held part in the statistics path.
   Statistics-only and out-of-band-only modes are selected by CAL_CTRL.MODE.
 - Sign-LMS offset loop referenced to lane 0, and in statistics-only mode the

@@ -7,7 +7,7 @@ namespace bdl {
 namespace {
 
 constexpr std::array<uint32_t, kConfigRegs> kConfigReset = {
-    0x0C2F, 0x0812, 8, 0x0C15, 32, 0x0F16, 32, 65536, 0x0306, 1024, 3, 1000, 1510, 4, 0x08660A0E};
+    0x0C2F, 0x0812, 8, 0x0C15, 32, 0x0F16, 32, 65536, 0x0306, 1024, 3, 1000, 1510, 4, 0x08660A0F};
 
 }  // namespace
 

@@ -52,10 +52,11 @@ struct SolverReport {
   uint16_t fell_back = 0;  // patterns 1 to 8 in bits 1 to 8, last window
   uint16_t held = 0;       // lanes holding a correction after the last window
   double energy = 0.0;     // mean u^2 of the last window in LSB^2
-  double det_ratio[9] = {};  // det(M) / (P0 P2) of the averaged moments
+  double det_ratio[9] = {};    // det(M) / (p0 p2) of the averaged moments
+  double sigma_ratio[9] = {};  // det(M) / (p2 sigma_m), which the resolution test bounds
   double p2_share[9] = {};
-  double p0_share[9] = {};   // averaged P0_m over the sum of the averaged P0
-  bool bands_filled = false; // every averaged P0_m at least the sum >>> 7
+  double p0_share[9] = {};   // averaged P0_m over S0
+  bool bands_filled = false; // every averaged P0_m at least S0 >> 7
   int averaged = 0;          // windows in the moment average
   int8_t gain_sign[9][2] = {};  // signs of the last window, Re and Im
   int8_t skew_sign[9][2] = {};

@@ -179,9 +179,10 @@ int64_t derivative(const std::array<int64_t, 3 * kLanes>& y, int k, const int64_
 
 // PATTERN TESTS
 
+// The averaged sums are never negative and stay below 2^55
+static_assert(kPatterns * ((uint64_t{1} << 55) - 1) < (uint64_t{1} << kBandSumWidth), "band sum width");
+
 bool every_band_filled(const std::array<int64_t, kPatterns + 1>& p0) {
-  // The averaged sums are never negative and stay below 2^55
-  static_assert(kPatterns * ((uint64_t{1} << 55) - 1) < (uint64_t{1} << kBandSumWidth), "P0 sum width");
   uint64_t total = 0;
   for (int m = 1; m <= kPatterns; ++m) total += static_cast<uint64_t>(p0[m]);
   for (int m = 1; m <= kPatterns; ++m) {
@@ -190,32 +191,46 @@ bool every_band_filled(const std::array<int64_t, kPatterns + 1>& p0) {
   return true;
 }
 
+BandSums band_sums(const Moments& average) {
+  BandSums sums;
+  for (int m = 1; m <= kPatterns; ++m) {
+    sums.p0 += static_cast<uint64_t>(average.p0[m]);
+    sums.p2 += static_cast<uint64_t>(average.p2[m]);
+  }
+  const uint64_t cap_p0 = sums.p0 >> kBandCapShift;
+  const uint64_t cap_p2 = sums.p2 >> kBandCapShift;
+  for (int m = 1; m <= kPatterns; ++m) {
+    sums.capped_p0 += std::min(static_cast<uint64_t>(average.p0[m]), cap_p0);
+    sums.capped_p2 += std::min(static_cast<uint64_t>(average.p2[m]), cap_p2);
+  }
+  return sums;
+}
+
 PatternMoments normalized_moments(const Moments& average, int m) {
   const int64_t values[4] = {average.p0[m], average.p1_re[m], average.p1_im[m], average.p2[m]};
   const int shift = normalizing_shift(values, 4, kSolverMomentWidth);
-  return {values[0] >> shift, values[1] >> shift, values[2] >> shift, values[3] >> shift};
+  return {values[0] >> shift, values[1] >> shift, values[2] >> shift, values[3] >> shift, shift};
 }
 
-bool pattern_resolved(const PatternMoments& moments, int m, int det_shift) {
-  const int64_t product = moments.p0 * moments.p2;
-  const int64_t det = product - moments.p1_re * moments.p1_re - moments.p1_im * moments.p1_im;
-  const int shift = std::max(0, det_shift - kResolutionDrop[m]);
-  return product > 0 && det >= (product >> shift);
+PatternTest pattern_test(const Moments& average, uint64_t capped_p0, int m, int det_shift) {
+  PatternTest test;
+  test.moments = normalized_moments(average, m);
+  const PatternMoments& p = test.moments;
+  test.sigma = static_cast<int64_t>(std::min(capped_p0 >> p.shift, static_cast<uint64_t>(kSigmaMax)));
+  test.det = p.p0 * p.p2 - p.p1_re * p.p1_re - p.p1_im * p.p1_im;
+  test.bound = (p.p2 * test.sigma) >> std::max(0, det_shift - kResolutionDrop[m]);
+  test.resolved = p.p2 > 0 && test.det >= test.bound;
+  return test;
 }
 
 uint16_t fallback_bits(const Moments& average, bool warm, int det_shift, int p2_shift) {
-  bool every_resolved = true;
-  for (int m = 1; m <= kPatterns; ++m) {
-    if (!pattern_resolved(normalized_moments(average, m), m, det_shift)) every_resolved = false;
-  }
-  const bool common = warm && every_resolved && every_band_filled(average.p0);
-
-  int64_t p2_total = 0;
-  for (int m = 1; m <= kPatterns; ++m) p2_total += average.p2[m];
+  const BandSums sums = band_sums(average);
+  const bool filled = every_band_filled(average.p0);
   uint16_t bits = 0;
   for (int m = 1; m <= kPatterns; ++m) {
-    const bool blind = average.p2[m] < (p2_total >> p2_shift);
-    if (!common || blind) bits |= static_cast<uint16_t>(1u << m);
+    const bool resolved = pattern_test(average, sums.capped_p0, m, det_shift).resolved;
+    const bool seen = static_cast<uint64_t>(average.p2[m]) >= (sums.capped_p2 >> p2_shift);
+    if (!(warm && resolved && filled && seen)) bits |= static_cast<uint16_t>(1u << m);
   }
   return bits;
 }
@@ -485,40 +500,32 @@ bool ModelState::run_solver(const CompletingWindow& window, const std::array<int
     if (loop.averaged < 255) ++loop.averaged;
   }
 
-  // Pattern tests on the averaged moments. The resolution and band tests
-  // are common to all patterns, because a band resolved only by the images
-  // of tones in other bands steers its pattern along the other patterns'
-  // errors.
+  // Pattern tests on the averaged moments
   const int det_shift = static_cast<int>(config_field(kSolverCfg, 0, 6));
   const int p2_shift = static_cast<int>(config_field(kSolverCfg, 8, 6));
   const int warm_up = static_cast<int>(config_field(kSolverCfg, 24, 8));
   const bool warm = loop.loaded && loop.averaged >= warm_up;
   const uint16_t fell_back = fallback_bits(loop.average, warm, det_shift, p2_shift);
+  const BandSums sums = band_sums(loop.average);
   report.bands_filled = every_band_filled(loop.average.p0);
   report.averaged = loop.averaged;
 
-  // Report figures
-  int64_t p2_total = 0;
-  double p0_total = 0.0;
-  for (int m = 1; m <= kPatterns; ++m) {
-    p2_total += loop.average.p2[m];
-    p0_total += static_cast<double>(loop.average.p0[m]);
-  }
+  // Normalized moments and report figures
   std::array<bool, kPatterns + 1> solved{};
   std::array<int64_t, kPatterns + 1> p0{}, p1_re{}, p1_im{}, p2{};
   for (int m = 1; m <= kPatterns; ++m) {
-    const PatternMoments moments = normalized_moments(loop.average, m);
-    p0[m] = moments.p0;
-    p1_re[m] = moments.p1_re;
-    p1_im[m] = moments.p1_im;
-    p2[m] = moments.p2;
+    const PatternTest test = pattern_test(loop.average, sums.capped_p0, m, det_shift);
+    p0[m] = test.moments.p0;
+    p1_re[m] = test.moments.p1_re;
+    p1_im[m] = test.moments.p1_im;
+    p2[m] = test.moments.p2;
     solved[m] = ((fell_back >> m) & 1u) == 0;
     const int64_t product = p0[m] * p2[m];
-    const int64_t det = product - p1_re[m] * p1_re[m] - p1_im[m] * p1_im[m];
-    report.det_ratio[m] = product > 0 ? static_cast<double>(det) / static_cast<double>(product) : 0.0;
-    report.p2_share[m] =
-        p2_total > 0 ? static_cast<double>(loop.average.p2[m]) / static_cast<double>(p2_total) : 0.0;
-    report.p0_share[m] = p0_total > 0.0 ? static_cast<double>(loop.average.p0[m]) / p0_total : 0.0;
+    const int64_t scale = p2[m] * test.sigma;
+    report.det_ratio[m] = product > 0 ? static_cast<double>(test.det) / static_cast<double>(product) : 0.0;
+    report.sigma_ratio[m] = scale > 0 ? static_cast<double>(test.det) / static_cast<double>(scale) : 0.0;
+    report.p2_share[m] = sums.p2 > 0 ? static_cast<double>(loop.average.p2[m]) / static_cast<double>(sums.p2) : 0.0;
+    report.p0_share[m] = sums.p0 > 0 ? static_cast<double>(loop.average.p0[m]) / static_cast<double>(sums.p0) : 0.0;
   }
   report.fell_back = fell_back;
 

@@ -34,19 +34,17 @@ constexpr int kSolverMomentWidth = 24;
 constexpr int kSolverDftWidth = 28;   // b and c
 constexpr int kSolverErrorWidth = 56; // e_G and e_T
 constexpr int kPatterns = 8;
-constexpr int kBandShift = 7;         // every band holds at least 2^-7 of the averaged P0
-constexpr int kBandSumWidth = 59;     // sum of the averaged P0, unsigned
+constexpr int kBandShift = 7;         // every band holds at least 2^-7 of S0
+constexpr int kBandSumWidth = 59;     // S0, S2, C0 and C2, unsigned
+constexpr int kBandCapShift = 3;      // each term of C0 and C2 capped at an eighth of its sum
+constexpr int64_t kSigmaMax = (int64_t{1} << 31) - 1;
 constexpr int kWantedWidth = 36;      // wanted gain and total skew, beyond the clamps
 
 // R[m], taken from DET_SHIFT for pattern m's resolution threshold
-constexpr std::array<int, kPatterns + 1> kResolutionDrop = {0, 2, 4, 5, 5, 6, 7, 9, 12};
+constexpr std::array<int, kPatterns + 1> kResolutionDrop = {0, 0, 2, 2, 3, 4, 5, 7, 9};
 
 // Taps a_1 to a_L over 2^15 of the differentiator that the statistics use
 const int64_t* statistics_derivative_taps(int* half);
-
-// Test common to all patterns on the averaged P0_m, m = 1 to 8: every
-// pattern's band holds at least 2^-7 of their sum
-bool every_band_filled(const std::array<int64_t, kPatterns + 1>& p0);
 
 struct SolverBeat {
   std::array<int32_t, kLanes> raw{};  // trim-only front output
@@ -65,18 +63,42 @@ struct Moments {
   std::array<int64_t, kPatterns + 1> p2{};
 };
 
-// One pattern's averaged sums brought to 24 bits by their own shift
+// One pattern's averaged sums brought to 24 bits by their own shift s_m
 struct PatternMoments {
   int64_t p0 = 0;
   int64_t p1_re = 0;
   int64_t p1_im = 0;
   int64_t p2 = 0;
+  int shift = 0;
 };
 
 PatternMoments normalized_moments(const Moments& average, int m);
 
-// det = p0 p2 - |p1|^2 >= (p0 p2) >>> max(0, DET_SHIFT - R[m]), with p0 p2 > 0
-bool pattern_resolved(const PatternMoments& moments, int m, int det_shift);
+// Sums over the eight patterns of the averaged P0 and P2, plain and with
+// every term capped at an eighth of the plain sum
+struct BandSums {
+  uint64_t p0 = 0;         // S0
+  uint64_t p2 = 0;         // S2
+  uint64_t capped_p0 = 0;  // C0
+  uint64_t capped_p2 = 0;  // C2
+};
+
+BandSums band_sums(const Moments& average);
+
+// Test common to all patterns on the averaged P0_m, m = 1 to 8: every
+// pattern's band holds at least 2^-7 of their sum S0
+bool every_band_filled(const std::array<int64_t, kPatterns + 1>& p0);
+
+// Pattern m's own resolution test on the averaged moments
+struct PatternTest {
+  PatternMoments moments;
+  int64_t sigma = 0;  // min(C0 >> s_m, 2^31 - 1)
+  int64_t det = 0;    // p0 p2 - p1r^2 - p1i^2
+  int64_t bound = 0;  // (p2 sigma) >>> max(0, DET_SHIFT - R[m])
+  bool resolved = false;
+};
+
+PatternTest pattern_test(const Moments& average, uint64_t capped_p0, int m, int det_shift);
 
 // FALLBACK bits 1 to 8 of a solve. Warm means the average is loaded and
 // holds WARM_UP windows.

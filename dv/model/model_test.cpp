@@ -1279,7 +1279,7 @@ void test_solver_registers(bool trim_only) {
                                                                {0x090, 32},
                                                                {kSkewStep, 0x0F16},
                                                                {kSkewGear, 32},
-                                                               {kSolverCfg, 0x08660A0E},
+                                                               {kSolverCfg, 0x08660A0F},
                                                                {kSolverStatus, 0}}};
   for (const auto& [addr, value] : reset) expect_eq(bench.read(addr), value, name + " reset " + std::to_string(addr));
   expect(bench.write(kSolverCfg, ~0u), name + " SOLVER_CFG write");
@@ -1355,92 +1355,216 @@ void test_band_threshold() {
 
 // RESOLUTION TEST
 // R[m] of the fallback tests, pattern m's threshold shift below DET_SHIFT
-constexpr std::array<int, 9> kResolution = {0, 2, 4, 5, 5, 6, 7, 9, 12};
+constexpr std::array<int, 9> kResolution = {0, 0, 2, 2, 3, 4, 5, 7, 9};
+constexpr int kDetShift = 15;
+constexpr int kP2Shift = 10;
 
-// Moments of pattern m with det exactly at (p0 p2) >>> s for s > 0, with
-// t = 22 - s: p0 = |p1| = (2^s - 1) 2^t and p2 = 2^22 give
-// det = (2^s - 1) 2^2t = (p0 p2) >> s. Odd patterns carry p1 in the
-// imaginary part.
-bdl::PatternMoments at_threshold(int m, int s, int64_t extra) {
-  const int64_t root = ((int64_t{1} << s) - 1) << (22 - s);
-  bdl::PatternMoments moments;
-  moments.p0 = root;
-  moments.p2 = int64_t{1} << 22;
-  (m % 2 == 0 ? moments.p1_re : moments.p1_im) = root + extra;
-  return moments;
+// Averaged moments with p1 = 0 and the given P0 and P2 in every pattern
+bdl::Moments flat_moments(int64_t p0, int64_t p2) {
+  bdl::Moments average;
+  for (int m = 1; m <= 8; ++m) {
+    average.p0[m] = p0;
+    average.p2[m] = p2;
+  }
+  return average;
 }
 
+// p1 of pattern m in the real part for even m and the imaginary part for odd
+// m, and the other part
+int64_t& p1_main(bdl::Moments& average, int m) { return m % 2 == 0 ? average.p1_re[m] : average.p1_im[m]; }
+int64_t& p1_other(bdl::Moments& average, int m) { return m % 2 == 0 ? average.p1_im[m] : average.p1_re[m]; }
+
+// With t = DET_SHIFT - R[m] and r = 2^22 - 2^(25 - t), pattern m takes
+// p0 = p1 = r and p2 = 2^22, so det = r 2^(25 - t). Every P0 is r, so C0 = 8r
+// and the bound is (2^22 8r) >> t, det exactly. A 1 in the other part of p1
+// takes det one below. The other patterns have p2 = r and p1 = 0, so they
+// pass with det = r^2 against 8r^2 >> t. Every sum is scaled by 2^20, which
+// the normalizing shifts take off again.
 void test_resolution_threshold() {
   const std::string name = "resolution test";
   for (int m = 1; m <= 8; ++m) {
     const std::string pattern = name + " pattern " + std::to_string(m);
-    const int s = 14 - kResolution[m];
-    expect(bdl::pattern_resolved(at_threshold(m, s, 0), m, 14), pattern + " det exactly at the threshold");
-    expect(!bdl::pattern_resolved(at_threshold(m, s, 1), m, 14), pattern + " det just under the threshold");
+    const int t = kDetShift - kResolution[m];
+    const int64_t root = (int64_t{1} << 22) - (int64_t{1} << (25 - t));
+    bdl::Moments at = flat_moments(root << 20, root << 20);
+    at.p2[m] = int64_t{1} << 42;
+    p1_main(at, m) = root << 20;
+    bdl::Moments under = at;
+    p1_other(under, m) = int64_t{1} << 20;
 
-    // DET_SHIFT at or below R[m] leaves a shift of 0, so det must equal p0 p2
-    bdl::PatternMoments diagonal;
-    diagonal.p0 = 5000000;
-    diagonal.p2 = 3000000;
-    bdl::PatternMoments tilted = diagonal;
-    tilted.p1_re = 1;
-    for (int det_shift = 0; det_shift <= kResolution[m]; ++det_shift) {
-      const std::string when = pattern + " DET_SHIFT " + std::to_string(det_shift);
-      expect(bdl::pattern_resolved(diagonal, m, det_shift), when + " p1 = 0");
-      expect(!bdl::pattern_resolved(tilted, m, det_shift), when + " p1 = 1");
-    }
-    expect(bdl::pattern_resolved(tilted, m, kResolution[m] + 1), pattern + " DET_SHIFT R[m] + 1, p1 = 1");
+    const bdl::BandSums sums = bdl::band_sums(at);
+    expect_eq(static_cast<long long>(sums.capped_p0), (8 * root) << 20, pattern + " C0");
+    const bdl::PatternTest test = bdl::pattern_test(at, sums.capped_p0, m, kDetShift);
+    expect_eq(test.moments.shift, 20, pattern + " s_m");
+    expect_eq(test.sigma, 8 * root, pattern + " sigma");
+    expect_eq(test.bound, root << (25 - t), pattern + " bound");
+    expect_eq(test.det, root << (25 - t), pattern + " det at the bound");
+    expect_eq(bdl::pattern_test(under, sums.capped_p0, m, kDetShift).det, (root << (25 - t)) - 1,
+              pattern + " det one below");
 
-    bdl::PatternMoments empty = diagonal;
-    empty.p2 = 0;
-    expect(!bdl::pattern_resolved(empty, m, 14), pattern + " p2 = 0");
+    expect_eq(bdl::fallback_bits(at, true, kDetShift, kP2Shift), 0, pattern + " at the bound");
+    expect_eq(bdl::fallback_bits(under, true, kDetShift, kP2Shift), 1 << m, pattern + " one below falls back alone");
+    expect_eq(bdl::fallback_bits(at, false, kDetShift, kP2Shift), 0x1FE, pattern + " during the warm-up");
   }
 }
 
-// Seven patterns with p0 = p2 = 2^50 and p1 = 0, and pattern m at its own
-// threshold scaled by 2^28, which its normalizing shift takes off again.
-// One more in p1 fails only pattern m's resolution, and every pattern falls
-// back. The P2 test stays per pattern.
-void test_resolution_fallback() {
-  const std::string name = "resolution fallback";
-  constexpr int kDetShift = 14;
-  constexpr int kP2Shift = 10;
+// The case above with the P0 moved between patterns: the next pattern d
+// takes 28r and the six others r/2. S0 is 32r, the cap 4r, and C0 again 8r,
+// so pattern m stays exactly at its bound. Against S0 its bound would be
+// four times higher.
+void test_resolution_capped() {
+  const std::string name = "capped C0";
   for (int m = 1; m <= 8; ++m) {
     const std::string pattern = name + " pattern " + std::to_string(m);
-    auto moments = [&](int64_t extra, int det_shift) {
-      bdl::Moments average;
+    const int t = kDetShift - kResolution[m];
+    const int64_t root = (int64_t{1} << 22) - (int64_t{1} << (25 - t));
+    const int dominant = m % 8 + 1;
+    bdl::Moments at = flat_moments((root / 2) << 16, root << 16);
+    at.p0[m] = root << 16;
+    at.p2[m] = int64_t{1} << 38;
+    p1_main(at, m) = root << 16;
+    at.p0[dominant] = (28 * root) << 16;
+    bdl::Moments under = at;
+    p1_other(under, m) = int64_t{1} << 16;
+
+    const bdl::BandSums sums = bdl::band_sums(at);
+    expect_eq(static_cast<long long>(sums.p0), (32 * root) << 16, pattern + " S0");
+    expect_eq(static_cast<long long>(sums.capped_p0), (8 * root) << 16, pattern + " C0");
+    const bdl::PatternTest test = bdl::pattern_test(at, sums.capped_p0, m, kDetShift);
+    expect_eq(test.sigma, 8 * root, pattern + " sigma");
+    expect_eq(test.det, test.bound, pattern + " det at the bound");
+    expect(test.det < ((int64_t{1} << 22) * 32 * root) >> t, pattern + " under the bound of S0");
+    expect_eq(bdl::fallback_bits(at, true, kDetShift, kP2Shift), 0, pattern + " at the bound");
+    expect_eq(bdl::fallback_bits(under, true, kDetShift, kP2Shift), 1 << m, pattern + " one below falls back alone");
+  }
+}
+
+// sigma_m stops at 2^31 - 1. At t = 12, pattern m with p0 = 2^19, p1 = 32
+// and p2 = 2^22 has det = 2^41 - 2^10, which is (2^22 (2^31 - 1)) >> 12.
+// Its sums are scaled by 2^5, so C0 = 2^36 gives sigma = 2^31 before the
+// clamp. Whenever every band holds input, C0 >> s_m stays under 2^30, so
+// the clamp can only act on a pattern that falls back on the band test.
+void test_resolution_sigma_limit() {
+  const std::string name = "sigma limit";
+  const int64_t bound = (int64_t{1} << 41) - (int64_t{1} << 10);
+  for (int m = 1; m <= 8; ++m) {
+    const std::string pattern = name + " pattern " + std::to_string(m);
+    const int det_shift = kResolution[m] + 12;
+    bdl::Moments at;
+    at.p0[m] = int64_t{1} << 24;
+    at.p1_re[m] = int64_t{32} << 5;
+    at.p2[m] = int64_t{1} << 27;
+    bdl::Moments under = at;
+    under.p1_im[m] = int64_t{1} << 5;
+
+    for (const int exponent : {36, 50}) {
+      const std::string when = pattern + " C0 2^" + std::to_string(exponent);
+      const uint64_t c0 = uint64_t{1} << exponent;
+      const bdl::PatternTest test = bdl::pattern_test(at, c0, m, det_shift);
+      expect_eq(test.moments.shift, 5, when + " s_m");
+      expect_eq(test.sigma, (int64_t{1} << 31) - 1, when + " sigma");
+      expect_eq(test.bound, bound, when + " bound");
+      expect(test.resolved, when + " det at the bound");
+      expect(!bdl::pattern_test(under, c0, m, det_shift).resolved, when + " det one below");
+    }
+
+    // Just under the clamp the bound drops by 2^10, so one below passes
+    const bdl::PatternTest below = bdl::pattern_test(under, ((uint64_t{1} << 31) - 2) << 5, m, det_shift);
+    expect_eq(below.sigma, (int64_t{1} << 31) - 2, pattern + " sigma under the clamp");
+    expect_eq(below.bound, (int64_t{1} << 41) - (int64_t{1} << 11), pattern + " bound under the clamp");
+    expect(below.resolved, pattern + " det one below, sigma under the clamp");
+  }
+}
+
+// DET_SHIFT at or below R[m] leaves a shift of 0, so det must reach p2 sigma.
+// Pattern m takes P0 = 9y, p1 = 0 and p2 = 2^22, and the others P0 = P2 = y
+// with y = 2^19: S0 = 16y, the cap 2y, C0 = 9y, and det = p2 sigma exactly.
+// The others have det = y^2 against 9y^2 >> t and pass from t = 4 on.
+void test_resolution_no_shift() {
+  const std::string name = "resolution without shift";
+  constexpr int64_t y = int64_t{1} << 19;
+  for (int m = 1; m <= 8; ++m) {
+    const std::string pattern = name + " pattern " + std::to_string(m);
+    bdl::Moments at = flat_moments(y, y);
+    at.p0[m] = 9 * y;
+    at.p2[m] = int64_t{1} << 22;
+    bdl::Moments under = at;
+    under.p1_im[m] = 1;
+    expect_eq(static_cast<long long>(bdl::band_sums(at).capped_p0), 9 * y, pattern + " C0");
+
+    for (int det_shift = 0; det_shift <= kResolution[m] + 1; ++det_shift) {
+      const std::string when = pattern + " DET_SHIFT " + std::to_string(det_shift);
+      unsigned others = 0;
       for (int n = 1; n <= 8; ++n) {
-        average.p0[n] = int64_t{1} << 50;
-        average.p2[n] = int64_t{1} << 50;
+        if (n != m && det_shift - kResolution[n] < 4) others |= 1u << n;
       }
-      const int s = det_shift - kResolution[m];
-      const bdl::PatternMoments own =
-          s > 0 ? at_threshold(m, s, extra) : bdl::PatternMoments{1 << 22, extra, 0, 1 << 22};
-      average.p0[m] = own.p0 << 28;
-      average.p1_re[m] = own.p1_re << 28;
-      average.p1_im[m] = own.p1_im << 28;
-      average.p2[m] = own.p2 << 28;
-      return average;
-    };
+      const unsigned own = det_shift <= kResolution[m] ? 1u << m : 0u;
+      expect_eq(bdl::fallback_bits(at, true, det_shift, kP2Shift), others, when + " det = p2 sigma");
+      expect_eq(bdl::fallback_bits(under, true, det_shift, kP2Shift), others | own, when + " det one below");
+    }
+  }
+}
 
-    const bdl::Moments at = moments(0, kDetShift);
-    const bdl::Moments under = moments(1, kDetShift);
-    expect(bdl::every_band_filled(under.p0), pattern + " bands filled");
-    expect_eq(bdl::fallback_bits(at, true, kDetShift, kP2Shift), 0, pattern + " at the threshold");
-    expect_eq(bdl::fallback_bits(under, true, kDetShift, kP2Shift), 0x1FE, pattern + " just under the threshold");
-    expect_eq(bdl::fallback_bits(at, false, kDetShift, kP2Shift), 0x1FE, pattern + " during the warm-up");
+// Pattern m with P0 = 2^30 and P2 = 255 has s_m = 8 and p2 = 0, so det = 0
+// reaches its bound of 0 and only p2 > 0 fails. P2_SHIFT 63 keeps the P2
+// test out. At P2 = 256, p2 = 1 and the pattern passes.
+void test_resolution_empty_p2() {
+  const std::string name = "p2 = 0";
+  for (int m = 1; m <= 8; ++m) {
+    const std::string pattern = name + " pattern " + std::to_string(m);
+    bdl::Moments average = flat_moments(int64_t{1} << 30, int64_t{1} << 30);
+    average.p2[m] = 255;
+    const bdl::PatternTest test = bdl::pattern_test(average, bdl::band_sums(average).capped_p0, m, kDetShift);
+    expect_eq(test.moments.p2, 0, pattern + " p2");
+    expect_eq(test.det, 0, pattern + " det");
+    expect_eq(test.bound, 0, pattern + " bound");
+    expect_eq(bdl::fallback_bits(average, true, kDetShift, 63), 1 << m, pattern + " falls back alone");
+    average.p2[m] = 256;
+    expect_eq(bdl::fallback_bits(average, true, kDetShift, 63), 0, pattern + " p2 = 1");
+  }
+}
 
-    const int low = kResolution[m] - 1;
-    expect_eq(bdl::fallback_bits(moments(0, low), true, low, kP2Shift), 0,
-              pattern + " DET_SHIFT R[m] - 1, p1 = 0");
-    expect_eq(bdl::fallback_bits(moments(1, low), true, low, kP2Shift), 0x1FE,
-              pattern + " DET_SHIFT R[m] - 1, p1 = 1");
+// Every pattern at P0 = P2 = 2^22 and p1 = 0 except band n at P0 = v. The
+// band test needs v >= (7 2^22 + v) >> 7, so 231,182 just passes and 231,181
+// fails. There S0 = 29,591,309, the cap 3,698,913, C0 = 26,123,572, and every
+// pattern passes its own tests, pattern n because 231,181 2^t >= C0 for
+// t >= 7, but every pattern falls back.
+void test_band_common() {
+  const std::string name = "band test common";
+  for (int n = 1; n <= 7; ++n) {
+    const std::string band = name + " band " + std::to_string(n);
+    bdl::Moments average = flat_moments(int64_t{1} << 22, int64_t{1} << 22);
+    average.p0[n] = 231182;
+    expect_eq(bdl::fallback_bits(average, true, kDetShift, kP2Shift), 0, band + " at the threshold");
+    average.p0[n] = 231181;
+    const bdl::BandSums sums = bdl::band_sums(average);
+    expect_eq(static_cast<long long>(sums.capped_p0), 26123572, band + " C0");
+    for (int m = 1; m <= 8; ++m) {
+      expect(bdl::pattern_test(average, sums.capped_p0, m, kDetShift).resolved,
+             band + " pattern " + std::to_string(m) + " resolved");
+    }
+    expect_eq(bdl::fallback_bits(average, true, kDetShift, kP2Shift), 0x1FE, band + " one under the threshold");
+  }
+}
 
-    bdl::Moments blind = at;
-    const int other = m % 8 + 1;
-    blind.p2[other] = int64_t{1} << 38;
-    expect_eq(bdl::fallback_bits(blind, true, kDetShift, kP2Shift), 1 << other,
-              pattern + " pattern " + std::to_string(other) + " blind");
+// P2 test against C2. Every P0 is 2^22 and p1 = 0, pattern d = m + 1 takes
+// P2 = 2^30, the six others 2^22 and pattern m x. At x = 158,894, S2 is
+// 1,099,066,542, the cap 137,383,317 and C2 = 162,708,035, so x is exactly
+// C2 >> 10. At x = 158,893, C2 >> 10 stays 158,894 and pattern m falls back
+// alone. S2 >> 10 would be 1,073,307.
+void test_p2_capped() {
+  const std::string name = "capped P2 test";
+  for (int m = 1; m <= 8; ++m) {
+    const std::string pattern = name + " pattern " + std::to_string(m);
+    bdl::Moments average = flat_moments(int64_t{1} << 22, int64_t{1} << 22);
+    average.p2[m % 8 + 1] = int64_t{1} << 30;
+    average.p2[m] = 158894;
+    const bdl::BandSums sums = bdl::band_sums(average);
+    expect_eq(static_cast<long long>(sums.p2), 1099066542, pattern + " S2");
+    expect_eq(static_cast<long long>(sums.capped_p2), 162708035, pattern + " C2");
+    expect_eq(bdl::fallback_bits(average, true, kDetShift, kP2Shift), 0, pattern + " at C2 >> P2_SHIFT");
+    average.p2[m] = 158893;
+    expect_eq(bdl::fallback_bits(average, true, kDetShift, kP2Shift), 1 << m, pattern + " one under falls back alone");
   }
 }
 
@@ -1475,7 +1599,7 @@ void test_band_fallback(bool trim_only) {
       ++warm;
       expect(!report.bands_filled, when + " bands of patterns 1 to 6 short");
       for (int m = 1; m <= 8; ++m) {
-        const bool resolved = report.det_ratio[m] >= std::ldexp(1.0, kResolution[m] - 13);
+        const bool resolved = report.sigma_ratio[m] >= std::ldexp(1.0, kResolution[m] - kDetShift + 1);
         if (resolved && report.p2_share[m] >= std::ldexp(1.0, -9)) {
           ++passing;
           break;
@@ -1491,12 +1615,12 @@ void test_band_fallback(bool trim_only) {
 // Four tones at bins 1911, 10285, 18113 and 26123 of 65,536 samples
 // (210, 1130, 1990 and 2870 MHz) at -13.3 dBFS, with the lane errors of the
 // band case, fill every band. The bands of patterns 1 to 7 each hold one
-// tone and are resolved only by images, while pattern 8 is resolved by its
-// own tone and passes its P2 test. From the end of the warm-up every pattern
-// falls back.
-void test_tone_resolution_fallback(bool trim_only) {
+// tone, which leaves them more than a bit under their bounds, while pattern
+// 8 is real and is resolved by its own tone. From the end of the warm-up
+// patterns 1 to 7 fall back and pattern 8 is solved.
+void test_four_tones(bool trim_only) {
   Bench bench(trim_only);
-  const std::string name = variant(bench) + " four-tone fallback";
+  const std::string name = variant(bench) + " four tones";
   std::array<double, 16> gain{}, delay{};
   for (int k = 0; k < 16; ++k) {
     gain[k] = 0.02 * std::cos(2.0 * M_PI * (3 * k + 1) / 16.0);
@@ -1521,16 +1645,17 @@ void test_tone_resolution_fallback(bool trim_only) {
     const uint64_t land = next_update(bench, from);
     bench.run_to(land + 2);
     const std::string when = name + " window " + std::to_string(w);
-    expect_eq(bench.read(kSolverStatus) & 0x1FEu, 0x1FE, when + " SOLVER_STATUS FALLBACK");
     const bdl::SolverReport report = bench.solver_report();
+    const uint32_t want = report.averaged >= 8 ? 0x0FE : 0x1FE;
+    expect_eq(bench.read(kSolverStatus) & 0x1FEu, want, when + " SOLVER_STATUS FALLBACK");
     if (report.averaged >= 8) {
       ++warm;
       expect(report.bands_filled, when + " every band filled");
       for (int m = 1; m <= 7; ++m) {
-        expect(report.det_ratio[m] < std::ldexp(1.0, kResolution[m] - 14),
+        expect(report.sigma_ratio[m] < std::ldexp(1.0, kResolution[m] - kDetShift - 1),
                when + " pattern " + std::to_string(m) + " unresolved");
       }
-      expect(report.det_ratio[8] >= std::ldexp(1.0, kResolution[8] - 13), when + " pattern 8 resolved");
+      expect(report.sigma_ratio[8] >= std::ldexp(1.0, kResolution[8] - kDetShift + 1), when + " pattern 8 resolved");
       expect(report.p2_share[8] >= std::ldexp(1.0, -9), when + " pattern 8 P2 test");
     }
     from = land;
@@ -2009,7 +2134,7 @@ int main() {
     test_solver_registers(trim_only);
     test_solver_clear(trim_only);
     test_band_fallback(trim_only);
-    test_tone_resolution_fallback(trim_only);
+    test_four_tones(trim_only);
     test_l_apply_guard(trim_only);
     test_l_apply_after_restart(trim_only);
     test_timebase(trim_only);
@@ -2034,7 +2159,12 @@ int main() {
   }
   test_band_threshold();
   test_resolution_threshold();
-  test_resolution_fallback();
+  test_resolution_capped();
+  test_resolution_sigma_limit();
+  test_resolution_no_shift();
+  test_resolution_empty_p2();
+  test_band_common();
+  test_p2_capped();
   test_skew_recentre();
   test_trim_bracket();
   test_trim_limits();

@@ -25,6 +25,7 @@ constexpr uint16_t kCommitCtrl = 0x058;
 constexpr uint16_t kSolverStatus = 0x078;
 constexpr uint32_t kCalCtrlReset = 0x0C2F;
 constexpr uint16_t kSolverCfg = 0x0B8;
+constexpr uint32_t kSolverCfgReset = 0x08660A0F;
 
 struct Options {
   uint64_t seed = 1;
@@ -32,6 +33,7 @@ struct Options {
   double drift = 0.0;  // fs per 2^16 cycles
   uint64_t drift_cycles = 0;
   double noise_rms = 350.0;
+  double noise_edge_hz = 3.2e9;
   int report = 32;  // windows between printed lines
   double gain = 0.02;
   double skew = 2000.0;
@@ -50,7 +52,7 @@ struct Options {
   int windows = 0;             // stop after this many updates instead of --cycles
   bool shares = false;         // print each pattern's share of the averaged P0
   bool spurs = false;          // worst interleaving spur of the output after the run
-  bool dets = false;           // det/(P0 P2) and P0 shares on every report line
+  bool dets = false;           // log2 det/(p2 sigma) and P0 shares on every report line
   bool tone_and_noise = false;
   bool trim_only = false;
   int check_window = 0;   // run the gradient check on this window
@@ -63,6 +65,9 @@ struct Options {
   int keep_pattern = 0;  // keep only this pattern of the injected gains and skews
   int drop_pattern = 0;  // remove this pattern from them
 };
+
+// A ratio of zero or below prints as -inf
+double log2_ratio(double ratio) { return ratio > 0.0 ? std::log2(ratio) : -INFINITY; }
 
 int mode_number(const char* name) {
   if (std::strcmp(name, "statistics") == 0) return 0;
@@ -402,6 +407,7 @@ Options parse(int argc, char** argv) {
     if (const char* v = value("--drift=")) options.drift = std::atof(v);
     if (const char* v = value("--drift-cycles=")) options.drift_cycles = std::strtoull(v, nullptr, 0);
     if (const char* v = value("--noise=")) options.noise_rms = std::atof(v);
+    if (const char* v = value("--edge=")) options.noise_edge_hz = std::atof(v) * 1e9;
     if (const char* v = value("--report=")) options.report = std::atoi(v);
     if (const char* v = value("--gain=")) options.gain = std::atof(v);
     if (const char* v = value("--skew=")) options.skew = std::atof(v);
@@ -476,7 +482,7 @@ int main(int argc, char** argv) {
   const bool tones = !tones_hz.empty();
   if (tones) run.adc.prepare();
   if (!tones || options.tone_and_noise) {
-    run.adc.set_noise(options.noise_rms, options.seed * 31 + 5);
+    run.adc.set_noise(options.noise_rms, options.seed * 31 + 5, options.noise_edge_hz);
   }
   run.dtc.reset(random);
   run.model.reset();
@@ -507,7 +513,9 @@ int main(int argc, char** argv) {
     for (const double freq_hz : tones_hz) std::printf(" %.7g", freq_hz);
     std::printf(" Hz at %.2f dBFS, ", options.tone_dbfs);
   }
-  if (!tones || options.tone_and_noise) std::printf("noise %.0f LSB rms, ", options.noise_rms);
+  if (!tones || options.tone_and_noise) {
+    std::printf("noise %.0f LSB rms to %.2f GHz, ", options.noise_rms, options.noise_edge_hz / 1e9);
+  }
   if (options.windows > 0) {
     std::printf("%d windows\n", options.windows);
   } else {
@@ -525,7 +533,7 @@ int main(int argc, char** argv) {
   // Solves from the end of the warm-up on, and the extremes of the P0 shares
   int warm_solves = 0, all_fell_back = 0, any_fell_back = 0;
   double lowest_share = 1.0, highest_image = 0.0;
-  const int warm_up = static_cast<int>((options.solver_cfg != 0 ? options.solver_cfg : 0x08660A0Eu) >> 24);
+  const int warm_up = static_cast<int>((options.solver_cfg != 0 ? options.solver_cfg : kSolverCfgReset) >> 24);
   while (options.windows > 0 ? run.windows < options.windows : run.cycle < options.cycles) {
     run.step();
     if (run.windows == last_window) continue;
@@ -558,10 +566,11 @@ int main(int argc, char** argv) {
       const bdl::SolverReport report = run.model.solver_report();
       const std::complex<double> gain = run.gain_pattern(m);
       std::printf("trace %4d skew %8.1f%+8.1fi fs gain %8.1f%+8.1fi ppm  signs G %+d%+d T %+d%+d  "
-                  "fallback 0x%03x det %.2e%s\n",
+                  "fallback 0x%03x sig %.2f%s\n",
                   run.windows, run.skew_pattern[m].real(), run.skew_pattern[m].imag(), gain.real(), gain.imag(),
                   report.gain_sign[m][0], report.gain_sign[m][1], report.skew_sign[m][0],
-                  report.skew_sign[m][1], report.fell_back, report.det_ratio[m], report.held ? " held" : "");
+                  report.skew_sign[m][1], report.fell_back, log2_ratio(report.sigma_ratio[m]),
+                  report.held ? " held" : "");
     }
     if (rms < 10.0 && reached_window < 0) {
       reached_window = run.windows;
@@ -580,8 +589,8 @@ int main(int argc, char** argv) {
       if (options.exclude >= 0) std::printf(" lane %d residual %.1f fs", options.exclude, run.held_residual);
       const bdl::SolverReport report = run.model.solver_report();
       if (options.dets) {
-        std::printf("  det");
-        for (int m = 1; m <= 8; ++m) std::printf(" %.2e", report.det_ratio[m]);
+        std::printf("  sig");
+        for (int m = 1; m <= 8; ++m) std::printf(" %.2f", log2_ratio(report.sigma_ratio[m]));
         std::printf("  p0");
         for (int m = 1; m <= 8; ++m) std::printf(" %.2e", report.p0_share[m]);
       }
@@ -603,8 +612,8 @@ int main(int argc, char** argv) {
     std::printf("lowest P0 share %.3e", lowest_share);
     if (tones) std::printf(", highest share of an image-only pattern %.3e", highest_image);
     std::printf("\n");
-    std::printf("pattern det/(P0 P2) and P2 share:");
-    for (int m = 1; m <= 8; ++m) std::printf(" %d:%.2e/%.2e", m, report.det_ratio[m], report.p2_share[m]);
+    std::printf("pattern log2 det/(p2 sigma) and P2 share:");
+    for (int m = 1; m <= 8; ++m) std::printf(" %d:%.2f/%.2e", m, log2_ratio(report.sigma_ratio[m]), report.p2_share[m]);
     std::printf("\n");
   }
   std::printf("residual_rms_fs %.2f\nresidual_peak_fs %.2f\ngain_rms_ppm %.1f\nwindows %d\n", rms, peak,

@@ -1055,8 +1055,10 @@ others below 2^-7 of S0, so the band test makes every pattern fall back.
 Several tones can fill every band. A band that holds one tone then stays
 1.3 bits or more under its threshold, except pattern 8, which is real and
 is resolved by one tone. Pattern 1 takes input from 2.75 to 3.2 GHz, and
-noise that stops at 3.0 GHz leaves it at about 2^-15.2, so it falls back
-there while the other patterns are solved.
+noise that stops at 3.0 GHz leaves it at 2^-15.2 to 2^-15.6, so it falls
+back there while the other patterns are solved. While the band test passes,
+C0 >> s_m stays below 2^30, so the saturation of sigma_m changes no
+outcome.
 
 **Gradient.** For every lane, b_k = N B_k - A A_k and c_k = N C_k - A A'_k,
 exact. If any of them reaches 2^69 in magnitude, gain and skew are frozen for

@@ -220,22 +220,28 @@ pattern 1 at 2^-15, 0.8 bit under. The model study gave these outcomes:
   fell back, and without them on P2 pattern 8 fell back for want of P2, and
   each left 100 to 330 fs in its pattern.
 * Noise that stops at 3.0 GHz leaves pattern 1's band with input from 2.75
-  to 3.0 GHz only, at 2^-15.2, and pattern 1 falls back while the others
-  are solved. Its skew then moves only with the in-band errors, and the
-  residual is 317.80 and 493.77 fs rms after 400 windows with the gain
-  error at 180 to 215 ppm. When pattern 1 was solved there, the gain error
-  stayed at 4,000 ppm on one draw. Noise that stops at 3.1 GHz gives
-  2^-14.9, every pattern solved, and 23.44 and 15.64 fs.
+  to 3.0 GHz only, at 2^-15.2 to 2^-15.6, and pattern 1 falls back while
+  the others are solved. Its skew then moves only with the in-band errors.
+  After 2^21 cycles the residual is 309.23, 507.11 and 150.31 fs rms on
+  seeds 1 to 3 (trim-only 311.25, 505.35 and 158.42 fs), and after 400
+  windows of the smaller mismatch 317.80 and 493.77 fs, with the gain error
+  at 180 to 215 ppm. When pattern 1 was solved there, the gain error stayed
+  at 4,000 ppm on one draw. Noise that stops at 3.1 GHz leaves pattern 1
+  near its threshold. With the mismatch of the residual-skew runs it falls
+  back (301.17, 495.88 and 146.70 fs), and with the smaller mismatch it is
+  solved (2^-14.9, 23.44 and 15.64 fs).
 
-These runs used ``make model-study`` with the options given, and
-``--offset=10 --gain=0.01 --skew=2000 --noise=300 --windows=400`` for the
-tone-over-noise and noise-edge cases (``--tone-bin=11833 --tone-dbfs=-10
---tone-and-noise``, ``--edge=3.0``). The scan of the eighth tone was run by
-a temporary script that is not in the tree.
+These runs used ``make model-study`` with the options given. The noise runs
+of 2^21 cycles keep its defaults, the mismatch of the residual-skew target,
+and add ``--edge``. The tone-over-noise case and the smaller mismatch use
+``--offset=10 --gain=0.01 --skew=2000 --noise=300 --windows=400``, with
+``--tone-bin=11833 --tone-dbfs=-10 --tone-and-noise`` for the tone. The
+scan of the eighth tone was run by a temporary script that is not in the
+tree.
 
 P2_SHIFT keeps a pattern out of the solve when its own regressor band is
-weak against the others. On noise the threshold of 10 leaves pattern 8,
-whose P2 share is 0.0015, a margin of 1.6.
+weak against the others. On noise the capped sum C2 is 0.63 of the P2 sum,
+and the threshold of 10 leaves pattern 8, at 0.0024 of C2, a margin of 2.5.
 
 The loop keeps the gain and total skew it wants in 36-bit values and applies
 them within the coefficient range and the trim's clamp. The difference, the

@@ -451,16 +451,47 @@ Findings from verification of the solver
        none of 48 with seven to ten tones solved. The single threshold let
        28 of another 48 four- to six-tone inputs and 28 of the same 48
        seven- to ten-tone inputs walk off. The model's noise runs are
-       unchanged. Eight tones that resolve patterns 2 to 8 with two tones
-       each and leave one tone in the transition of G for pattern 1 still
-       solve pattern 1 on images, which stays open
+       unchanged. This common test was replaced by the one of the next
+       row, which keeps patterns 1 to 7 of these four tones out of the
+       solve on their own
      - ``solver_few_tones`` (four and six tones, both variants, against a
        statistics-only run of the model on the same input), the resolution
        cases of ``unit-loop-solver`` and ``unit-solver``, the model
        self-test, ``solver_residual`` and ``solver_drift`` (``make
        test-long``). The few-tone sweeps ran ``make model-study`` with
        ``--tones`` from a temporary script that is not in the tree. The
-       eight-tone case runs in ``solver_few_tones`` as a known failure
+       eight-tone case runs in ``solver_few_tones``
+   * - The common resolution test failed three inputs. A -10 dBFS tone at
+       1300.0 MHz over noise flat to 3.0 GHz dominated the band of pattern
+       5, whose det / (p0 p2) fell to 1.8e-3 against its threshold of 2^-8,
+       so every pattern fell back and no skew moved in 40 windows, although
+       the noise alone resolves every pattern (``solver_mixed`` went from
+       31.89 to 145.84 fs rms). Noise that stops at 3.0 GHz left pattern 1
+       with input from 2.75 to 3.0 GHz only, yet det / (p0 p2) read 2.3e-3,
+       every pattern was solved and the gain error rose from 4,208 to 8,963
+       ppm rms between windows 12 and 37. Eight tones with one tone in
+       pattern 1's band solved pattern 1 and walked gain off
+     - serious
+     - each pattern's own resolution test, det >= (p2 sigma_m) >>>
+       max(0, DET_SHIFT - R[m]), where det / p2 is the gain-regressor power
+       that the skew regressor does not explain and sigma_m the P0 sum over
+       the bands with each term capped at an eighth of it. The P2 test
+       takes the same capped sum, and only the band test stays common.
+       det / (p0 p2) rises when a band narrows, while det / (p2 sigma_m)
+       falls with the band's power, and the caps keep a strong tone from
+       raising the bar of the bands it does not hold. In the model the tone
+       over noise ends at 8.72 and 9.45 fs rms after 400 windows with every
+       pattern solved, ``solver_mixed``'s input at 9.81 fs, the 3.0 GHz
+       noise with pattern 1 alone falling back and the gain error at 180 to
+       215 ppm, and the eight tones with pattern 1 alone falling back and
+       the gain error falling from 4,800 to 412 ppm. Pattern 1 at 3.0 GHz
+       stays at 309 to 507 fs, so the residual-skew target needs input up
+       to 3.2 GHz, which the interface specification states
+     - ``solver_tone_noise`` and ``solver_noise_edge`` (both variants),
+       ``solver_few_tones`` (three tone sets), ``solver_mixed``,
+       ``solver_residual`` and ``solver_drift`` at noise edges of 3.0, 3.1
+       and 3.2 GHz (``make test-long``), the resolution cases of
+       ``unit-loop-solver`` and ``unit-solver``, the model self-test
    * - With L_APPLY at 40, a write of 100 acting on X - 43 left the strobe of
        a handover at E_{X-40}, so the DTC applied the code at X + 60 while c
        changed at X, and analog and digital skew differed by one DTC step

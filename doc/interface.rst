@@ -730,12 +730,12 @@ below 3.2 GHz, because a signal between 3.2 GHz and Nyquist passes G and is
 taken for a mismatch image. The solver also needs input of its own in the
 band of every pattern, spread widely enough in frequency to resolve that
 pattern's gain from its skew (see Fallback tests). A pattern whose band
-lacks such input falls back alone. On a tone, which leaves some bands
-without input, every pattern falls back, so hybrid mode behaves as
-statistics-only mode there. Pattern 1's band takes input from 2.75 to
-3.2 GHz. Without input near 3.2 GHz pattern 1 falls back and keeps skew
-errors of a few hundred fs, so the residual-skew figure needs input that
-reaches 3.2 GHz.
+holds input that does not resolve it falls back alone. A band that holds
+almost no input, as on a tone, or one dominated by a strong tone makes every
+pattern fall back, so hybrid mode behaves as statistics-only mode there.
+Pattern 1's band takes input from 2.75 to 3.2 GHz. Without input up to
+3.2 GHz pattern 1 falls back and keeps skew errors of a few hundred fs, so
+the residual-skew figure needs input that reaches 3.2 GHz.
 
 Integrators
 ~~~~~~~~~~~
@@ -986,25 +986,27 @@ lands CAL_CTRL clear the average and n.
 
 **Fallback tests.** For each pattern the four averaged sums are brought to
 24 bits by their own normalizing shift s_m, giving p0, p1 = p1r + i p1i and
-p2. Over the eight patterns, S0 and S2 are the sums of the averaged P0_m and
-P2_m, and C0 and C2 are the same sums with each term capped at an eighth of
-its total:
+p2, and det = p0 p2 - p1r^2 - p1i^2. Over the eight patterns, S0 and S2 are
+the sums of the averaged P0_m and P2_m, and C0 and C2 are the same sums
+with each term capped at an eighth of its total:
 
   C0 = sum over m of min(P0_m, S0 >> 3), C2 = sum over m of min(P2_m, S2 >> 3)
 
-All four are 59-bit unsigned. With sigma_m = min(C0 >> s_m, 2^31 - 1),
-pattern m is *resolved* when p2 > 0 and
+All four are 59-bit unsigned, and the averaged sums enter them as 56-bit
+unsigned values. With sigma_m = min(C0 >> s_m, 2^31 - 1), pattern m is
 
-  det = p0 p2 - p1r^2 - p1i^2 >= (p2 sigma_m) >>> max(0, DET_SHIFT - R[m])
+* *conditioned* when p0 p2 > 0 and det >= (p0 p2) >>> max(0, DET_SHIFT - Q[m])
+* *resolved* when p2 > 0 and det >= (p2 sigma_m) >>> max(0, DET_SHIFT - R[m])
 
-with R[m] from the table below. A pattern is *solved* when all of the
-following hold, and falls back otherwise:
+with Q[m] and R[m] from the table below. A pattern is *solved* when all of
+the following hold, and falls back otherwise:
 
 * the average has been loaded and n >= WARM_UP, where n counts the present
   window when it enters the average
-* pattern m is resolved
+* every pattern m' = 1 to 8 is conditioned
 * every pattern's band holds input: for each m' = 1 to 8, the averaged
   P0_m' >= S0 >> 7
+* pattern m is resolved
 * the averaged P2_m >= C2 >> P2_SHIFT
 
 .. list-table::
@@ -1019,6 +1021,15 @@ following hold, and falls back otherwise:
      - 6
      - 7
      - 8
+   * - Q[m]
+     - 3
+     - 4
+     - 4
+     - 4
+     - 4
+     - 4
+     - 4
+     - 4
    * - R[m]
      - 0
      - 2
@@ -1029,36 +1040,49 @@ following hold, and falls back otherwise:
      - 7
      - 9
 
-The band test is common to all patterns, and the other tests are each
-pattern's own. det / p2 is the power of the pattern's gain regressor that
-its skew regressor does not explain, and sigma_m is the power of every band
-at the same scale. The solve assumes that no pattern's regressors correlate
-with another's, and the mismatch images correlate them at the level of the
-mismatch. While a band holds input that resolves its pattern, that
-correlation only slows the solve, because it shrinks with the errors. A band
-whose own input leaves det / p2 near the level of that correlation steers
-its pattern along the direction that the input cannot see, and gain and
-skew walk away.
+The conditioning and band tests are common to all patterns, so either every
+pattern passes them or every pattern falls back. The resolution and P2 tests
+are each pattern's own. The solve assumes that no pattern's regressors
+correlate with another's, and the mismatch images correlate them at the
+level of the mismatch. While a band holds input that resolves its pattern,
+that correlation only slows the solve, because it shrinks with the errors.
 
-White noise below 3.2 GHz gives det / (p2 sigma_m) of about 2^-14.2 for
-pattern 1, 2^-10.5, 2^-10.0, 2^-9.4, 2^-8.5, 2^-7.4 and 2^-5.6 for patterns
-2 to 7, and 2^-2.8 for pattern 8. At the reset DET_SHIFT of 15 the
-thresholds lie 2.4 to 3.2 bits under these for patterns 2 to 8 and 0.8 bit
-under for pattern 1, whose band is the narrowest in relative terms. The caps
-keep a tone that dominates one or two bands from raising the threshold of
-the others. A tone added to broadband input adds a rank-one term to M_m,
-which leaves det / p2 of its own band near the value without it, so such
-input stays in the solve.
+det / p2 is the power of the pattern's gain regressor that its skew
+regressor does not explain, and sigma_m is the power of every band at the
+same scale. A band whose own input leaves det / p2 near the level of the
+image correlation steers its pattern along the direction that the input
+cannot see, and gain and skew walk away. The resolution test keeps such a
+pattern out of the solve alone. The caps keep a tone that dominates one or
+two bands from raising the threshold of the others.
+
+det / (p0 p2) measures the spread of frequency over the input of the band.
+A tone adds a rank-one term to M_m, which leaves det near its value without
+the tone but lowers det / (p0 p2) as the tone grows. A tone strong enough to
+take a band below 2^-11 (2^-12 for pattern 1) leaves images that pull every
+pattern, so the conditioning test makes every pattern fall back.
+
+White noise flat to 3.0 GHz and stopping at 3.2 GHz gives det / (p0 p2) of
+about 2^-10.1 for pattern 1, 2^-7.7 to 2^-2.8 for patterns 2 to 7 and 1 for
+pattern 8, and det / (p2 sigma_m) of about 2^-14.2 for pattern 1, 2^-10.5,
+2^-10.0, 2^-9.4, 2^-8.5, 2^-7.4 and 2^-5.6 for patterns 2 to 7, and 2^-2.8
+for pattern 8. At the reset DET_SHIFT of 15 the conditioning thresholds lie
+1.9 bits or more under these, and the resolution thresholds 2.4 to 3.2 bits
+under them for patterns 2 to 8 and 0.8 bit under for pattern 1, whose band
+is the narrowest in relative terms. A -10 dBFS tone at 1.3 GHz over such
+noise of 300 LSB rms takes pattern 5 to 2^-9.2 and leaves every pattern
+solved.
 
 A single tone fills the bands of at most three patterns and leaves the
 others below 2^-7 of S0, so the band test makes every pattern fall back.
-Several tones can fill every band. A band that holds one tone then stays
-1.3 bits or more under its threshold, except pattern 8, which is real and
-is resolved by one tone. Pattern 1 takes input from 2.75 to 3.2 GHz, and
-noise that stops at 3.0 GHz leaves it at 2^-15.2 to 2^-15.6, so it falls
-back there while the other patterns are solved. While the band test passes,
-C0 >> s_m stays below 2^30, so the saturation of sigma_m changes no
-outcome.
+Several tones can fill every band. A band that holds one tone then fails
+its conditioning test or stays 0.8 bit or more under its resolution
+threshold, except pattern 8, which is real and is resolved by one tone.
+Pattern 1 takes input from 2.75 to 3.2 GHz. Noise that is flat to 2.8 GHz
+and stops at 3.0 GHz leaves it at 2^-15.2 to 2^-15.6 of the resolution
+test, so pattern 1 falls back while the others are solved, and noise that
+stops at 2.9 GHz leaves its band below 2^-7 of S0, so every pattern falls
+back. While the band test passes, C0 >> s_m stays below 2^30, so the
+saturation of sigma_m changes no outcome.
 
 **Gradient.** For every lane, b_k = N B_k - A A_k and c_k = N C_k - A A'_k,
 exact. If any of them reaches 2^69 in magnitude, gain and skew are frozen for

@@ -154,11 +154,13 @@ both variants:
   lane. The gains take g -= step and the totals T += step, followed by the
   midrange re-centering, the clamps and the trim.
 
-Every pattern falls back during the first WARM_UP (8) windows after a clear
-and when the band of any pattern holds less than 2^-7 of the sum S0 of P0
-over the patterns (the band test). Each pattern also has two tests of its
-own. It falls back when det(M_m) < (P2 sigma_m) >> max(0, DET_SHIFT - R[m]),
-with DET_SHIFT of 15, R[m] from 0 for pattern 1 to 9 for pattern 8, and
+Every pattern falls back during the first WARM_UP (8) windows after a clear,
+when the band of any pattern holds less than 2^-7 of the sum S0 of P0 over
+the patterns (the band test), and when any pattern's det(M_m) < (P0 P2) >>
+max(0, DET_SHIFT - Q[m]), with DET_SHIFT of 15 and Q[m] of 3 for pattern 1
+and 4 for the others (the conditioning test). Each pattern also has two
+tests of its own. It falls back when det(M_m) < (P2 sigma_m) >> max(0,
+DET_SHIFT - R[m]), with R[m] from 0 for pattern 1 to 9 for pattern 8 and
 sigma_m the sum of P0 over the patterns, each term capped at S0 / 8, at the
 pattern's own scale (the resolution test). It falls back when its P2 is
 below the same capped sum of P2 shifted right by P2_SHIFT (10). In hybrid
@@ -173,71 +175,82 @@ moments then cost speed, never bias, but only where every pattern's b and c
 vanish at the right gains and skews alone. The sign steps see the moments of
 the corrected output, whose mismatch images correlate each pattern's
 regressors with the others' at the level of the mismatch. On broadband input
-that correlation shrinks with the errors, and the solve converges. Where a
-pattern's own input leaves det(M_m) / P2, the power of its gain regressor
-that the skew regressor does not explain, near that level, its steps follow
-the other patterns' errors along G_m = -j w T_m and walk gain and skew
-away. The resolution test compares that power with the input power of every
-band, capped per band so that a tone that dominates one or two bands does
-not raise the bar of the others. A sign step per degree of freedom moves
-weak and strong patterns at the same rate. An overrange on any lane freezes
-gain and skew for the window, because its clipped statistics enter every
-pattern.
+that correlation shrinks with the errors, and the solve converges. It fails
+in two ways. Where a pattern's own input leaves det(M_m) / P2, the power of
+its gain regressor that the skew regressor does not explain, near the level
+of the images, that pattern's steps follow the other patterns' errors along
+G_m = -j w T_m and walk gain and skew away. The resolution test compares
+that power with the input power of every band, capped per band so that a
+tone that dominates one or two bands does not raise the bar of the others.
+Where a strong tone dominates a band, its images are strong enough to pull
+every solved pattern, even those whose bands the noise resolves. The tone
+lowers det(M_m) / (P0 P2) of its band as it grows, and the conditioning test
+then stops the whole solve. A sign step per degree of freedom moves weak and
+strong patterns at the same rate. An overrange on any lane freezes gain and
+skew for the window, because its clipped statistics enter every pattern.
 
 The reset SOLVER_CFG is 0x0866_0A0F. On band-limited noise below 3.2 GHz
-det(M_m) / (P2 sigma_m) is about 2^-14.2 for pattern 1, 2^-10.5, 2^-10.0,
-2^-9.4, 2^-8.5, 2^-7.4 and 2^-5.6 for patterns 2 to 7 and 2^-2.8 for
-pattern 8 (``make model-study MODEL_STUDY_ARGS="--dets"``). R[m] puts the
-threshold of patterns 2 to 8 about three bits under these, and that of
-pattern 1 at 2^-15, 0.8 bit under. The model study gave these outcomes:
+det(M_m) / (P0 P2) is about 2^-10.1 for pattern 1, 2^-7.7 to 2^-2.8 for
+patterns 2 to 7 and 1 for pattern 8, and det(M_m) / (P2 sigma_m) about
+2^-14.2 for pattern 1, 2^-10.5, 2^-10.0, 2^-9.4, 2^-8.5, 2^-7.4 and 2^-5.6
+for patterns 2 to 7 and 2^-2.8 for pattern 8 (``make model-study
+MODEL_STUDY_ARGS="--dets"``). The conditioning thresholds lie 1.9 bits or
+more under these. R[m] puts the resolution threshold of patterns 2 to 8
+about three bits under them, and that of pattern 1 at 2^-15, 0.8 bit under.
+The model study gave these outcomes:
 
 * A single tone fills the bands of at most three patterns and leaves the
   others far below 2^-7 of S0, so the band test makes every pattern fall
   back. Without the band test, patterns solved on single tones at 100 to
   350 MHz, 0.8 GHz and 1.0 GHz and walked gain and skew away.
 * Four tones at 210, 1130, 1990 and 2870 MHz fill every band with one tone
-  each. Patterns 1 to 7 stay 2.8 to 6.8 bits under their thresholds and fall
-  back, and pattern 8, which is real, is resolved by its tone and solved.
-  The gain error falls from 4,700 ppm rms at window 8 to 383 ppm at window
-  64 (``--tones=1911,10285,18113,26123 --tone-dbfs=-13.31 --windows=64``).
-  With one threshold of 2^-14 on det(M_m) / (P0 P2) for every pattern,
-  applied per pattern, patterns 5 to 8 were solved here and the gain error
-  rose from 5,650 ppm rms at window 8 to 17,100 at window 44.
+  each. Patterns 1 to 6 fail the conditioning test, and every pattern falls
+  back. With one threshold of 2^-14 on det(M_m) / (P0 P2) for every
+  pattern, applied per pattern, patterns 5 to 8 were solved here and the
+  gain error rose from 5,650 ppm rms at window 8 to 17,100 at window 44
+  (``--tones=1911,10285,18113,26123 --tone-dbfs=-13.3``).
 * Eight tones from 130 to 2820 MHz put two tones in each band of patterns 2
   to 8, and those patterns are solved and converge, while pattern 1, whose
-  band holds one tone in the transition of G, stays at 2^-16.3 and falls
-  back. The gain error falls from 4,800 ppm rms at window 8 to 412 ppm at
-  window 64. Moving that tone from 2760 to 3190 MHz in steps of 10 MHz,
-  with the other seven kept, left pattern 1 falling back at all 44 points,
-  with pattern 2 as well from 3.07 GHz and every pattern from 2.76 to
-  2.80 GHz. Wherever a pattern was solved the gain error fell. At 2.77 GHz,
-  where every pattern fell back, it rose from 5,780 to 7,130 ppm rms under
-  the in-band steps, and on seven sets the freezes held both loops.
-* A -10 dBFS tone at 1.3 GHz over noise of 300 LSB rms leaves every pattern
-  solved. After 400 windows the residual is 8.72 and 9.45 fs rms on two
-  draws of the errors, 12.20 fs in trim-only, and 9.81 fs on
-  ``solver_mixed``'s input. Without the caps pattern 1 fell to 2^-15.5 and
-  fell back, and without them on P2 pattern 8 fell back for want of P2, and
-  each left 100 to 330 fs in its pattern.
+  band holds one tone in the transition of G, stays at 2^-16.3 of its
+  resolution test and falls back. The gain error falls from 4,800 ppm rms at
+  window 8 to 412 ppm at window 64.
+* A -10 dBFS tone at 1.3 GHz over noise of 300 LSB rms takes pattern 5 to
+  2^-9.2 of the conditioning test and leaves every pattern solved. After 400
+  windows the residual is 8.72 and 9.45 fs rms on two draws of the errors,
+  12.20 fs in trim-only, and 9.81 fs on ``solver_mixed``'s input. Without
+  the caps pattern 1 fell to 2^-15.5 and fell back, and without them on P2
+  pattern 8 fell back for want of P2, and each left 100 to 330 fs in its
+  pattern.
+* The same tone moved over the band gives a residual after 400 windows of
+  6.2 to 11.5 fs at 0.7, 1.0, 2.3 and 2.6 GHz, every pattern solved. At 1.6
+  and 2.0 GHz pattern 8 falls back for want of P2 and keeps 124 and 63 fs,
+  and at 150 MHz pattern 1 falls back on its resolution test and keeps
+  280 fs. At 2.9 and 3.1 GHz the conditioning test stops the solve and the
+  in-band steps reach 171 and 143 fs. At -20 dBFS every position is solved
+  and ends at 5.4 to 16.1 fs.
+* Tones at -17 to -9 dBFS near 3 GHz over noise of 250 LSB rms, and -9 dBFS
+  at 2.6 GHz, fail the conditioning test. Before that test existed, they
+  were solved and walked the skew error from 1,145 fs rms up to 1,300 to
+  2,900 fs. With it, every pattern falls back and the in-band steps take the
+  error down to 88 to 438 fs in 250 windows.
 * Noise that stops at 3.0 GHz leaves pattern 1's band with input from 2.75
-  to 3.0 GHz only, at 2^-15.2 to 2^-15.6, and pattern 1 falls back while
-  the others are solved. Its skew then moves only with the in-band errors.
-  After 2^21 cycles the residual is 309.23, 507.11 and 150.31 fs rms on
-  seeds 1 to 3 (trim-only 311.25, 505.35 and 158.42 fs), and after 400
-  windows of the smaller mismatch 317.80 and 493.77 fs, with the gain error
-  at 180 to 215 ppm. When pattern 1 was solved there, the gain error stayed
-  at 4,000 ppm on one draw. Noise that stops at 3.1 GHz leaves pattern 1
-  near its threshold. With the mismatch of the residual-skew runs it falls
-  back (301.17, 495.88 and 146.70 fs), and with the smaller mismatch it is
-  solved (2^-14.9, 23.44 and 15.64 fs).
+  to 3.0 GHz only, at 2^-15.2 to 2^-15.6 of its resolution test, and
+  pattern 1 falls back while the others are solved. Its skew then moves only
+  with the in-band errors. After 2^21 cycles the residual is 309.23, 507.11
+  and 150.31 fs rms on seeds 1 to 3 (trim-only 311.25, 505.35 and
+  158.42 fs), and after 400 windows of the smaller mismatch 317.80 and
+  493.77 fs, with the gain error at 180 to 215 ppm. When pattern 1 was
+  solved there, the gain error stayed at 4,000 ppm on one draw. Noise that
+  stops at 3.1 GHz leaves pattern 1 near its threshold. With the mismatch of
+  the residual-skew runs it falls back (301.17, 495.88 and 146.70 fs), and
+  with the smaller mismatch it is solved (2^-14.9, 23.44 and 15.64 fs).
 
 These runs used ``make model-study`` with the options given. The noise runs
 of 2^21 cycles keep its defaults, the mismatch of the residual-skew target,
-and add ``--edge``. The tone-over-noise case and the smaller mismatch use
+and add ``--edge``. The tone-over-noise cases and the smaller mismatch use
 ``--offset=10 --gain=0.01 --skew=2000 --noise=300 --windows=400``, with
-``--tone-bin=11833 --tone-dbfs=-10 --tone-and-noise`` for the tone. The
-scan of the eighth tone was run by a temporary script that is not in the
-tree.
+``--tone-bin=11833 --tone-dbfs=-10 --tone-and-noise`` for the tone at
+1.3 GHz, and the tones near 3 GHz ``--noise=250 --windows=250``.
 
 P2_SHIFT keeps a pattern out of the solve when its own regressor band is
 weak against the others. On noise the capped sum C2 is 0.63 of the P2 sum,

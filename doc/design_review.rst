@@ -476,22 +476,55 @@ Findings from verification of the solver
        max(0, DET_SHIFT - R[m]), where det / p2 is the gain-regressor power
        that the skew regressor does not explain and sigma_m the P0 sum over
        the bands with each term capped at an eighth of it. The P2 test
-       takes the same capped sum, and only the band test stays common.
-       det / (p0 p2) rises when a band narrows, while det / (p2 sigma_m)
-       falls with the band's power, and the caps keep a strong tone from
-       raising the bar of the bands it does not hold. In the model the tone
-       over noise ends at 8.72 and 9.45 fs rms after 400 windows with every
-       pattern solved, ``solver_mixed``'s input at 9.81 fs, the 3.0 GHz
-       noise with pattern 1 alone falling back and the gain error at 180 to
-       215 ppm, and the eight tones with pattern 1 alone falling back and
-       the gain error falling from 4,800 to 412 ppm. Pattern 1 at 3.0 GHz
-       stays at 309 to 507 fs, so the residual-skew target needs input up
-       to 3.2 GHz, which the interface specification states
+       takes the same capped sum. det / (p0 p2) rises when a band narrows,
+       while det / (p2 sigma_m) falls with the band's power, and the caps
+       keep a strong tone from raising the bar of the bands it does not
+       hold. The common test on det / (p0 p2) stays, with its threshold
+       lowered to 2^-11 (2^-12 for pattern 1), see the next row. In the
+       model the tone over noise ends at 8.72 and 9.45 fs rms after 400
+       windows with every pattern solved, ``solver_mixed``'s input at 9.81
+       fs, the 3.0 GHz noise with pattern 1 alone falling back and the gain
+       error at 180 to 215 ppm, and the eight tones with pattern 1 alone
+       falling back and the gain error falling from 4,800 to 412 ppm.
+       Pattern 1 at 3.0 GHz stays at 309 to 507 fs, so the residual-skew
+       target needs input up to 3.2 GHz, which the interface specification
+       states
      - ``solver_tone_noise`` and ``solver_noise_edge`` (both variants),
        ``solver_few_tones`` (three tone sets), ``solver_mixed``,
        ``solver_residual`` and ``solver_drift`` at noise edges of 3.0, 3.1
        and 3.2 GHz (``make test-long``), the resolution cases of
        ``unit-loop-solver`` and ``unit-solver``, the model self-test
+   * - Review of that fix, with the resolution test alone and no common
+       test. A tone at 3.0 GHz, -17 dBFS, over noise of 250 LSB rms left
+       every pattern solved, because the tone adds a rank-one term and the
+       caps hide its power, and its images walked the skew error from
+       1,145 to 1,682 fs rms and gain to 1.98 % in 250 windows (-12 dBFS at
+       3.0 GHz: 2,358 fs; -9 dBFS at 2.9 GHz: 2,175 fs; 2.6 GHz: a rise to
+       1,324 fs before it fell). Four tones one per pair of bands left
+       pattern 8 alone solved, whose steps advanced the shared skew gear
+       while the other patterns waited for the gain gear, and ended at 478
+       fs against 5.9 fs with every pattern falling back
+     - serious
+     - the conditioning test, common to all patterns: det >= (p0 p2) >>>
+       max(0, DET_SHIFT - Q[m]), 2^-11 at reset and 2^-12 for pattern 1.
+       A tone strong enough to pull every pattern takes its band below it,
+       while the 1.3 GHz tone of the row above leaves pattern 5 at 2^-9.2.
+       In the model every one of these inputs now falls back and ends at
+       5 to 438 fs, and the runs of the row above are unchanged
+     - the conditioning cases of ``unit-loop-solver`` and ``unit-solver``,
+       the model self-test, ``solver_few_tones`` (four tones). The tones
+       near 3 GHz were run in ``make model-study`` only
+   * - The same review found that the text claimed a band without input
+       makes its pattern alone fall back (noise that stops at 2.9 GHz
+       leaves pattern 1's band below 2^-7 and every pattern falls back),
+       gave pattern 1's margin on one tone as 1.3 bits (0.8 on other
+       sets), and described the noise by its stop edge alone. On noise of
+       30 LSB rms, no pattern falls back and the residual ends at 226 fs
+       rms (60 LSB: 49 fs, 100 LSB: 21 fs), as before the change
+     - minor
+     - the interface specification's wording and figures were corrected.
+       The low-level case has no fix and is listed in the known issues
+     - ``make model-study`` (``--edge=2.9``, ``--noise=30``)
    * - With L_APPLY at 40, a write of 100 acting on X - 43 left the strobe of
        a handover at E_{X-40}, so the DTC applied the code at X + 60 while c
        changed at X, and analog and digital skew differed by one DTC step

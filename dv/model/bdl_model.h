@@ -57,6 +57,7 @@ struct SolverReport {
   double p2_share[9] = {};
   double p0_share[9] = {};   // averaged P0_m over S0
   bool bands_filled = false; // every averaged P0_m at least S0 >> 7
+  bool conditioned = false;  // every pattern passes the conditioning test
   int averaged = 0;          // windows in the moment average
   int8_t gain_sign[9][2] = {};  // signs of the last window, Re and Im
   int8_t skew_sign[9][2] = {};

@@ -218,6 +218,9 @@ PatternTest pattern_test(const Moments& average, uint64_t capped_p0, int m, int 
   const PatternMoments& p = test.moments;
   test.sigma = static_cast<int64_t>(std::min(capped_p0 >> p.shift, static_cast<uint64_t>(kSigmaMax)));
   test.det = p.p0 * p.p2 - p.p1_re * p.p1_re - p.p1_im * p.p1_im;
+  test.product = p.p0 * p.p2;
+  test.condition = test.product >> std::max(0, det_shift - kConditionDrop[m]);
+  test.conditioned = test.product > 0 && test.det >= test.condition;
   test.bound = (p.p2 * test.sigma) >> std::max(0, det_shift - kResolutionDrop[m]);
   test.resolved = p.p2 > 0 && test.det >= test.bound;
   return test;
@@ -225,12 +228,18 @@ PatternTest pattern_test(const Moments& average, uint64_t capped_p0, int m, int 
 
 uint16_t fallback_bits(const Moments& average, bool warm, int det_shift, int p2_shift) {
   const BandSums sums = band_sums(average);
-  const bool filled = every_band_filled(average.p0);
+  std::array<PatternTest, kPatterns + 1> tests{};
+  bool conditioned = true;
+  for (int m = 1; m <= kPatterns; ++m) {
+    tests[m] = pattern_test(average, sums.capped_p0, m, det_shift);
+    conditioned = conditioned && tests[m].conditioned;
+  }
+  const bool common = warm && conditioned && every_band_filled(average.p0);
+
   uint16_t bits = 0;
   for (int m = 1; m <= kPatterns; ++m) {
-    const bool resolved = pattern_test(average, sums.capped_p0, m, det_shift).resolved;
     const bool seen = static_cast<uint64_t>(average.p2[m]) >= (sums.capped_p2 >> p2_shift);
-    if (!(warm && resolved && filled && seen)) bits |= static_cast<uint16_t>(1u << m);
+    if (!(common && tests[m].resolved && seen)) bits |= static_cast<uint16_t>(1u << m);
   }
   return bits;
 }
@@ -513,8 +522,10 @@ bool ModelState::run_solver(const CompletingWindow& window, const std::array<int
   // Normalized moments and report figures
   std::array<bool, kPatterns + 1> solved{};
   std::array<int64_t, kPatterns + 1> p0{}, p1_re{}, p1_im{}, p2{};
+  report.conditioned = true;
   for (int m = 1; m <= kPatterns; ++m) {
     const PatternTest test = pattern_test(loop.average, sums.capped_p0, m, det_shift);
+    report.conditioned = report.conditioned && test.conditioned;
     p0[m] = test.moments.p0;
     p1_re[m] = test.moments.p1_re;
     p1_im[m] = test.moments.p1_im;

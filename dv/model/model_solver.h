@@ -40,7 +40,9 @@ constexpr int kBandCapShift = 3;      // each term of C0 and C2 capped at an eig
 constexpr int64_t kSigmaMax = (int64_t{1} << 31) - 1;
 constexpr int kWantedWidth = 36;      // wanted gain and total skew, beyond the clamps
 
-// R[m], taken from DET_SHIFT for pattern m's resolution threshold
+// Q[m] and R[m], taken from DET_SHIFT for pattern m's conditioning and
+// resolution thresholds
+constexpr std::array<int, kPatterns + 1> kConditionDrop = {0, 3, 4, 4, 4, 4, 4, 4, 4};
 constexpr std::array<int, kPatterns + 1> kResolutionDrop = {0, 0, 2, 2, 3, 4, 5, 7, 9};
 
 // Taps a_1 to a_L over 2^15 of the differentiator that the statistics use
@@ -89,12 +91,16 @@ BandSums band_sums(const Moments& average);
 // pattern's band holds at least 2^-7 of their sum S0
 bool every_band_filled(const std::array<int64_t, kPatterns + 1>& p0);
 
-// Pattern m's own resolution test on the averaged moments
+// Pattern m's conditioning and resolution tests on the averaged moments.
+// Conditioning is common to all patterns, resolution is pattern m's own.
 struct PatternTest {
   PatternMoments moments;
-  int64_t sigma = 0;  // min(C0 >> s_m, 2^31 - 1)
-  int64_t det = 0;    // p0 p2 - p1r^2 - p1i^2
-  int64_t bound = 0;  // (p2 sigma) >>> max(0, DET_SHIFT - R[m])
+  int64_t sigma = 0;      // min(C0 >> s_m, 2^31 - 1)
+  int64_t det = 0;        // p0 p2 - p1r^2 - p1i^2
+  int64_t product = 0;    // p0 p2
+  int64_t condition = 0;  // (p0 p2) >>> max(0, DET_SHIFT - Q[m])
+  int64_t bound = 0;      // (p2 sigma) >>> max(0, DET_SHIFT - R[m])
+  bool conditioned = false;
   bool resolved = false;
 };
 

@@ -1354,7 +1354,9 @@ void test_band_threshold() {
 }
 
 // RESOLUTION TEST
-// R[m] of the fallback tests, pattern m's threshold shift below DET_SHIFT
+// Q[m] and R[m] of the fallback tests, pattern m's threshold shifts below
+// DET_SHIFT
+constexpr std::array<int, 9> kCondition = {0, 3, 4, 4, 4, 4, 4, 4, 4};
 constexpr std::array<int, 9> kResolution = {0, 0, 2, 2, 3, 4, 5, 7, 9};
 constexpr int kDetShift = 15;
 constexpr int kP2Shift = 10;
@@ -1379,7 +1381,9 @@ int64_t& p1_other(bdl::Moments& average, int m) { return m % 2 == 0 ? average.p1
 // and the bound is (2^22 8r) >> t, det exactly. A 1 in the other part of p1
 // takes det one below. The other patterns have p2 = r and p1 = 0, so they
 // pass with det = r^2 against 8r^2 >> t. Every sum is scaled by 2^20, which
-// the normalizing shifts take off again.
+// the normalizing shifts take off again. For pattern 1, sigma = 8 p0 and
+// R[1] = Q[1] - 3 put the conditioning bound (p0 p2) >> 12 on det as well, so
+// one below leaves pattern 1 unconditioned and every pattern falls back.
 void test_resolution_threshold() {
   const std::string name = "resolution test";
   for (int m = 1; m <= 8; ++m) {
@@ -1402,16 +1406,49 @@ void test_resolution_threshold() {
     expect_eq(bdl::pattern_test(under, sums.capped_p0, m, kDetShift).det, (root << (25 - t)) - 1,
               pattern + " det one below");
 
+    expect_eq(test.condition, (root << 22) >> (kDetShift - kCondition[m]), pattern + " conditioning bound");
+    expect(test.conditioned, pattern + " conditioned at the bound");
+
+    const int alone = m == 1 ? 0x1FE : 1 << m;
     expect_eq(bdl::fallback_bits(at, true, kDetShift, kP2Shift), 0, pattern + " at the bound");
-    expect_eq(bdl::fallback_bits(under, true, kDetShift, kP2Shift), 1 << m, pattern + " one below falls back alone");
+    expect_eq(bdl::fallback_bits(under, true, kDetShift, kP2Shift), alone, pattern + " one below");
     expect_eq(bdl::fallback_bits(at, false, kDetShift, kP2Shift), 0x1FE, pattern + " during the warm-up");
   }
+}
+
+// Pattern 1 alone on its resolution test. With a = 2^22 - 2^11, pattern 1
+// takes p0 = p1 = a and p2 = 2^22, so det = a 2^11. Pattern 2 takes P0 = 11a
+// and the six others 2a, so S0 = 24a, the cap 3a and C0 = 16a. The
+// resolution bound (2^22 16a) >> 15 is det exactly and the conditioning
+// bound (2^22 a) >> 12 half of it, so det one below falls back on pattern 1
+// only. Every sum is scaled by 2^20.
+void test_resolution_pattern_one() {
+  const std::string name = "resolution test pattern 1 under a conditioned det";
+  const int64_t a = (int64_t{1} << 22) - (int64_t{1} << 11);
+  bdl::Moments at = flat_moments((2 * a) << 20, int64_t{1} << 42);
+  at.p0[1] = a << 20;
+  at.p1_im[1] = a << 20;
+  at.p0[2] = (11 * a) << 20;
+  bdl::Moments under = at;
+  under.p1_re[1] = int64_t{1} << 20;
+
+  const bdl::BandSums sums = bdl::band_sums(at);
+  expect_eq(static_cast<long long>(sums.capped_p0), (16 * a) << 20, name + " C0");
+  const bdl::PatternTest test = bdl::pattern_test(at, sums.capped_p0, 1, kDetShift);
+  expect_eq(test.sigma, 16 * a, name + " sigma");
+  expect_eq(test.det, a << 11, name + " det");
+  expect_eq(test.bound, a << 11, name + " resolution bound");
+  expect_eq(test.condition, a << 10, name + " conditioning bound");
+  const bdl::PatternTest below = bdl::pattern_test(under, sums.capped_p0, 1, kDetShift);
+  expect(below.conditioned && !below.resolved, name + " det one below conditioned, not resolved");
+  expect_eq(bdl::fallback_bits(at, true, kDetShift, kP2Shift), 0, name + " at the bound");
+  expect_eq(bdl::fallback_bits(under, true, kDetShift, kP2Shift), 0x002, name + " one below falls back alone");
 }
 
 // The case above with the P0 moved between patterns: the next pattern d
 // takes 28r and the six others r/2. S0 is 32r, the cap 4r, and C0 again 8r,
 // so pattern m stays exactly at its bound. Against S0 its bound would be
-// four times higher.
+// four times higher. Pattern 1 one below is again unconditioned.
 void test_resolution_capped() {
   const std::string name = "capped C0";
   for (int m = 1; m <= 8; ++m) {
@@ -1434,8 +1471,9 @@ void test_resolution_capped() {
     expect_eq(test.sigma, 8 * root, pattern + " sigma");
     expect_eq(test.det, test.bound, pattern + " det at the bound");
     expect(test.det < ((int64_t{1} << 22) * 32 * root) >> t, pattern + " under the bound of S0");
+    const int alone = m == 1 ? 0x1FE : 1 << m;
     expect_eq(bdl::fallback_bits(at, true, kDetShift, kP2Shift), 0, pattern + " at the bound");
-    expect_eq(bdl::fallback_bits(under, true, kDetShift, kP2Shift), 1 << m, pattern + " one below falls back alone");
+    expect_eq(bdl::fallback_bits(under, true, kDetShift, kP2Shift), alone, pattern + " one below");
   }
 }
 
@@ -1479,7 +1517,9 @@ void test_resolution_sigma_limit() {
 // DET_SHIFT at or below R[m] leaves a shift of 0, so det must reach p2 sigma.
 // Pattern m takes P0 = 9y, p1 = 0 and p2 = 2^22, and the others P0 = P2 = y
 // with y = 2^19: S0 = 16y, the cap 2y, C0 = 9y, and det = p2 sigma exactly.
-// The others have det = y^2 against 9y^2 >> t and pass from t = 4 on.
+// The others have det = y^2 against 9y^2 >> t and pass from t = 4 on. det
+// one below is also under p0 p2, the conditioning bound while DET_SHIFT <=
+// Q[m], and every pattern falls back there.
 void test_resolution_no_shift() {
   const std::string name = "resolution without shift";
   constexpr int64_t y = int64_t{1} << 19;
@@ -1499,14 +1539,16 @@ void test_resolution_no_shift() {
         if (n != m && det_shift - kResolution[n] < 4) others |= 1u << n;
       }
       const unsigned own = det_shift <= kResolution[m] ? 1u << m : 0u;
+      const unsigned below = det_shift <= kCondition[m] ? 0x1FEu : others | own;
       expect_eq(bdl::fallback_bits(at, true, det_shift, kP2Shift), others, when + " det = p2 sigma");
-      expect_eq(bdl::fallback_bits(under, true, det_shift, kP2Shift), others | own, when + " det one below");
+      expect_eq(bdl::fallback_bits(under, true, det_shift, kP2Shift), below, when + " det one below");
     }
   }
 }
 
 // Pattern m with P0 = 2^30 and P2 = 255 has s_m = 8 and p2 = 0, so det = 0
-// reaches its bound of 0 and only p2 > 0 fails. P2_SHIFT 63 keeps the P2
+// reaches both its bounds of 0 and only p2 > 0 and p0 p2 > 0 fail. The
+// conditioning test makes every pattern fall back. P2_SHIFT 63 keeps the P2
 // test out. At P2 = 256, p2 = 1 and the pattern passes.
 void test_resolution_empty_p2() {
   const std::string name = "p2 = 0";
@@ -1518,7 +1560,9 @@ void test_resolution_empty_p2() {
     expect_eq(test.moments.p2, 0, pattern + " p2");
     expect_eq(test.det, 0, pattern + " det");
     expect_eq(test.bound, 0, pattern + " bound");
-    expect_eq(bdl::fallback_bits(average, true, kDetShift, 63), 1 << m, pattern + " falls back alone");
+    expect_eq(test.condition, 0, pattern + " conditioning bound");
+    expect(!test.resolved && !test.conditioned, pattern + " neither resolved nor conditioned");
+    expect_eq(bdl::fallback_bits(average, true, kDetShift, 63), 0x1FE, pattern + " every pattern falls back");
     average.p2[m] = 256;
     expect_eq(bdl::fallback_bits(average, true, kDetShift, 63), 0, pattern + " p2 = 1");
   }
@@ -1565,6 +1609,127 @@ void test_p2_capped() {
     expect_eq(bdl::fallback_bits(average, true, kDetShift, kP2Shift), 0, pattern + " at C2 >> P2_SHIFT");
     average.p2[m] = 158893;
     expect_eq(bdl::fallback_bits(average, true, kDetShift, kP2Shift), 1 << m, pattern + " one under falls back alone");
+  }
+}
+
+// CONDITIONING TEST
+// With t = DET_SHIFT - Q[m] and r = 2^22 - 2^(22 - t), pattern m takes
+// p0 = p1 = r and p2 = 2^22, so det = r 2^(22 - t), exactly (p0 p2) >> t. A 1
+// in the other part of p1 takes det one below. The others take P0 = y = 2^16,
+// P2 = 2^22 and p1 = 0, so C0 = ((r + 7y) >> 3) + 7y, about r/4. Patterns 1
+// to 6 are resolved at their conditioning bound, and one below makes every
+// pattern fall back. Patterns 7 and 8 cannot be resolved there, because with
+// every band filled C0 is at least about 23/128 of P0_m, which puts their
+// resolution bound above the conditioning bound. At the bound they fall back
+// alone. Every sum is scaled by 2^16.
+void test_condition_threshold() {
+  const std::string name = "conditioning test";
+  constexpr int64_t y = int64_t{1} << 16;
+  for (int m = 1; m <= 8; ++m) {
+    const std::string pattern = name + " pattern " + std::to_string(m);
+    const int t = kDetShift - kCondition[m];
+    const int64_t root = (int64_t{1} << 22) - (int64_t{1} << (22 - t));
+    bdl::Moments at = flat_moments(y << 16, int64_t{1} << 38);
+    at.p0[m] = root << 16;
+    p1_main(at, m) = root << 16;
+    bdl::Moments under = at;
+    p1_other(under, m) = int64_t{1} << 16;
+
+    const int64_t c0 = ((root + 7 * y) >> 3) + 7 * y;
+    const bdl::BandSums sums = bdl::band_sums(at);
+    expect_eq(static_cast<long long>(sums.capped_p0), c0 << 16, pattern + " C0");
+    const bdl::PatternTest test = bdl::pattern_test(at, sums.capped_p0, m, kDetShift);
+    expect_eq(test.moments.shift, 16, pattern + " s_m");
+    expect_eq(test.sigma, c0, pattern + " sigma");
+    expect_eq(test.product, root << 22, pattern + " p0 p2");
+    expect_eq(test.condition, root << (22 - t), pattern + " conditioning bound");
+    expect_eq(test.det, root << (22 - t), pattern + " det at the bound");
+    expect(test.conditioned, pattern + " conditioned at the bound");
+    expect_eq(test.resolved, m <= 6, pattern + " resolved at the bound");
+
+    const bdl::PatternTest below = bdl::pattern_test(under, sums.capped_p0, m, kDetShift);
+    expect_eq(below.det, (root << (22 - t)) - 1, pattern + " det one below");
+    expect(!below.conditioned, pattern + " unconditioned one below");
+    expect_eq(below.resolved, m <= 6, pattern + " resolved one below");
+    for (int n = 1; n <= 8; ++n) {
+      if (n == m) continue;
+      const bdl::PatternTest other = bdl::pattern_test(under, sums.capped_p0, n, kDetShift);
+      expect(other.conditioned && other.resolved, pattern + " pattern " + std::to_string(n) + " passes its tests");
+    }
+    expect(bdl::every_band_filled(under.p0), pattern + " every band filled");
+
+    const int own = m <= 6 ? 0 : 1 << m;
+    expect_eq(bdl::fallback_bits(at, true, kDetShift, kP2Shift), own, pattern + " at the bound");
+    expect_eq(bdl::fallback_bits(under, true, kDetShift, kP2Shift), 0x1FE, pattern + " one below");
+  }
+}
+
+// DET_SHIFT <= Q[m] leaves a shift of 0, so det must reach p0 p2, and any
+// p1 fails. Pattern m takes P0 = 9y, p1 = 0 and p2 = 2^22, and the others
+// P0 = P2 = y with y = 2^19, as in the resolution case without shift, so
+// pattern m is resolved and the others fall back while DET_SHIFT - R[n] < 4.
+// A 1 in p1 leaves pattern m unconditioned up to DET_SHIFT = Q[m], and at
+// Q[m] + 1 the bound halves and it passes again.
+void test_condition_no_shift() {
+  const std::string name = "conditioning without shift";
+  constexpr int64_t y = int64_t{1} << 19;
+  const int64_t product = (9 * y) << 22;
+  for (int m = 1; m <= 8; ++m) {
+    const std::string pattern = name + " pattern " + std::to_string(m);
+    bdl::Moments at = flat_moments(y, y);
+    at.p0[m] = 9 * y;
+    at.p2[m] = int64_t{1} << 22;
+    bdl::Moments under = at;
+    under.p1_re[m] = 1;
+    const uint64_t c0 = bdl::band_sums(at).capped_p0;
+
+    for (int det_shift = 0; det_shift <= kCondition[m] + 1; ++det_shift) {
+      const std::string when = pattern + " DET_SHIFT " + std::to_string(det_shift);
+      const bool clamped = det_shift <= kCondition[m];
+      const bdl::PatternTest test = bdl::pattern_test(at, c0, m, det_shift);
+      expect_eq(test.condition, clamped ? product : product >> 1, when + " conditioning bound");
+      expect(test.conditioned, when + " conditioned with p1 = 0");
+      expect_eq(bdl::pattern_test(under, c0, m, det_shift).conditioned, !clamped, when + " conditioned with p1 = 1");
+
+      unsigned others = 0;
+      for (int n = 1; n <= 8; ++n) {
+        if (n != m && det_shift - kResolution[n] < 4) others |= 1u << n;
+      }
+      const unsigned own = det_shift <= kResolution[m] ? 1u << m : 0u;
+      expect_eq(bdl::fallback_bits(at, true, det_shift, kP2Shift), others, when + " p1 = 0");
+      expect_eq(bdl::fallback_bits(under, true, det_shift, kP2Shift), clamped ? 0x1FEu : others | own,
+                when + " p1 = 1");
+    }
+  }
+}
+
+// p0 p2 must be positive. The others take P0 = 2^12, P2 = 2^30 and p1 = 0,
+// with s = 8. Pattern m with P0 = 255 and P2 = 2^30 has p0 = 0, so det and
+// both bounds are 0 and only p0 p2 > 0 fails the conditioning test, which
+// makes every pattern fall back, where its resolution test alone would take
+// only pattern m out. At P0 = 256, p0 = 1, det = 2^22 passes the
+// conditioning test, C0 = 25,568 gives sigma = 99, and the resolution bound
+// (2^22 99) >> (15 - R[m]) is under det except for pattern 8.
+void test_condition_empty_p0() {
+  const std::string name = "p0 = 0";
+  for (int m = 1; m <= 8; ++m) {
+    const std::string pattern = name + " pattern " + std::to_string(m);
+    bdl::Moments average = flat_moments(int64_t{1} << 12, int64_t{1} << 30);
+    average.p0[m] = 255;
+    expect(bdl::every_band_filled(average.p0), pattern + " every band filled");
+    const bdl::PatternTest test = bdl::pattern_test(average, bdl::band_sums(average).capped_p0, m, kDetShift);
+    expect_eq(test.moments.p0, 0, pattern + " p0");
+    expect_eq(test.moments.p2, int64_t{1} << 22, pattern + " p2");
+    expect_eq(test.det, 0, pattern + " det");
+    expect_eq(test.condition, 0, pattern + " conditioning bound");
+    expect(!test.conditioned, pattern + " unconditioned");
+    expect_eq(bdl::fallback_bits(average, true, kDetShift, kP2Shift), 0x1FE, pattern + " every pattern falls back");
+
+    average.p0[m] = 256;
+    const bdl::PatternTest one = bdl::pattern_test(average, bdl::band_sums(average).capped_p0, m, kDetShift);
+    expect_eq(one.sigma, 99, pattern + " P0 = 256 sigma");
+    expect(one.conditioned, pattern + " P0 = 256 conditioned");
+    expect_eq(bdl::fallback_bits(average, true, kDetShift, kP2Shift), m == 8 ? 0x100 : 0, pattern + " P0 = 256");
   }
 }
 
@@ -1615,9 +1780,10 @@ void test_band_fallback(bool trim_only) {
 // Four tones at bins 1911, 10285, 18113 and 26123 of 65,536 samples
 // (210, 1130, 1990 and 2870 MHz) at -13.3 dBFS, with the lane errors of the
 // band case, fill every band. The bands of patterns 1 to 7 each hold one
-// tone, which leaves them more than a bit under their bounds, while pattern
-// 8 is real and is resolved by its own tone. From the end of the warm-up
-// patterns 1 to 7 fall back and pattern 8 is solved.
+// tone, which leaves them more than a bit under their resolution bounds,
+// while pattern 8 is real and is resolved by its own tone. Patterns 1 to 6
+// also sit more than a bit under their conditioning bounds, so every
+// pattern falls back, before and after the warm-up.
 void test_four_tones(bool trim_only) {
   Bench bench(trim_only);
   const std::string name = variant(bench) + " four tones";
@@ -1646,11 +1812,20 @@ void test_four_tones(bool trim_only) {
     bench.run_to(land + 2);
     const std::string when = name + " window " + std::to_string(w);
     const bdl::SolverReport report = bench.solver_report();
-    const uint32_t want = report.averaged >= 8 ? 0x0FE : 0x1FE;
-    expect_eq(bench.read(kSolverStatus) & 0x1FEu, want, when + " SOLVER_STATUS FALLBACK");
+    expect_eq(bench.read(kSolverStatus) & 0x1FEu, 0x1FE, when + " SOLVER_STATUS FALLBACK");
     if (report.averaged >= 8) {
       ++warm;
       expect(report.bands_filled, when + " every band filled");
+      expect(!report.conditioned, when + " not every pattern conditioned");
+      for (int m = 1; m <= 8; ++m) {
+        const double bound = std::ldexp(1.0, kCondition[m] - kDetShift);
+        const std::string pattern = when + " pattern " + std::to_string(m);
+        if (m <= 6) {
+          expect(report.det_ratio[m] < bound / 2.0, pattern + " unconditioned");
+        } else {
+          expect(report.det_ratio[m] >= bound * 2.0, pattern + " conditioned");
+        }
+      }
       for (int m = 1; m <= 7; ++m) {
         expect(report.sigma_ratio[m] < std::ldexp(1.0, kResolution[m] - kDetShift - 1),
                when + " pattern " + std::to_string(m) + " unresolved");
@@ -2159,12 +2334,16 @@ int main() {
   }
   test_band_threshold();
   test_resolution_threshold();
+  test_resolution_pattern_one();
   test_resolution_capped();
   test_resolution_sigma_limit();
   test_resolution_no_shift();
   test_resolution_empty_p2();
   test_band_common();
   test_p2_capped();
+  test_condition_threshold();
+  test_condition_no_shift();
+  test_condition_empty_p0();
   test_skew_recentre();
   test_trim_bracket();
   test_trim_limits();

@@ -52,7 +52,7 @@ struct Options {
   int windows = 0;             // stop after this many updates instead of --cycles
   bool shares = false;         // print each pattern's share of the averaged P0
   bool spurs = false;          // worst interleaving spur of the output after the run
-  bool dets = false;           // log2 det/(p2 sigma) and P0 shares on every report line
+  bool dets = false;           // log2 det/(p0 p2), det/(p2 sigma) and P0 shares on every report line
   bool tone_and_noise = false;
   bool trim_only = false;
   int check_window = 0;   // run the gradient check on this window
@@ -589,6 +589,8 @@ int main(int argc, char** argv) {
       if (options.exclude >= 0) std::printf(" lane %d residual %.1f fs", options.exclude, run.held_residual);
       const bdl::SolverReport report = run.model.solver_report();
       if (options.dets) {
+        std::printf("  cond");
+        for (int m = 1; m <= 8; ++m) std::printf(" %.2f", log2_ratio(report.det_ratio[m]));
         std::printf("  sig");
         for (int m = 1; m <= 8; ++m) std::printf(" %.2f", log2_ratio(report.sigma_ratio[m]));
         std::printf("  p0");
@@ -615,6 +617,9 @@ int main(int argc, char** argv) {
     std::printf("pattern log2 det/(p2 sigma) and P2 share:");
     for (int m = 1; m <= 8; ++m) std::printf(" %d:%.2f/%.2e", m, log2_ratio(report.sigma_ratio[m]), report.p2_share[m]);
     std::printf("\n");
+    std::printf("pattern log2 det/(p0 p2):");
+    for (int m = 1; m <= 8; ++m) std::printf(" %d:%.2f", m, log2_ratio(report.det_ratio[m]));
+    std::printf("%s\n", report.conditioned ? "" : ", not every pattern conditioned");
   }
   std::printf("residual_rms_fs %.2f\nresidual_peak_fs %.2f\ngain_rms_ppm %.1f\nwindows %d\n", rms, peak,
               run.gain_rms() * 1e6, run.windows);

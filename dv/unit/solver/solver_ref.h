@@ -25,9 +25,11 @@ constexpr int kHeldWidth = 16;
 constexpr double kPi = 3.14159265358979323846;
 constexpr int kAccWidth = 56;
 constexpr int kBandShift = 7;
+constexpr int kCapShift = 3;
+constexpr i64 kSigmaLimit = (i64{1} << 31) - 1;
 
 // R[m], taken off DET_SHIFT for the resolution threshold of pattern m
-constexpr std::array<int, kPatterns + 1> kResolutionMargin = {0, 2, 4, 5, 5, 6, 7, 9, 12};
+constexpr std::array<int, kPatterns + 1> kResolutionMargin = {0, 0, 2, 2, 3, 4, 5, 7, 9};
 
 // Twiddles at 2^14, as the RTL package holds them
 constexpr std::array<i64, 16> kCos = {16384, 15137, 11585, 6270,   0,      -6270,  -11585, -15137,
@@ -106,7 +108,7 @@ struct Settings {
   bool trim_only = false;
   int gain_leak = 0;
   int skew_leak = 0;
-  int det_shift = 14;
+  int det_shift = 15;
   int p2_shift = 10;
   int moment_leak = 6;
   int gear_slack = 6;
@@ -137,22 +139,72 @@ struct Sign {
 
 using Signs = std::array<std::array<Sign, 2>, kPatterns + 1>;  // [m][re, im]
 
+// FALLBACK TESTS
+// The tests are integer arithmetic in the specification and the average is
+// exact, so they are computed exactly. Each averaged P0 and P2 enters the
+// 59-bit sums as its 56-bit word read unsigned.
+
+struct Tests {
+  uint64_t band_total = 0, band_capped = 0;    // S0, C0
+  uint64_t power_total = 0, power_capped = 0;  // S2, C2
+  std::array<int, kPatterns + 1> shift{};      // s_m
+  std::array<i64, kPatterns + 1> sigma{}, det{}, threshold{};
+  uint32_t band_short = 0;  // bits 1 to 8, patterns whose band fails the common test
+  uint32_t unresolved = 0;  // bits 1 to 8, patterns that fail their own resolution test
+  uint32_t blind = 0;       // bits 1 to 8, patterns that fail the P2 share test
+};
+
+inline uint64_t unsigned_word(i64 value) { return static_cast<uint64_t>(value) & ((uint64_t{1} << kAccWidth) - 1); }
+
+// Sum of the eight words, and the same sum with each term capped at an
+// eighth of it
+inline uint64_t capped_sum(const std::array<i64, kPatterns + 1>& values, uint64_t* total) {
+  *total = 0;
+  for (int m = 1; m <= kPatterns; ++m) *total += unsigned_word(values[m]);
+  const uint64_t cap = *total >> kCapShift;
+  uint64_t capped = 0;
+  for (int m = 1; m <= kPatterns; ++m) capped += std::min(unsigned_word(values[m]), cap);
+  return capped;
+}
+
+inline Tests fallback_tests(const std::array<i64, kPatterns + 1>& p0, const std::array<i64, kPatterns + 1>& p1_re,
+                            const std::array<i64, kPatterns + 1>& p1_im, const std::array<i64, kPatterns + 1>& p2,
+                            int det_shift, int p2_shift) {
+  Tests tests;
+  tests.band_capped = capped_sum(p0, &tests.band_total);
+  tests.power_capped = capped_sum(p2, &tests.power_total);
+  for (int m = 1; m <= kPatterns; ++m) {
+    const uint32_t bit = 1u << m;
+    if (unsigned_word(p0[m]) < tests.band_total >> kBandShift) tests.band_short |= bit;
+    if (unsigned_word(p2[m]) < tests.power_capped >> p2_shift) tests.blind |= bit;
+
+    const i128 values[4] = {p0[m], p1_re[m], p1_im[m], p2[m]};
+    const int shift = normalizing_shift(values, 4, kMomentWidth);
+    const i128 a = values[0] >> shift, re = values[1] >> shift, im = values[2] >> shift, d = values[3] >> shift;
+    const i64 sigma = static_cast<i64>(std::min<uint64_t>(tests.band_capped >> shift, kSigmaLimit));
+    const i128 det = a * d - re * re - im * im;
+    const i128 threshold = (d * sigma) >> std::max(0, det_shift - kResolutionMargin[m]);
+    tests.shift[m] = shift;
+    tests.sigma[m] = sigma;
+    tests.det[m] = static_cast<i64>(det);
+    tests.threshold[m] = static_cast<i64>(threshold);
+    if (!(d > 0 && det >= threshold)) tests.unresolved |= bit;
+  }
+  return tests;
+}
+
 struct Expectation {
   bool active = false;  // the solver acts in this mode
   bool gain_update = false;
   bool skew_update = false;
-  bool gain_update_known = true;  // false when it hangs on an undecided pattern test
-  bool skew_update_known = true;
-  uint32_t fallback = 0;       // bits 1 to 8
-  uint32_t fallback_known = 0;  // bits whose test the double precision decides
+  uint32_t fallback = 0;  // bits 1 to 8
   Signs gain{}, skew{};
   int compared_gain = 0;  // signs of solved patterns that the double precision decides
   int compared_skew = 0;
   int undecided = 0;
   bool frozen_by_gradient = false;
-  uint32_t band_short = 0;  // bits 1 to 8, patterns whose band fails the test
-  uint32_t unresolved = 0;  // bits 1 to 8, patterns that fail the resolution test
-  uint32_t blind = 0;       // bits 1 to 8, patterns that fail the P2 share test
+  bool warm = false;
+  Tests tests;
 };
 
 // LOOP STATE
@@ -176,20 +228,6 @@ struct State {
 };
 
 inline bool hybrid(int mode) { return mode == kHybrid || mode == kHybridAlias; }
-
-// Resolution test of pattern m on the averaged moments. It is integer
-// arithmetic in the specification and the average is exact, so it is
-// computed exactly: each sum floored to 24 bits by the pattern's own shift,
-// the products in 128 bits.
-inline bool resolved(i64 p0, i64 p1_re, i64 p1_im, i64 p2, int det_shift, int m) {
-  const i128 values[4] = {p0, p1_re, p1_im, p2};
-  const int shift = normalizing_shift(values, 4, kMomentWidth);
-  const i128 a = values[0] >> shift, re = values[1] >> shift, im = values[2] >> shift, d = values[3] >> shift;
-  const i128 product = a * d;
-  const i128 det = product - re * re - im * im;
-  const int threshold_shift = std::max(0, det_shift - kResolutionMargin[m]);
-  return product > 0 && det >= (product >> threshold_shift);
-}
 
 // Signs of the real and imaginary part of a transform, decided only where
 // the value is clear of the fixed-point error
@@ -231,45 +269,16 @@ inline Expectation solve(State& state, const Settings& settings, const Window& w
     state.averaged = std::min(state.averaged + 1, 255);
   }
 
-  // Band test, common to every pattern and exact: each averaged P0 is taken
-  // as 56 bits unsigned, their sum as 59 bits unsigned
-  const uint64_t p0_mask = (uint64_t{1} << kAccWidth) - 1;
-  uint64_t p0_total = 0;
-  for (int m = 1; m <= kPatterns; ++m) p0_total += static_cast<uint64_t>(state.p0[m]) & p0_mask;
-  const uint64_t band_threshold = p0_total >> kBandShift;
-  for (int m = 1; m <= kPatterns; ++m) {
-    if ((static_cast<uint64_t>(state.p0[m]) & p0_mask) < band_threshold) result.band_short |= 1u << m;
-  }
-  const bool band_empty = result.band_short != 0;
-
-  // Resolution test, common to every pattern
-  for (int m = 1; m <= kPatterns; ++m) {
-    if (!resolved(state.p0[m], state.p1_re[m], state.p1_im[m], state.p2[m], settings.det_shift, m)) {
-      result.unresolved |= 1u << m;
-    }
-  }
-  const bool unresolved = result.unresolved != 0;
-
-  // P2 share test, per pattern
-  double p2_total = 0.0;
-  for (int m = 1; m <= kPatterns; ++m) p2_total += static_cast<double>(state.p2[m]);
-  const double blind_threshold = std::floor(p2_total / std::ldexp(1.0, settings.p2_shift));
+  // Fallback tests
+  result.tests = fallback_tests(state.p0, state.p1_re, state.p1_im, state.p2, settings.det_shift,
+                                settings.p2_shift);
+  result.warm = state.loaded && state.averaged >= settings.warm_up;
   std::array<bool, kPatterns + 1> solved{};
   for (int m = 1; m <= kPatterns; ++m) {
-    const bool warm = state.loaded && state.averaged >= settings.warm_up;
-    const double p2 = static_cast<double>(state.p2[m]);
-    const int blind = p2 < blind_threshold - 1.0 ? 1 : (p2 >= blind_threshold + 1.0 ? 0 : -1);
     const uint32_t bit = 1u << m;
-    if (blind == 1) result.blind |= bit;
-    if (!warm || band_empty || unresolved || blind == 1) {
-      result.fallback |= bit;
-      result.fallback_known |= bit;
-    } else if (blind == 0) {
-      solved[m] = true;
-      result.fallback_known |= bit;
-    } else {
-      result.fallback |= bit;  // either way, see fallback_known
-    }
+    const uint32_t own = (result.tests.unresolved | result.tests.blind) & bit;
+    solved[m] = result.warm && result.tests.band_short == 0 && own == 0;
+    if (!solved[m]) result.fallback |= bit;
   }
 
   // Gradient without the Nyquist component, N B - (sum (-1)^j u)(sum (-1)^j u_k)
@@ -304,20 +313,17 @@ inline Expectation solve(State& state, const Settings& settings, const Window& w
   const int msd_shift = normalizing_shift(msd_wide.data(), kLanes, kStatWidth);
 
   bool gain_moved = false, skew_moved = false;
-  bool gain_maybe = false, skew_maybe = false;
   for (int m = 1; m <= kPatterns; ++m) {
     Sign* gain = result.gain[m].data();
     Sign* skew = result.skew[m].data();
-    const bool unknown = (result.fallback_known >> m & 1u) == 0;
-    if (solved[m] || unknown) {
+    if (solved[m]) {
       const Complex bm = dft(b, m), cm = dft(c, m);
       const double db = 1.5 * dft_error(b, gradient_shift);
       const double dc = 1.5 * dft_error(c, gradient_shift);
       const double p0 = static_cast<double>(state.p0[m]);
       const double p2 = static_cast<double>(state.p2[m]);
       const Complex p1(static_cast<double>(state.p1_re[m]), static_cast<double>(state.p1_im[m]));
-      const i128 moments[4] = {state.p0[m], state.p1_re[m], state.p1_im[m], state.p2[m]};
-      const double dp = std::ldexp(1.0, normalizing_shift(moments, 4, kMomentWidth));
+      const double dp = std::ldexp(1.0, result.tests.shift[m]);
       const Complex eg = p2 * bm - p1 * cm;
       const Complex et = p0 * cm - std::conj(p1) * bm;
       const double eg_error = (p2 + dp) * db + dp * (std::abs(bm) + db) +
@@ -326,7 +332,7 @@ inline Expectation solve(State& state, const Settings& settings, const Window& w
                               (std::abs(p1) + 2.0 * dp) * db + 2.0 * dp * (std::abs(bm) + db);
       auto decide = [&](double value, double error, int* compared) {
         const Sign sign{sign_of(value), std::fabs(value) > 1.5 * error};
-        if (solved[m]) sign.decided ? ++*compared : ++result.undecided;
+        sign.decided ? ++*compared : ++result.undecided;
         return sign;
       };
       gain[0] = decide(eg.real(), eg_error, &result.compared_gain);
@@ -337,37 +343,10 @@ inline Expectation solve(State& state, const Settings& settings, const Window& w
         gain[1] = decide(eg.imag(), eg_error, &result.compared_gain);
         skew[1] = decide(et.imag(), et_error, &result.compared_skew);
       }
-      if (solved[m]) {
-        gain_moved = skew_moved = true;
-        continue;
-      }
-    }
-    if (!hybrid(settings.mode)) {
-      if (unknown) {
-        // Solved or no step at all
-        for (int part = 0; part < 2; ++part) {
-          if (gain[part].value != 0) gain[part].decided = false;
-          if (skew[part].value != 0) skew[part].decided = false;
-        }
-        gain_maybe = skew_maybe = true;
-      }
+      gain_moved = skew_moved = true;
       continue;
     }
-    if (unknown) {
-      // Either the solve or the in-band step; only agreement is checked
-      Sign fallback_re, fallback_im;
-      transform_signs(variance, variance_shift, m, &fallback_re, &fallback_im);
-      if (!(fallback_re.decided && gain[0].decided && fallback_re.value == gain[0].value)) gain[0].decided = false;
-      if (!(fallback_im.decided && gain[1].decided && fallback_im.value == gain[1].value)) gain[1].decided = false;
-      skew[0].decided = skew[1].decided = false;
-      gain_moved = true;
-      if (window.gain_final) {
-        skew_moved = true;
-      } else {
-        skew_maybe = true;
-      }
-      continue;
-    }
+    if (!hybrid(settings.mode)) continue;
     transform_signs(variance, variance_shift, m, &gain[0], &gain[1]);
     gain_moved = true;
     if (window.gain_final) {
@@ -381,8 +360,6 @@ inline Expectation solve(State& state, const Settings& settings, const Window& w
   const bool skew_enable = settings.skew_enable && (!settings.trim_only || settings.trim_enable);
   result.gain_update = !gain_frozen && gain_moved;
   result.skew_update = skew_enable && !skew_frozen && skew_moved;
-  result.gain_update_known = gain_frozen || gain_moved || !gain_maybe;
-  result.skew_update_known = !skew_enable || skew_frozen || skew_moved || !skew_maybe;
   return result;
 }
 

@@ -345,6 +345,9 @@ struct Totals {
   // Signs taken per pattern and part (Re, Im): gain -, gain +, skew -, skew +
   std::array<std::array<std::array<int, 4>, 2>, kPatterns + 1> seen{};
   int held_windows = 0;
+  int resolution_alone = 0;          // patterns that fell back on their own resolution test alone
+  int resolution_alone_windows = 0;  // windows with at least one such pattern
+  int near_bound_solved = 0;         // patterns solved with det under twice their threshold
 };
 
 struct Taken {
@@ -352,7 +355,8 @@ struct Taken {
   bool gain_update = false;
   bool skew_update = false;
   uint32_t fallback = 0;
-  uint32_t unresolved = 0, blind = 0, band_short = 0;  // the reference's reasons
+  bool warm = false;  // the reference's reasons
+  Tests tests;
   Outputs out;
 };
 
@@ -487,28 +491,38 @@ class Harness {
     }
 
     // Fallback mask
-    if (((out.fallback ^ expected.fallback) & expected.fallback_known) != 0) {
-      fail(format("%s: fallback mask 0x%03x, expected 0x%03x on bits 0x%03x", where.c_str(), out.fallback,
-                  expected.fallback, expected.fallback_known));
+    if (out.fallback != expected.fallback) {
+      fail(format("%s: fallback mask 0x%03x, expected 0x%03x", where.c_str(), out.fallback, expected.fallback));
     }
-    totals.fallback_compared += __builtin_popcount(expected.fallback_known);
+    totals.fallback_compared += kPatterns;
     taken.fallback = out.fallback;
-    taken.unresolved = expected.unresolved;
-    taken.blind = expected.blind;
-    taken.band_short = expected.band_short;
+    taken.warm = expected.warm;
+    taken.tests = expected.tests;
     last_fallback_ = out.fallback;
+    const Tests& tests = expected.tests;
+    bool alone = false;
     for (int m = 1; m <= kPatterns; ++m) {
-      if (out.fallback >> m & 1u) {
+      const uint32_t bit = 1u << m;
+      if (out.fallback & bit) {
         ++totals.fell_back[m];
       } else {
         ++totals.solved[m];
       }
+      const bool others_pass = expected.warm && tests.band_short == 0 && (tests.blind & bit) == 0;
+      if (others_pass && (tests.unresolved & bit) != 0) {
+        ++totals.resolution_alone;
+        alone = true;
+      }
+      if (others_pass && (tests.unresolved & bit) == 0 && tests.det[m] < 2 * tests.threshold[m]) {
+        ++totals.near_bound_solved;
+      }
     }
+    totals.resolution_alone_windows += alone;
 
     // Gain update
     bool limit = false;
-    check_count(where + " gain writes", out.gain_writes, expected.gain_update, expected.gain_update_known);
-    check_count(where + " gain_advanced", out.gain_advanced, expected.gain_update, expected.gain_update_known);
+    check_count(where + " gain writes", out.gain_writes, expected.gain_update);
+    check_count(where + " gain_advanced", out.gain_advanced, expected.gain_update);
     if (out.gain_writes == 1) {
       const std::vector<SignValues> choices = sign_choices(expected.gain, kChoiceLimit);
       if (choices.empty()) fail(where + ": too many undecided gain signs:" + describe(expected.gain));
@@ -537,8 +551,8 @@ class Harness {
     }
 
     // Skew update, one load command per lane
-    check_count(where + " skew_advanced", out.skew_advanced, expected.skew_update, expected.skew_update_known);
-    if (!out.commands.empty() && !(expected.skew_update || !expected.skew_update_known)) {
+    check_count(where + " skew_advanced", out.skew_advanced, expected.skew_update);
+    if (!out.commands.empty() && !expected.skew_update) {
       fail(format("%s: %zu trim commands without a skew update", where.c_str(), out.commands.size()));
     }
     if (out.skew_advanced == 1) {
@@ -627,9 +641,9 @@ class Harness {
   }
 
  private:
-  void check_count(const std::string& what, int count, bool expected, bool known) {
+  void check_count(const std::string& what, int count, bool expected) {
     if (count > 1) fail(format("%s: %d pulses in one window", what.c_str(), count));
-    if (known && (count == 1) != expected) fail(format("%s: %d, expected %d", what.c_str(), count, expected ? 1 : 0));
+    if ((count == 1) != expected) fail(format("%s: %d, expected %d", what.c_str(), count, expected ? 1 : 0));
   }
 
   void note_signs(const SignValues& signs, int base) {
@@ -718,11 +732,11 @@ void scenario_pure_patterns(Harness& harness) {
 }
 
 // A pattern whose moments are singular (W_m = Z_m), or that sees no skew at
-// all (W_m = 0, so p0 p2 = 0), fails the resolution test, so every pattern
-// falls back. A pattern whose skew is weak but uncorrelated (W_m at 50,
-// under the P2 share) falls back alone. All three in every mode that uses
-// the solver. The lanes' rounding leaves W_m a few LSB where it should be
-// zero, so the no-skew case clears its moment sums in the bank.
+// all (W_m = 0, so p2 = 0), fails its own resolution test, and a pattern
+// whose skew is weak but uncorrelated (W_m at 50) fails the P2 share test.
+// Each falls back alone while the other patterns are solved, in every mode
+// that uses the solver. The lanes' rounding leaves W_m a few LSB where it
+// should be zero, so the no-skew case clears its moment sums in the bank.
 void scenario_singular_blind(Harness& harness) {
   enum Kind { kSingular, kNoSkew, kBlind };
   const char* const names[] = {"singular", "no skew", "blind"};
@@ -750,18 +764,21 @@ void scenario_singular_blind(Harness& harness) {
           if (kind == kNoSkew) window.bank.p1_re[m] = window.bank.p1_im[m] = window.bank.p2[m] = 0;
           taken = harness.run(window, tag);
         }
-        const uint32_t want = kind == kBlind ? 1u << m : 0x1FEu;
-        if ((taken.fallback & 0x1FEu) != want) {
+        const uint32_t want = 1u << m;
+        if (taken.fallback != want) {
           fail(format("%s: fallback 0x%03x, expected 0x%03x", tag.c_str(), taken.fallback, want));
+        }
+        const uint32_t reason = kind == kBlind ? taken.tests.blind : taken.tests.unresolved;
+        if (reason != want) {
+          fail(format("%s: the reference finds unresolved 0x%03x, blind 0x%03x", tag.c_str(), taken.tests.unresolved,
+                      taken.tests.blind));
         }
         const bool stepped = taken.gain[m][0] != 0 || taken.gain[m][1] != 0;
         if (hybrid(mode) && !stepped) fail(tag + ": hybrid mode took no in-band step");
         if (!hybrid(mode) && (stepped || taken.skew[m][0] != 0 || taken.skew[m][1] != 0)) {
           fail(tag + ": out-of-band-only mode stepped a pattern that fell back");
         }
-        if (!hybrid(mode) && kind != kBlind && (taken.gain_update || taken.skew_update)) {
-          fail(tag + ": out-of-band-only mode stepped with every pattern fallen back");
-        }
+        if (!taken.gain_update) fail(tag + ": no gain update although seven patterns are solved");
       }
     }
   }
@@ -781,6 +798,13 @@ Window crafted_window(Harness& harness, const std::array<i64, kPatterns + 1>& p0
   return window;
 }
 
+void set_pattern(Window& window, int m, const std::array<i64, 4>& sums) {
+  window.bank.p0[m] = sums[0];
+  window.bank.p1_re[m] = sums[1];
+  window.bank.p1_im[m] = sums[2];
+  window.bank.p2[m] = sums[3];
+}
+
 // A scene of one tone in the bands of patterns 3 and 4, and mismatch images
 // in the others at the given amplitude against the tone. The images' W is
 // raised so that their moments have full rank and pass the P2 share test.
@@ -795,14 +819,17 @@ Scene tone_scene(double image) {
 }
 
 // One band at the threshold passes and one below it sends every pattern to
-// fallback. A window after a clear loads the average as it is, so with
-// WARM_UP 1 the tests see its own moments. With 127 x < 7 A < 127 x + 128
-// the threshold (7 A + x) >> 7 is x, and (7 A + x - 1) >> 7 is x too. Then
-// a tone whose images would pass every other test falls back everywhere,
-// and takes no step at all in out-of-band-only mode.
+// fallback, although each pattern passes its own tests. A window after a
+// clear loads the average as it is, so with WARM_UP 1 the tests see its own
+// moments. With 127 x < 7 A < 127 x + 128 the threshold (7 A + x) >> 7 is x,
+// and (7 A + x - 1) >> 7 is x too. DET_SHIFT is raised to 18 because a band
+// at 2^-7 of S0 cannot resolve pattern 8 at the reset value. Then a tone
+// whose images would pass every other test falls back everywhere, and takes
+// no step at all in out-of-band-only mode.
 void scenario_band(Harness& harness) {
   harness.reset();
   harness.settings.warm_up = 1;
+  harness.settings.det_shift = 18;
   harness.configure();
   const i64 sizes[3] = {1000, (i64{1} << 23) + 3, 7 * ((i64{1} << 55) - 1024) / 127};
   const int shorts[3] = {8, 3, 1};
@@ -822,9 +849,15 @@ void scenario_band(Harness& harness) {
       const Taken taken = harness.run(crafted_window(harness, p0), tag);
       const uint32_t want = below ? 0x1FEu : 0u;
       if (taken.fallback != want) fail(format("%s: fallback 0x%03x, expected 0x%03x", tag.c_str(), taken.fallback, want));
+      const uint32_t band = below ? 1u << shorts[i] : 0u;
+      if (taken.tests.band_short != band || taken.tests.unresolved != 0 || taken.tests.blind != 0) {
+        fail(format("%s: the reference finds band 0x%03x, unresolved 0x%03x, blind 0x%03x", tag.c_str(),
+                    taken.tests.band_short, taken.tests.unresolved, taken.tests.blind));
+      }
     }
   }
 
+  harness.settings.det_shift = Settings{}.det_shift;
   harness.settings.warm_up = 4;
   for (const int mode : {kHybrid, kOutOfBand}) {
     for (const double image : {std::ldexp(1.0, -6), 0.5}) {
@@ -853,102 +886,314 @@ void scenario_band(Harness& harness) {
   harness.configure();
 }
 
-// Normalized moments p0 = x, p2 = x - x / 4 and p1 = a + i b, with x of 23
-// bits, whose det is exactly (p0 p2 >>> shift) + offset. x steps up from
-// start until p0 p2 - (p0 p2 >>> shift) - offset is a sum of two squares.
-std::array<i64, 4> threshold_moments(int shift, i64 offset, i64 start) {
-  auto floor_sqrt = [](i64 value) {
-    i64 root = static_cast<i64>(std::sqrt(static_cast<double>(value)));
-    while (root * root > value) --root;
-    while ((root + 1) * (root + 1) <= value) ++root;
-    return root;
-  };
-  for (i64 x = start; x < (i64{1} << 23); ++x) {
-    const i64 p2 = x - x / 4;
-    const i64 product = x * p2;
-    const i64 square = product - (product >> shift) - offset;
-    if (square < 0) continue;
-    for (i64 b = 0; 2 * b * b <= square; ++b) {
-      const i64 a = floor_sqrt(square - b * b);
-      if (a * a + b * b == square) return {x, a, -b, p2};
+// CRAFTED BOUNDS
+// The cases below place pattern m's normalized moments, scaled by 2^20, on
+// a bound of its own tests. The sums S and C are worked out here from the
+// crafted words, apart from the reference, which must agree on the reasons.
+
+constexpr int kScale = 20;
+
+i64 floor_sqrt(i64 value) {
+  i64 root = static_cast<i64>(std::sqrt(static_cast<double>(value)));
+  while (root * root > value) --root;
+  while ((root + 1) * (root + 1) <= value) ++root;
+  return root;
+}
+
+// Sum of positive words below 2^56, and the same with each capped at an
+// eighth of the sum
+struct Sums {
+  i64 total = 0;
+  i64 capped = 0;
+};
+
+Sums sums_of(const std::array<i64, kPatterns + 1>& words) {
+  Sums sums;
+  for (int m = 1; m <= kPatterns; ++m) sums.total += words[m];
+  for (int m = 1; m <= kPatterns; ++m) sums.capped += std::min(words[m], sums.total >> 3);
+  return sums;
+}
+
+// Normalized moments p0 = x, p1 = a - i b and p2 whose det is exactly
+// ((p2 sigma) >>> shift) + offset. p2 steps up from start until x p2 less
+// that det is a square plus a small square.
+std::array<i64, 4> threshold_moments(i64 x, i64 sigma, int shift, i64 offset, i64 start) {
+  for (i64 p2 = start; p2 < std::min(start + 100000, i64{1} << 23); ++p2) {
+    const i64 det = static_cast<i64>((i128{p2} * sigma) >> shift) + offset;
+    const i64 rest = x * p2 - det;
+    if (rest < 0) continue;
+    const i64 root = floor_sqrt(rest);
+    for (i64 a = root; a >= 0 && a > root - 64; --a) {
+      const i64 b = floor_sqrt(rest - a * a);
+      if (b * b == rest - a * a) return {x, a, -b, p2};
     }
   }
   return {0, 0, 0, 0};
 }
 
-// A broadband window whose pattern m has the given normalized moments scaled
-// by 2^20, which its normalizing shift gives back exactly. The other
-// patterns are well resolved and every band and P2 share test passes.
-Window resolution_window(Harness& harness, int m, const std::array<i64, 4>& moments) {
-  constexpr int kScale = 20;
-  std::array<i64, kPatterns + 1> p0{};
-  p0.fill(moments[0] << kScale);
+// A window whose pattern m has p0 = x or a little more and det at its own
+// threshold plus offset, and whose other patterns take the crafted moments
+// of the given P0. x moves on when x p2 - det has a factor 4k + 3 to an odd
+// power that few p2 can cancel.
+Window bound_window(Harness& harness, std::array<i64, kPatterns + 1> p0, int m, i64 x, int det_shift,
+                    i64 offset) {
+  const int shift = std::max(0, det_shift - kResolutionMargin[m]);
+  std::array<i64, 4> moments{};
+  i64 sigma = 0;
+  for (i64 candidate = x; candidate < x + 64 && moments[0] == 0; ++candidate) {
+    p0[m] = candidate << kScale;
+    sigma = std::min(sums_of(p0).capped >> kScale, kSigmaLimit);
+    moments = threshold_moments(candidate, sigma, shift, offset, candidate - candidate / 4);
+  }
+  const i64 det = moments[0] * moments[3] - moments[1] * moments[1] - moments[2] * moments[2];
+  if (moments[0] == 0 || det != static_cast<i64>((i128{moments[3]} * sigma) >> shift) + offset) {
+    fail(format("no moments of pattern %d at its threshold at DET_SHIFT %d", m, det_shift));
+  }
   Window window = crafted_window(harness, p0);
-  window.bank.p0[m] = moments[0] * (i64{1} << kScale);
-  window.bank.p1_re[m] = moments[1] * (i64{1} << kScale);
-  window.bank.p1_im[m] = moments[2] * (i64{1} << kScale);
-  window.bank.p2[m] = moments[3] * (i64{1} << kScale);
+  std::array<i64, 4> sums{};
+  for (int i = 0; i < 4; ++i) sums[i] = moments[i] * (i64{1} << kScale);
+  set_pattern(window, m, sums);
   return window;
 }
 
-// Pattern m with det exactly at its own threshold is resolved, and one
-// below it sends every pattern to fallback although the others pass every
-// test. Then DET_SHIFT below R[m], which leaves pattern m a shift of 0 and
-// so resolves it only with p1 = 0. A shift that wrapped would pass p1 = 1.
-void scenario_resolution(Harness& harness) {
-  harness.reset();
-  harness.settings.warm_up = 1;
+// Runs a window on its own after a clear and checks the mask and the
+// reference's reasons
+void expect_alone(Harness& harness, const Window& window, const std::string& tag, uint32_t want,
+                  uint32_t unresolved, uint32_t blind = 0) {
   harness.configure();
-  auto expect = [&](const Window& window, const std::string& tag, int m, bool resolved) {
-    harness.clear();
-    const Taken taken = harness.run(window, tag);
-    const uint32_t want = resolved ? 0u : 0x1FEu;
-    if (taken.fallback != want) fail(format("%s: fallback 0x%03x, expected 0x%03x", tag.c_str(), taken.fallback, want));
-    const uint32_t own = resolved ? 0u : 1u << m;
-    if (taken.unresolved != own || taken.blind != 0 || taken.band_short != 0) {
-      fail(format("%s: the reference finds unresolved 0x%03x, blind 0x%03x, band 0x%03x", tag.c_str(),
-                  taken.unresolved, taken.blind, taken.band_short));
-    }
-  };
+  harness.clear();
+  const Taken taken = harness.run(window, tag);
+  if (taken.fallback != want) fail(format("%s: fallback 0x%03x, expected 0x%03x", tag.c_str(), taken.fallback, want));
+  if (taken.tests.unresolved != unresolved || taken.tests.blind != blind || taken.tests.band_short != 0) {
+    fail(format("%s: the reference finds unresolved 0x%03x, blind 0x%03x, band 0x%03x", tag.c_str(),
+                taken.tests.unresolved, taken.tests.blind, taken.tests.band_short));
+  }
+}
 
+// Pattern m with det exactly at its own threshold is solved, and one below
+// it falls back alone while the other patterns are solved. The other bands
+// hold twice pattern m's P0, which puts sigma near 14 p0 instead of the
+// 8 p0 of equal bands.
+void bounds_own(Harness& harness) {
   for (int m = 1; m <= kPatterns; ++m) {
-    const int shift = std::max(0, harness.settings.det_shift - kResolutionMargin[m]);
+    const i64 x = (i64{5} << 20) + 977 * m;
+    std::array<i64, kPatterns + 1> p0{};
+    p0.fill(x << (kScale + 1));
     for (const i64 offset : {i64{0}, i64{-1}}) {
-      const std::array<i64, 4> moments = threshold_moments(shift, offset, (i64{5} << 20) + 977 * m);
-      const i64 product = moments[0] * moments[3];
-      const i64 det = product - moments[1] * moments[1] - moments[2] * moments[2];
-      if (moments[0] == 0 || det != (product >> shift) + offset) {
-        fail(format("resolution case of pattern %d is not at its threshold", m));
-      }
       const std::string tag = format("pattern %d det %s its threshold at DET_SHIFT %d", m,
                                      offset == 0 ? "at" : "one below", harness.settings.det_shift);
-      expect(resolution_window(harness, m, moments), tag, m, offset == 0);
+      const uint32_t want = offset == 0 ? 0u : 1u << m;
+      expect_alone(harness, bound_window(harness, p0, m, x, harness.settings.det_shift, offset), tag, want, want);
     }
   }
+}
 
+// One band holds 16 times the P0 of the others, so C0 is well under S0.
+// Pattern m sits at the threshold that C0 gives, where one taken from S0
+// would leave it unresolved.
+void bounds_capped(Harness& harness) {
   for (int m = 1; m <= kPatterns; ++m) {
-    for (const int det_shift : {0, kResolutionMargin[m] - 1}) {
+    const int loud = m % kPatterns + 1;
+    const i64 x = (i64{5} << 20) + 1231 * m;
+    std::array<i64, kPatterns + 1> p0{};
+    p0.fill(x << kScale);
+    p0[loud] = x << (kScale + 4);
+    for (const i64 offset : {i64{0}, i64{-1}}) {
+      const std::string tag = format("pattern %d det %s its threshold beside a loud band %d", m,
+                                     offset == 0 ? "at" : "one below", loud);
+      const Window window = bound_window(harness, p0, m, x, harness.settings.det_shift, offset);
+      const int shift = std::max(0, harness.settings.det_shift - kResolutionMargin[m]);
+      const i64 uncapped = std::min(sums_of(window.bank.p0).total >> kScale, kSigmaLimit);
+      const i64 p0 = window.bank.p0[m] >> kScale, re = window.bank.p1_re[m] >> kScale;
+      const i64 im = window.bank.p1_im[m] >> kScale, p2 = window.bank.p2[m] >> kScale;
+      if (p0 * p2 - re * re - im * im >= static_cast<i64>((i128{p2} * uncapped) >> shift)) {
+        fail(tag + ": S0 would resolve it as well");
+      }
+      const uint32_t want = offset == 0 ? 0u : 1u << m;
+      expect_alone(harness, window, tag, want, want);
+    }
+  }
+}
+
+// DET_SHIFT at R[m] and below it leaves pattern m a shift of 0, so the
+// threshold is p2 sigma itself, which only a dominant band can reach. The
+// other bands hold 1/32 of its P0 with singular moments (det 0) and fall
+// back. A shift that wrapped would resolve the case one below.
+void bounds_low_shift(Harness& harness) {
+  for (int m = 1; m <= kPatterns; ++m) {
+    std::vector<int> shifts = {kResolutionMargin[m]};
+    if (kResolutionMargin[m] > 0) shifts.push_back(kResolutionMargin[m] - 1);
+    if (kResolutionMargin[m] > 1) shifts.push_back(0);
+    for (const int det_shift : shifts) {
       harness.settings.det_shift = det_shift;
-      harness.configure();
-      for (const i64 p1 : {i64{0}, i64{1}}) {
-        const i64 x = (i64{3} << 21) + 131 * m;
-        std::array<i64, kPatterns + 1> p0{};
-        p0.fill(x << 20);
-        Window window = crafted_window(harness, p0);
-        for (int pattern = 1; pattern <= kPatterns; ++pattern) {
-          window.bank.p1_re[pattern] = window.bank.p1_im[pattern] = 0;
+      const i64 x = (i64{3} << 21) + 131 * m;
+      std::array<i64, kPatterns + 1> p0{};
+      p0.fill(x << (kScale - 5));
+      for (const i64 offset : {i64{0}, i64{-1}}) {
+        Window window = bound_window(harness, p0, m, x, det_shift, offset);
+        for (int other = 1; other <= kPatterns; ++other) {
+          if (other != m) set_pattern(window, other, {p0[other], p0[other], 0, p0[other]});
         }
-        window.bank.p1_re[m] = p1 << 20;
-        window.bank.p2[m] = (x - x / 4) << 20;
-        const std::string tag = format("pattern %d with p1 = %lld at DET_SHIFT %d", m, static_cast<long long>(p1),
-                                       det_shift);
-        expect(window, tag, m, p1 == 0);
+        const std::string tag = format("pattern %d det %s p2 sigma at DET_SHIFT %d", m,
+                                       offset == 0 ? "at" : "one below", det_shift);
+        const uint32_t want = offset == 0 ? 0x1FEu & ~(1u << m) : 0x1FEu;
+        expect_alone(harness, window, tag, want, want);
       }
     }
   }
+  harness.settings.det_shift = Settings{}.det_shift;
+}
+
+// p2 = 0 leaves det = 0 and a zero threshold, and a negative p2 at a shift
+// of 3 gives a det above its threshold, so only p2 > 0 makes them fall
+// back. P2_SHIFT 63 keeps the P2 share test out of the way. Then p0 = 0 in
+// a window small enough that every band passes, at DET_SHIFT 63, where det
+// = 0 meets the zero threshold.
+void bounds_p2(Harness& harness) {
+  harness.settings.p2_shift = 63;
+  for (int m = 1; m <= kPatterns; ++m) {
+    const i64 x = (i64{5} << 20) + 313 * m;
+    std::array<i64, kPatterns + 1> p0{};
+    p0.fill(x << kScale);
+    Window window = crafted_window(harness, p0);
+    set_pattern(window, m, {x << kScale, 0, 0, 0});
+    expect_alone(harness, window, format("pattern %d with p2 = 0", m), 1u << m, 1u << m);
+  }
+
+  harness.settings.det_shift = 12;
+  {
+    const i64 x = (i64{5} << 20) + 5;
+    std::array<i64, kPatterns + 1> p0{};
+    p0.fill(x << kScale);
+    p0[8] = x << (kScale - 1);
+    Window window = crafted_window(harness, p0);
+    set_pattern(window, 8, {p0[8], 0, 0, -p0[8]});
+    expect_alone(harness, window, "pattern 8 with p2 < 0 at DET_SHIFT 12", 1u << 8, 1u << 8);
+  }
+
+  harness.settings.det_shift = 63;
+  harness.settings.p2_shift = Settings{}.p2_shift;
+  for (const int m : {1, 8}) {
+    std::array<i64, kPatterns + 1> p0{};
+    p0.fill(15);
+    p0[m] = 0;
+    Window window = crafted_window(harness, p0);
+    set_pattern(window, m, {0, 0, 0, 15});
+    expect_alone(harness, window, format("pattern %d with p0 = 0 at DET_SHIFT 63", m), 0u, 0u);
+  }
+  harness.settings.det_shift = Settings{}.det_shift;
+}
+
+// A negative P0 word reads as 2^56 less its magnitude in the sums, and the
+// other bands are raised to pass the band test against it. sigma then
+// saturates, and the negative det leaves pattern m unresolved whatever
+// sigma is. With a non-negative P0 that passes the band test, C0 >> s_m
+// stays under 2^30, so this is the only way to saturate sigma.
+void bounds_saturated(Harness& harness) {
+  harness.settings.p2_shift = 63;
+  for (const int m : {1, 5, 8}) {
+    const i64 x = (i64{5} << 20) + 71 * m;
+    std::array<i64, kPatterns + 1> p0{};
+    p0.fill(i64{1} << 52);
+    Window window = crafted_window(harness, p0);
+    set_pattern(window, m, {-(x << kScale), 0, 0, x << kScale});
+    const std::string tag = format("pattern %d with a negative P0 and sigma saturated", m);
+    const Tests tests = fallback_tests(window.bank.p0, window.bank.p1_re, window.bank.p1_im, window.bank.p2,
+                                       harness.settings.det_shift, harness.settings.p2_shift);
+    if (tests.sigma[m] != kSigmaLimit) fail(tag + ": sigma is not saturated");
+    expect_alone(harness, window, tag, 1u << m, 1u << m);
+  }
+  harness.settings.p2_shift = Settings{}.p2_shift;
+}
+
+// One band's P2 is 64 times the others', so C2 is well under S2. Pattern m
+// takes p1 = 0 and the least P2 that passes the share test against C2,
+// which S2 would fail, and then one less.
+void bounds_blind(Harness& harness) {
+  for (int m = 1; m <= kPatterns; ++m) {
+    const int loud = m % kPatterns + 1;
+    const i64 x = (i64{5} << 20) + 523 * m;
+    std::array<i64, kPatterns + 1> p0{};
+    p0.fill(x << kScale);
+    std::array<i64, kPatterns + 1> p2 = p0;
+    p2[loud] = x << (kScale + 6);
+    p2[m] = 0;
+    for (int step = 0; step < 64; ++step) {
+      const i64 next = sums_of(p2).capped >> harness.settings.p2_shift;
+      if (next == p2[m]) break;
+      p2[m] = next;
+    }
+    const i64 least = p2[m];
+    if (least != sums_of(p2).capped >> harness.settings.p2_shift) fail(format("no P2 bound for pattern %d", m));
+    if (least >= sums_of(p2).total >> harness.settings.p2_shift) fail(format("S2 passes pattern %d as well", m));
+    for (const i64 offset : {i64{0}, i64{-1}}) {
+      Window window = crafted_window(harness, p0);
+      window.bank.p2[loud] = p2[loud];
+      set_pattern(window, m, {p0[m], 0, 0, least + offset});
+      const std::string tag = format("pattern %d P2 %s the capped share beside a loud band %d", m,
+                                     offset == 0 ? "at" : "one below", loud);
+      const uint32_t want = offset == 0 ? 0u : 1u << m;
+      expect_alone(harness, window, tag, want, 0u, want);
+    }
+  }
+}
+
+void scenario_bounds(Harness& harness) {
+  harness.reset();
+  harness.settings.warm_up = 1;
+  bounds_own(harness);
+  bounds_capped(harness);
+  bounds_low_shift(harness);
+  bounds_p2(harness);
+  bounds_saturated(harness);
+  bounds_blind(harness);
   harness.settings = Settings{};
   harness.settings.trim_only = kTrimOnly;
   harness.configure();
+}
+
+// Bands a few bits apart, and in each run one or two patterns whose W_m
+// leaves det / (p2 sigma_m) within a bit of the pattern's own threshold,
+// so that its resolution test goes either way from window to window
+void scenario_random_bounds(Harness& harness) {
+  harness.reset();
+  for (int run = 0; run < 12; ++run) {
+    Scene scene = Scene::broadband();
+    std::array<double, kPatterns + 1> power{};
+    double total = 0.0;
+    for (int m = 1; m <= kPatterns; ++m) {
+      scene.z_scale[m] = 3000.0 * std::exp2(harness.generator.uniform(-1.5, 1.5));
+      power[m] = scene.z_scale[m] * scene.z_scale[m];
+      total += power[m];
+    }
+    double capped = 0.0;
+    for (int m = 1; m <= kPatterns; ++m) capped += std::min(power[m], total / 8.0);
+    const int targets = 1 + static_cast<int>(harness.generator.bits() % 2);
+    for (int i = 0; i < targets; ++i) {
+      const int m = 1 + static_cast<int>(harness.generator.bits() % kPatterns);
+      const int shift = std::max(0, harness.settings.det_shift - kResolutionMargin[m]);
+      const double ratio = std::exp2(-shift + harness.generator.uniform(-1.0, 1.0));
+      const double unexplained = std::min(0.9, ratio * capped / power[m]);  // 1 - rho^2
+      scene.coupling[m] = m == kPatterns ? 1.0 : std::polar(1.0, harness.generator.uniform(0.0, 2.0 * kPi));
+      scene.independent[m] = scene.z_scale[m] * std::sqrt(unexplained / (1.0 - unexplained));
+    }
+    for (int k = 0; k < kLanes; ++k) {
+      scene.gain_error[k] = harness.generator.uniform(-2e-3, 2e-3);
+      scene.skew_error[k] = harness.generator.uniform(-2e-3, 2e-3);
+    }
+    harness.clear();
+    for (int w = 0; w < 20; ++w) {
+      const Taken taken = harness.run(harness.window(harness.corrected(scene, kSkewScale)), "random bounds");
+      harness.advance_gears(taken, 16);
+    }
+  }
+  const Totals& totals = harness.totals;
+  std::printf("random bounds: %d windows with a pattern fallen back on its resolution alone (%d patterns), "
+              "%d patterns solved with det under twice their threshold\n",
+              totals.resolution_alone_windows, totals.resolution_alone, totals.near_bound_solved);
+  if (totals.resolution_alone_windows == 0 || totals.near_bound_solved == 0) {
+    fail("random bounds: the resolution test did not go both ways near the bound");
+  }
 }
 
 // Broadband statistics in a closed loop with random errors, gears running,
@@ -1089,13 +1334,14 @@ int run(Device& device, uint64_t seed, const std::string& only) {
       {"pure_patterns", scenario_pure_patterns},
       {"singular_blind", scenario_singular_blind},
       {"band", scenario_band},
-      {"resolution", scenario_resolution},
       {"closed_loop", scenario_closed_loop},
       {"held_lane", scenario_held_lane},
       {"gain_saturation", scenario_gain_saturation},
       {"commit_reload", scenario_commit_reload},
       {"modes", scenario_modes},
       {"skew_disabled", scenario_skew_disabled},
+      {"bounds", scenario_bounds},
+      {"random_bounds", scenario_random_bounds},
   };
   Harness harness(device, seed);
   harness.settings.trim_only = kTrimOnly;

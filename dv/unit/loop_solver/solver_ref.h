@@ -27,9 +27,11 @@ constexpr int kSkewIntegratorWidth = 32;
 constexpr int kHeldWidth = 16;
 constexpr int kAccWidth = 56;
 constexpr int kBandShift = 7;
+constexpr int kCapShift = 3;
+constexpr i64 kSigmaLimit = (i64{1} << 31) - 1;
 
 // R[m], taken off DET_SHIFT for the resolution threshold of pattern m
-constexpr std::array<int, kPatterns + 1> kResolutionMargin = {0, 2, 4, 5, 5, 6, 7, 9, 12};
+constexpr std::array<int, kPatterns + 1> kResolutionMargin = {0, 0, 2, 2, 3, 4, 5, 7, 9};
 
 inline int resolution_shift(int det_shift, int m) { return std::max(0, det_shift - kResolutionMargin[m]); }
 
@@ -55,7 +57,7 @@ struct Config {
   bool trim_only = false;
   bool gain_en = true, skew_en = true, trim_en = true;
   int gain_leak = 0, skew_leak = 0;
-  int det_shift = 14, p2_shift = 12, moment_leak = 6, warm_up = 8;
+  int det_shift = 15, p2_shift = 10, moment_leak = 6, warm_up = 8;
 };
 
 struct Window {
@@ -79,9 +81,10 @@ struct Outcome {
   // Reasons, for the testbench's tally only
   bool overflow = false;
   bool warming = false;
-  unsigned unresolved = 0;  // patterns that fail their resolution test, so every pattern falls back
+  unsigned unresolved = 0;  // patterns that fail their own resolution test
   unsigned blind = 0;
   unsigned band_short = 0;  // patterns whose band fails, so every pattern falls back
+  std::array<i64, kPatterns + 1> det{}, threshold{}, sigma{};
 };
 
 inline i64 saturate(i64 value, int width, bool* clamped) {
@@ -157,6 +160,20 @@ inline i64 sign_extend(i64 value, int width) {
   return static_cast<i64>(static_cast<uint64_t>(value) << unused) >> unused;
 }
 
+// An averaged P0 or P2 enters the 59-bit sums as its 56-bit word read unsigned
+inline u64 unsigned_word(i64 value) { return static_cast<u64>(value) & ((u64{1} << kAccWidth) - 1); }
+
+// Sum of the eight words, and the same sum with each term capped at an
+// eighth of it
+inline u64 capped_sum(const std::array<i64, kPatterns + 1>& values, u64* total) {
+  *total = 0;
+  for (int m = 1; m <= kPatterns; ++m) *total += unsigned_word(values[m]);
+  const u64 cap = *total >> kCapShift;
+  u64 capped = 0;
+  for (int m = 1; m <= kPatterns; ++m) capped += std::min(unsigned_word(values[m]), cap);
+  return capped;
+}
+
 class Solver {
  public:
   struct Moments {
@@ -211,36 +228,33 @@ class Solver {
       ++averaged;
     }
 
-    // Pattern tests. The band test takes each averaged P0 as 56 bits
-    // unsigned, so their sum is exact in 59 bits.
-    i64 p2_total = 0;
-    for (int m = 1; m <= kPatterns; ++m) p2_total += average.p2[m];
-    const u64 p0_mask = (u64{1} << kAccWidth) - 1;
-    u64 p0_total = 0;
-    for (int m = 1; m <= kPatterns; ++m) p0_total += static_cast<u64>(average.p0[m]) & p0_mask;
-    const u64 band_threshold = p0_total >> kBandShift;
-    for (int m = 1; m <= kPatterns; ++m) {
-      if ((static_cast<u64>(average.p0[m]) & p0_mask) < band_threshold) out.band_short |= 1u << (m - 1);
-    }
+    // Fallback tests
+    u64 band_total = 0, power_total = 0;
+    const u64 band_capped = capped_sum(average.p0, &band_total);
+    const u64 power_capped = capped_sum(average.p2, &power_total);
     std::array<bool, kPatterns + 1> solved{};
     std::array<i64, kPatterns + 1> p0{}, p1_re{}, p1_im{}, p2{};
     for (int m = 1; m <= kPatterns; ++m) {
+      const unsigned bit = 1u << (m - 1);
+      if (unsigned_word(average.p0[m]) < band_total >> kBandShift) out.band_short |= bit;
+      if (unsigned_word(average.p2[m]) < power_capped >> cfg.p2_shift) out.blind |= bit;
+
       const i64 values[4] = {average.p0[m], average.p1_re[m], average.p1_im[m], average.p2[m]};
       const int shift = normalizing_shift(values, 4, kMomentWidth);
       p0[m] = values[0] >> shift;
       p1_re[m] = values[1] >> shift;
       p1_im[m] = values[2] >> shift;
       p2[m] = values[3] >> shift;
-      const i64 product = p0[m] * p2[m];
-      const i64 det = product - p1_re[m] * p1_re[m] - p1_im[m] * p1_im[m];
-      const bool resolved = product > 0 && det >= (product >> resolution_shift(cfg.det_shift, m));
-      out.unresolved |= resolved ? 0u : 1u << (m - 1);
+      out.sigma[m] = static_cast<i64>(std::min<u64>(band_capped >> shift, kSigmaLimit));
+      out.det[m] = p0[m] * p2[m] - p1_re[m] * p1_re[m] - p1_im[m] * p1_im[m];
+      out.threshold[m] = (p2[m] * out.sigma[m]) >> resolution_shift(cfg.det_shift, m);
+      if (!(p2[m] > 0 && out.det[m] >= out.threshold[m])) out.unresolved |= bit;
     }
     for (int m = 1; m <= kPatterns; ++m) {
-      const bool blind = average.p2[m] < (p2_total >> cfg.p2_shift);
-      solved[m] = loaded && averaged >= cfg.warm_up && out.unresolved == 0 && out.band_short == 0 && !blind;
-      out.blind |= blind ? 1u << (m - 1) : 0u;
-      if (!solved[m]) out.fallback |= 1u << (m - 1);
+      const unsigned bit = 1u << (m - 1);
+      const bool own = ((out.unresolved | out.blind) & bit) == 0;
+      solved[m] = loaded && averaged >= cfg.warm_up && out.band_short == 0 && own;
+      if (!solved[m]) out.fallback |= bit;
     }
 
     out.warming = !loaded || averaged < cfg.warm_up;

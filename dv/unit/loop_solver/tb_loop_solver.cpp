@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <cstdarg>
 #include <cmath>
 #include <cstdint>
 #include <cstdio>
@@ -91,8 +92,8 @@ class Stimulus {
     c.trim_en = chance(0.8);
     c.gain_leak = chance(0.6) ? 0 : uniform(1, 31);
     c.skew_leak = chance(0.6) ? 0 : uniform(1, 31);
-    c.det_shift = chance(0.7) ? 14 : uniform(0, 63);
-    c.p2_shift = chance(0.7) ? 12 : uniform(0, 63);
+    c.det_shift = chance(0.7) ? 15 : uniform(0, 63);
+    c.p2_shift = chance(0.7) ? 10 : uniform(0, 63);
     c.moment_leak = chance(0.7) ? 6 : uniform(0, 7);
     c.warm_up = chance(0.6) ? 8 : chance(0.8) ? uniform(0, 20) : 255;
     return c;
@@ -116,16 +117,16 @@ class Stimulus {
   }
 
   // Moments of one pattern, positive definite unless asked otherwise. Some
-  // land within a bit of the pattern's resolution threshold at DET_SHIFT 14.
-  void moments(std::array<i64, kAddrs>& bank, int m, int p0_exponent, double singular, double blind) {
+  // land within a bit of the pattern's resolution threshold at DET_SHIFT 15,
+  // taking det / (p2 sigma) as (1 - rho^2) P0 / C0.
+  void moments(std::array<i64, kAddrs>& bank, int m, double p0, double capped, double singular, double blind) {
     const int base = kAddrMoment + 4 * (m - 1);
-    const double p0 = std::ldexp(0.5 + real(), p0_exponent);
     double p2 = std::ldexp(0.5 + real(), uniform(16, 53));
     if (chance(blind)) p2 = std::ldexp(real(), uniform(0, 12));
     double rho = std::sqrt(real());
-    if (chance(0.04)) {
-      const double ratio = std::ldexp(std::exp2(2.0 * real() - 1.0), -resolution_shift(14, m));
-      rho = std::sqrt(1.0 - ratio);
+    if (chance(0.1)) {
+      const double ratio = std::ldexp(std::exp2(2.0 * real() - 1.0), -resolution_shift(15, m));
+      rho = std::sqrt(std::max(0.0, 1.0 - ratio * capped / p0));
     }
     if (chance(singular)) rho = chance(0.5) ? 1.0 : 1.0 - std::ldexp(1.0, -uniform(8, 20));
     const double theta = 2.0 * M_PI * real();
@@ -163,7 +164,14 @@ class Stimulus {
     const double blind = chance(0.2) ? 0.4 : 0.02;
     if (chance(0.08)) redraw_bands();
     const int scale = uniform(18, 53);
-    for (int m = 1; m <= kPatterns; ++m) moments(w.bank, m, scale - band_offset_[m], singular, blind);
+    std::array<double, kPatterns + 1> p0{};
+    double total = 0.0, capped = 0.0;
+    for (int m = 1; m <= kPatterns; ++m) {
+      p0[m] = std::ldexp(0.5 + real(), scale - band_offset_[m]);
+      total += p0[m];
+    }
+    for (int m = 1; m <= kPatterns; ++m) capped += std::min(p0[m], total / 8.0);
+    for (int m = 1; m <= kPatterns; ++m) moments(w.bank, m, p0[m], capped, singular, blind);
     // A moment sum saturates at 56 bits, a bank word carries the rest as its sign
     for (i64& word : w.bank) word = sign_extend(word, kAccWidth);
 
@@ -206,10 +214,13 @@ class Stimulus {
   std::array<int, kPatterns + 1> band_offset_{};
 };
 
-// THRESHOLD MOMENTS
-// Normalized moments p0 = x, p2 = x - x / 4 and p1 = a + i b, with x of 23
-// bits, whose det is exactly (p0 p2 >>> shift) + offset. x steps up from
-// start until p0 p2 - (p0 p2 >>> shift) - offset is a sum of two squares.
+// CRAFTED BOUNDS
+// The directed cases place pattern m's normalized moments, scaled by 2^20,
+// on a bound of its own tests. The sums S and C are worked out here from
+// the crafted words, apart from the reference, which must agree on the
+// reasons.
+
+constexpr int kScale = 20;
 
 inline i64 floor_sqrt(i64 value) {
   i64 root = static_cast<i64>(std::sqrt(static_cast<double>(value)));
@@ -218,15 +229,32 @@ inline i64 floor_sqrt(i64 value) {
   return root;
 }
 
-inline std::array<i64, 4> threshold_moments(int shift, i64 offset, i64 start) {
-  for (i64 x = start; x < (i64{1} << 23); ++x) {
-    const i64 p2 = x - x / 4;
-    const i64 product = x * p2;
-    const i64 square = product - (product >> shift) - offset;
-    if (square < 0) continue;
-    for (i64 b = 0; 2 * b * b <= square; ++b) {
-      const i64 a = floor_sqrt(square - b * b);
-      if (a * a + b * b == square) return {x, a, -b, p2};
+// Sum of positive words below 2^56, and the same with each capped at an
+// eighth of the sum
+struct Sums {
+  i64 total = 0;
+  i64 capped = 0;
+};
+
+inline Sums sums_of(const std::array<i64, kPatterns + 1>& words) {
+  Sums sums;
+  for (int m = 1; m <= kPatterns; ++m) sums.total += words[m];
+  for (int m = 1; m <= kPatterns; ++m) sums.capped += std::min(words[m], sums.total >> 3);
+  return sums;
+}
+
+// Normalized moments p0 = x, p1 = a - i b and p2 whose det is exactly
+// ((p2 sigma) >>> shift) + offset. p2 steps up from start until x p2 less
+// that det is a square plus a small square.
+inline std::array<i64, 4> threshold_moments(i64 x, i64 sigma, int shift, i64 offset, i64 start) {
+  for (i64 p2 = start; p2 < std::min(start + 100000, i64{1} << 23); ++p2) {
+    const i64 det = static_cast<i64>((static_cast<i128>(p2) * sigma) >> shift) + offset;
+    const i64 rest = x * p2 - det;
+    if (rest < 0) continue;
+    const i64 root = floor_sqrt(rest);
+    for (i64 a = root; a >= 0 && a > root - 64; --a) {
+      const i64 b = floor_sqrt(rest - a * a);
+      if (b * b == rest - a * a) return {x, a, -b, p2};
     }
   }
   return {0, 0, 0, 0};
@@ -237,7 +265,8 @@ struct Counts {
   int windows = 0, solved = 0, fallback = 0, gain_writes = 0, skew_loads = 0, limits = 0;
   int frozen = 0, discards = 0, cancels = 0, clears = 0, held = 0, statistics = 0;
   int commits = 0, overflow = 0, warming = 0, unresolved = 0, blind = 0;
-  int band = 0, band_only = 0, resolution_only = 0, directed = 0;
+  int band = 0, band_only = 0, directed = 0;
+  int resolution_alone = 0, resolution_alone_windows = 0, near_bound_solved = 0;
 };
 
 class Harness {
@@ -594,23 +623,34 @@ class Harness {
     if (expect.band_short != 0 && expect.unresolved == 0 && !expect.warming) {
       counts_.band_only += __builtin_popcount(~expect.blind & 0xFF);
     }
-    if (expect.unresolved != 0 && expect.band_short == 0 && !expect.warming) {
-      counts_.resolution_only += __builtin_popcount(~(expect.unresolved | expect.blind) & 0xFF);
+    if (!directed_ && expect.band_short == 0 && !expect.warming) {
+      const unsigned alone = expect.unresolved & ~expect.blind & 0xFF;
+      counts_.resolution_alone += __builtin_popcount(alone);
+      counts_.resolution_alone_windows += alone != 0;
+      for (int m = 1; m <= kPatterns; ++m) {
+        const unsigned bit = 1u << (m - 1);
+        const bool passed = ((expect.unresolved | expect.blind) & bit) == 0;
+        if (passed && expect.det[m] < 2 * expect.threshold[m]) ++counts_.near_bound_solved;
+      }
     }
   }
 
   // DIRECTED CASES
   // After a clear the window loads the average as it is, so with WARM_UP 1
-  // the tests see the window's own moments. The expected masks are worked
-  // out here from the band and resolution rules, and solve() also holds the
-  // RTL to the reference. A case built on the resolution rule also names the
-  // patterns that must fail it, and no other test may fail.
-  void directed_solve(const char* what, Window w, int det_shift, unsigned want, int unresolved = -1) {
+  // the tests see the window's own moments. The expected masks and reasons
+  // are worked out here from the tests of the specification, and solve()
+  // also holds the RTL to the reference.
+  struct Expected {
+    unsigned fallback = 0;
+    unsigned unresolved = 0, blind = 0, band = 0;
+  };
+
+  void directed_solve(const std::string& what, Window w, int det_shift, int p2_shift, const Expected& want) {
     Config cfg = config_;
     cfg.mode = kHybrid;
     cfg.warm_up = 1;
     cfg.det_shift = det_shift;
-    cfg.p2_shift = 12;
+    cfg.p2_shift = p2_shift;
     config_ = cfg;
     w.valid = true;
     w.sat = 0;
@@ -619,91 +659,67 @@ class Harness {
     reference_.clear();
     ++counts_.clears;
     const int errors_before = errors_;
+    const char* name = what.c_str();
+    directed_ = true;
+    case_error_.clear();
     solve(w, cfg);
     ++counts_.windows;
     ++counts_.directed;
-    if (dut_->loop_regs_fallback != want) {
-      fail("%s: fallback 0x%02x, expected 0x%02x", what, dut_->loop_regs_fallback, want);
+    if (dut_->loop_regs_fallback != want.fallback) {
+      case_error_.clear();
+      fail("%s: fallback 0x%02x, expected 0x%02x", name, dut_->loop_regs_fallback, want.fallback);
     }
-    if (reference_.fallback != want) {
-      fail("%s: the reference gives fallback 0x%02x, expected 0x%02x", what, reference_.fallback, want);
+    if (reference_.fallback != want.fallback) {
+      fail("%s: the reference gives fallback 0x%02x, expected 0x%02x", name, reference_.fallback, want.fallback);
     }
-    if (unresolved >= 0 && (last_outcome_.unresolved != static_cast<unsigned>(unresolved) ||
-                            last_outcome_.blind != 0 || last_outcome_.band_short != 0)) {
-      fail("%s: the reference finds unresolved 0x%02x, blind 0x%02x, band 0x%02x", what, last_outcome_.unresolved,
+    if (last_outcome_.unresolved != want.unresolved || last_outcome_.blind != want.blind ||
+        last_outcome_.band_short != want.band) {
+      fail("%s: the reference finds unresolved 0x%02x, blind 0x%02x, band 0x%02x", name, last_outcome_.unresolved,
            last_outcome_.blind, last_outcome_.band_short);
     }
-    if (errors_ != errors_before) failed_cases_.push_back(what);
+    directed_ = false;
+    if (errors_ != errors_before) failed_cases_.push_back(case_error_);
     idle(10);
   }
 
-  void directed_solve(const char* what, const std::array<i64, kPatterns + 1>& p0, unsigned want) {
+  Window crafted(const std::array<i64, kPatterns + 1>& p0) {
     Window w = stimulus_.window();
     Stimulus::set_moments(w, p0);
-    directed_solve(what, w, 14, want);
+    return w;
   }
 
-  // Pattern m takes the given normalized moments scaled by 2^20, so its
-  // normalizing shift gives them back exactly. The others stay well resolved.
-  Window resolution_window(int m, const std::array<i64, 4>& moments) {
-    constexpr int kScale = 20;
-    std::array<i64, kPatterns + 1> p0{};
-    p0.fill(moments[0] << kScale);
-    Window w = stimulus_.window();
-    Stimulus::set_moments(w, p0);
+  // Pattern m takes p0 = x or a little more and det at its own threshold
+  // plus offset, and the others the crafted moments of the given P0. x
+  // moves on when x p2 - det has a factor 4k + 3 to an odd power that few
+  // p2 can cancel.
+  Window bound_window(std::array<i64, kPatterns + 1> p0, int m, i64 x, int det_shift, i64 offset) {
+    const int shift = resolution_shift(det_shift, m);
+    std::array<i64, 4> moments{};
+    i64 sigma = 0;
+    for (i64 candidate = x; candidate < x + 64 && moments[0] == 0; ++candidate) {
+      p0[m] = candidate << kScale;
+      sigma = std::min(sums_of(p0).capped >> kScale, kSigmaLimit);
+      moments = threshold_moments(candidate, sigma, shift, offset, candidate - candidate / 4);
+    }
+    const i64 det = moments[0] * moments[3] - moments[1] * moments[1] - moments[2] * moments[2];
+    if (moments[0] == 0 || det != static_cast<i64>((static_cast<i128>(moments[3]) * sigma) >> shift) + offset) {
+      fail("no moments of pattern %d at its threshold at DET_SHIFT %d", m, det_shift);
+    }
+    Window w = crafted(p0);
     std::array<i64, 4> sums{};
     for (int i = 0; i < 4; ++i) sums[i] = moments[i] * (i64{1} << kScale);
     Stimulus::set_pattern(w, m, sums);
     return w;
   }
 
-  void directed_resolution() {
-    // Pattern m exactly at its own threshold, then one below it, at the
-    // reset DET_SHIFT. Below it every pattern falls back although the
-    // others pass every test.
-    for (int m = 1; m <= kPatterns; ++m) {
-      const int shift = resolution_shift(14, m);
-      for (const i64 offset : {i64{0}, i64{-1}}) {
-        const std::array<i64, 4> moments = threshold_moments(shift, offset, (i64{5} << 20) + 977 * m);
-        const i64 product = moments[0] * moments[3];
-        const i64 det = product - moments[1] * moments[1] - moments[2] * moments[2];
-        if (moments[0] == 0 || det != (product >> shift) + offset) {
-          fail("resolution case of pattern %d is not at its threshold", m);
-          continue;
-        }
-        char what[96];
-        std::snprintf(what, sizeof what, "pattern %d det %s its threshold at DET_SHIFT 14", m,
-                      offset == 0 ? "at" : "one below");
-        const int own = offset == 0 ? 0 : 1 << (m - 1);
-        directed_solve(what, resolution_window(m, moments), 14, offset == 0 ? 0x00 : 0xFF, own);
-      }
-    }
+  static std::string at_or_below(i64 offset) { return offset == 0 ? "at" : "one below"; }
 
-    // DET_SHIFT below R[m] leaves pattern m a shift of 0, so it is resolved
-    // only with p1 = 0. A shift that wraps instead would pass p1 = 1.
-    for (int m = 1; m <= kPatterns; ++m) {
-      for (const int det_shift : {0, kResolutionMargin[m] - 1}) {
-        for (const i64 p1 : {i64{0}, i64{1}}) {
-          const i64 x = (i64{3} << 21) + 131 * m;
-          std::array<i64, kPatterns + 1> p0{};
-          p0.fill(x << 20);
-          Window w = stimulus_.window();
-          for (int pattern = 1; pattern <= kPatterns; ++pattern) {
-            Stimulus::set_pattern(w, pattern, {p0[pattern], 0, 0, p0[pattern]});
-          }
-          Stimulus::set_pattern(w, m, {x << 20, p1 << 20, 0, (x - x / 4) << 20});
-          char what[96];
-          std::snprintf(what, sizeof what, "pattern %d with p1 = %lld at DET_SHIFT %d", m, (long long)p1,
-                        det_shift);
-          directed_solve(what, w, det_shift, p1 == 0 ? 0x00 : 0xFF, p1 == 0 ? 0 : 1 << (m - 1));
-        }
-      }
-    }
-  }
-
-  void directed() {
-    // One band at the threshold or one below it. With 127 x < 7 A < 127 x +
-    // 128, the threshold (7 A + x) >> 7 is x, and (7 A + x - 1) >> 7 is x too.
+  // One band at the threshold or one below it, which makes every pattern
+  // fall back although each passes its own tests. With 127 x < 7 A < 127 x
+  // + 128, the threshold (7 A + x) >> 7 is x, and (7 A + x - 1) >> 7 is x
+  // too. DET_SHIFT is raised to 18 because a band at 2^-7 of S0 cannot
+  // resolve pattern 8 at the reset value.
+  void directed_band() {
     const i64 large = 7 * ((i64{1} << 55) - 1024) / 127;
     const i64 sizes[3] = {1000, (i64{1} << 23) + 3, large};
     const int shorts[3] = {8, 3, 1};
@@ -715,28 +731,212 @@ class Harness {
       }
       std::array<i64, kPatterns + 1> p0{};
       p0.fill(a);
-      p0[shorts[i]] = x;
-      char what[64];
-      std::snprintf(what, sizeof what, "band of pattern %d at the threshold %lld", shorts[i], (long long)x);
-      directed_solve(what, p0, 0x00);
-      p0[shorts[i]] = x - 1;
-      std::snprintf(what, sizeof what, "band of pattern %d one below the threshold %lld", shorts[i], (long long)x);
-      directed_solve(what, p0, 0xFF);
+      for (const i64 offset : {i64{0}, i64{-1}}) {
+        p0[shorts[i]] = x + offset;
+        const std::string what = "band of pattern " + std::to_string(shorts[i]) + " " + at_or_below(offset) +
+                                 " the threshold " + std::to_string(x);
+        Expected want;
+        want.fallback = offset == 0 ? 0x00 : 0xFF;
+        want.band = offset == 0 ? 0 : 1u << (shorts[i] - 1);
+        directed_solve(what, crafted(p0), 18, 10, want);
+      }
     }
 
     // A tone that fills patterns 3 and 4, with full-rank images in the
-    // others at 2^-10 of the tone, and the same with images at 2^-3
+    // others at 2^-10 of the tone, and the same with images at 2^-3. The
+    // faint images also leave det / (p2 sigma) near 2^-9, under the
+    // thresholds of patterns 7 and 8.
     std::array<i64, kPatterns + 1> tone{};
     for (int m = 1; m <= kPatterns; ++m) tone[m] = (i64{1} << 38) + (i64{m} << 30);
     tone[3] = i64{1} << 48;
     tone[4] = (i64{1} << 47) + (i64{1} << 45);
-    directed_solve("single tone", tone, 0xFF);
+    Expected empty;
+    empty.fallback = 0xFF;
+    empty.band = 0xF3;
+    empty.unresolved = 0xC0;
+    directed_solve("single tone", crafted(tone), 15, 10, empty);
     for (int m = 1; m <= kPatterns; ++m) {
       if (m != 3 && m != 4) tone[m] <<= 7;
     }
-    directed_solve("tone with images at 2^-3", tone, 0x00);
+    directed_solve("tone with images at 2^-3", crafted(tone), 15, 10, Expected{});
+  }
 
-    directed_resolution();
+  // Pattern m exactly at its own threshold, then one below it, at the reset
+  // DET_SHIFT. Below it pattern m falls back alone. The other bands hold
+  // twice pattern m's P0, which puts sigma near 14 p0 instead of the 8 p0
+  // of equal bands.
+  void directed_own() {
+    for (int m = 1; m <= kPatterns; ++m) {
+      const i64 x = (i64{5} << 20) + 977 * m;
+      std::array<i64, kPatterns + 1> p0{};
+      p0.fill(x << (kScale + 1));
+      for (const i64 offset : {i64{0}, i64{-1}}) {
+        Expected want;
+        want.fallback = want.unresolved = offset == 0 ? 0 : 1u << (m - 1);
+        const std::string what = "pattern " + std::to_string(m) + " det " + at_or_below(offset) +
+                                 " its threshold at DET_SHIFT 15";
+        directed_solve(what, bound_window(p0, m, x, 15, offset), 15, 10, want);
+      }
+    }
+  }
+
+  // One band holds 16 times the P0 of the others, so C0 is well under S0.
+  // Pattern m sits at the threshold that C0 gives, where one taken from S0
+  // would leave it unresolved.
+  void directed_capped() {
+    for (int m = 1; m <= kPatterns; ++m) {
+      const int loud = m % kPatterns + 1;
+      const i64 x = (i64{5} << 20) + 1231 * m;
+      std::array<i64, kPatterns + 1> p0{};
+      p0.fill(x << kScale);
+      p0[loud] = x << (kScale + 4);
+      for (const i64 offset : {i64{0}, i64{-1}}) {
+        const std::string what = "pattern " + std::to_string(m) + " det " + at_or_below(offset) +
+                                 " its threshold beside a loud band " + std::to_string(loud);
+        const Window w = bound_window(p0, m, x, 15, offset);
+        std::array<i64, kPatterns + 1> words{};
+        for (int pattern = 1; pattern <= kPatterns; ++pattern) words[pattern] = w.bank[kAddrMoment + 4 * (pattern - 1)];
+        const i64 uncapped = std::min(sums_of(words).total >> kScale, kSigmaLimit);
+        std::array<i64, 4> v{};
+        for (int i = 0; i < 4; ++i) v[i] = w.bank[kAddrMoment + 4 * (m - 1) + i] >> kScale;
+        const i64 det = v[0] * v[3] - v[1] * v[1] - v[2] * v[2];
+        if (det >= static_cast<i64>((static_cast<i128>(v[3]) * uncapped) >> resolution_shift(15, m))) {
+          fail("%s: S0 would resolve it as well", what.c_str());
+        }
+        Expected want;
+        want.fallback = want.unresolved = offset == 0 ? 0 : 1u << (m - 1);
+        directed_solve(what, w, 15, 10, want);
+      }
+    }
+  }
+
+  // DET_SHIFT at R[m] and below it leaves pattern m a shift of 0, so the
+  // threshold is p2 sigma itself, which only a dominant band can reach. The
+  // other bands hold 1/32 of its P0 with singular moments (det 0) and fall
+  // back. A shift that wrapped would resolve the case one below.
+  void directed_low_shift() {
+    for (int m = 1; m <= kPatterns; ++m) {
+      std::vector<int> shifts = {kResolutionMargin[m]};
+      if (kResolutionMargin[m] > 0) shifts.push_back(kResolutionMargin[m] - 1);
+      if (kResolutionMargin[m] > 1) shifts.push_back(0);
+      for (const int det_shift : shifts) {
+        const i64 x = (i64{3} << 21) + 131 * m;
+        std::array<i64, kPatterns + 1> p0{};
+        p0.fill(x << (kScale - 5));
+        for (const i64 offset : {i64{0}, i64{-1}}) {
+          Window w = bound_window(p0, m, x, det_shift, offset);
+          for (int other = 1; other <= kPatterns; ++other) {
+            if (other != m) Stimulus::set_pattern(w, other, {p0[other], p0[other], 0, p0[other]});
+          }
+          Expected want;
+          want.fallback = want.unresolved = offset == 0 ? 0xFF & ~(1u << (m - 1)) : 0xFF;
+          const std::string what = "pattern " + std::to_string(m) + " det " + at_or_below(offset) +
+                                   " p2 sigma at DET_SHIFT " + std::to_string(det_shift);
+          directed_solve(what, w, det_shift, 10, want);
+        }
+      }
+    }
+  }
+
+  // p2 = 0 leaves det = 0 and a zero threshold, and a negative p2 at a
+  // shift of 3 gives a det above its threshold, so only p2 > 0 makes them
+  // fall back. P2_SHIFT 63 keeps the P2 share test out of the way. Then
+  // p0 = 0 in a window small enough that every band passes, at DET_SHIFT
+  // 63, where det = 0 meets the zero threshold.
+  void directed_p2() {
+    for (int m = 1; m <= kPatterns; ++m) {
+      const i64 x = (i64{5} << 20) + 313 * m;
+      std::array<i64, kPatterns + 1> p0{};
+      p0.fill(x << kScale);
+      Window w = crafted(p0);
+      Stimulus::set_pattern(w, m, {x << kScale, 0, 0, 0});
+      Expected want;
+      want.fallback = want.unresolved = 1u << (m - 1);
+      directed_solve("pattern " + std::to_string(m) + " with p2 = 0", w, 15, 63, want);
+    }
+    {
+      const i64 x = (i64{5} << 20) + 5;
+      std::array<i64, kPatterns + 1> p0{};
+      p0.fill(x << kScale);
+      p0[8] = x << (kScale - 1);
+      Window w = crafted(p0);
+      Stimulus::set_pattern(w, 8, {p0[8], 0, 0, -p0[8]});
+      Expected want;
+      want.fallback = want.unresolved = 0x80;
+      directed_solve("pattern 8 with p2 < 0 at DET_SHIFT 12", w, 12, 63, want);
+    }
+    for (const int m : {1, 8}) {
+      std::array<i64, kPatterns + 1> p0{};
+      p0.fill(15);
+      p0[m] = 0;
+      Window w = crafted(p0);
+      Stimulus::set_pattern(w, m, {0, 0, 0, 15});
+      directed_solve("pattern " + std::to_string(m) + " with p0 = 0 at DET_SHIFT 63", w, 63, 10, Expected{});
+    }
+  }
+
+  // A negative P0 word reads as 2^56 less its magnitude in the sums, and
+  // the other bands are raised to pass the band test against it. sigma then
+  // saturates, and the negative det leaves pattern m unresolved whatever
+  // sigma is. With a non-negative P0 that passes the band test, C0 >> s_m
+  // stays under 2^30, so this is the only way to saturate sigma.
+  void directed_saturated() {
+    for (const int m : {1, 5, 8}) {
+      const i64 x = (i64{5} << 20) + 71 * m;
+      std::array<i64, kPatterns + 1> p0{};
+      p0.fill(i64{1} << 52);
+      Window w = crafted(p0);
+      Stimulus::set_pattern(w, m, {-(x << kScale), 0, 0, x << kScale});
+      Expected want;
+      want.fallback = want.unresolved = 1u << (m - 1);
+      const std::string what = "pattern " + std::to_string(m) + " with a negative P0 and sigma saturated";
+      directed_solve(what, w, 15, 63, want);
+      if (last_outcome_.sigma[m] != kSigmaLimit) fail("%s: sigma is not saturated", what.c_str());
+    }
+  }
+
+  // One band's P2 is 64 times the others', so C2 is well under S2. Pattern
+  // m takes p1 = 0 and the least P2 that passes the share test against C2,
+  // which S2 would fail, and then one less.
+  void directed_blind() {
+    constexpr int kP2Shift = 10;
+    for (int m = 1; m <= kPatterns; ++m) {
+      const int loud = m % kPatterns + 1;
+      const i64 x = (i64{5} << 20) + 523 * m;
+      std::array<i64, kPatterns + 1> p0{};
+      p0.fill(x << kScale);
+      std::array<i64, kPatterns + 1> p2 = p0;
+      p2[loud] = x << (kScale + 6);
+      p2[m] = 0;
+      for (int step = 0; step < 64; ++step) {
+        const i64 next = sums_of(p2).capped >> kP2Shift;
+        if (next == p2[m]) break;
+        p2[m] = next;
+      }
+      const i64 least = p2[m];
+      if (least != sums_of(p2).capped >> kP2Shift) fail("no P2 bound for pattern %d", m);
+      if (least >= sums_of(p2).total >> kP2Shift) fail("S2 passes pattern %d as well", m);
+      for (const i64 offset : {i64{0}, i64{-1}}) {
+        Window w = crafted(p0);
+        w.bank[kAddrMoment + 4 * (loud - 1) + 3] = p2[loud];
+        Stimulus::set_pattern(w, m, {p0[m], 0, 0, least + offset});
+        Expected want;
+        want.fallback = want.blind = offset == 0 ? 0 : 1u << (m - 1);
+        const std::string what = "pattern " + std::to_string(m) + " P2 " + at_or_below(offset) +
+                                 " the capped share beside a loud band " + std::to_string(loud);
+        directed_solve(what, w, 15, kP2Shift, want);
+      }
+    }
+  }
+
+  void directed() {
+    directed_band();
+    directed_own();
+    directed_capped();
+    directed_low_shift();
+    directed_p2();
+    directed_saturated();
+    directed_blind();
   }
 
   void check_held(const char* what) {
@@ -757,14 +957,13 @@ class Harness {
   }
 
   void fail(const char* format, ...) __attribute__((format(printf, 2, 3))) {
-    if (errors_ < 20) {
-      va_list args;
-      va_start(args, format);
-      std::printf("ERROR cycle %llu: ", (unsigned long long)cycle_);
-      std::vprintf(format, args);
-      std::printf("\n");
-      va_end(args);
-    }
+    char text[512];
+    va_list args;
+    va_start(args, format);
+    std::vsnprintf(text, sizeof text, format, args);
+    va_end(args);
+    if (errors_ < 20) std::printf("ERROR cycle %llu: %s\n", (unsigned long long)cycle_, text);
+    if (directed_ && case_error_.empty()) case_error_ = text;
     ++errors_;
   }
 
@@ -778,18 +977,21 @@ class Harness {
     std::printf("gradients past 70 bits %d, windows warming up %d, unresolved patterns %d, blind patterns %d\n",
                 n.overflow, n.warming, n.unresolved, n.blind);
     std::printf("windows with an empty band %d, patterns that fell back on the band test alone %d, "
-                "on another pattern's resolution alone %d, directed windows %d\n",
-                n.band, n.band_only, n.resolution_only, n.directed);
+                "directed windows %d\n",
+                n.band, n.band_only, n.directed);
+    std::printf("patterns that fell back on their own resolution alone %d in %d windows, patterns solved "
+                "with det under twice their threshold %d\n",
+                n.resolution_alone, n.resolution_alone_windows, n.near_bound_solved);
     std::printf("cycles from start: gain write %llu, last trim load %llu, idle %llu, idle with the "
                 "evaluation ready on cycle 115 to 130 %llu\n",
                 (unsigned long long)max_gain_write_, (unsigned long long)max_last_command_,
                 (unsigned long long)max_busy_, (unsigned long long)max_busy_ready_);
-    for (const std::string& what : failed_cases_) std::printf("directed case failed: %s\n", what.c_str());
+    for (const std::string& text : failed_cases_) std::printf("directed case failed: %s\n", text.c_str());
     // Every kind of window must have come up, or the run proves little
     if (n.gain_writes == 0 || n.skew_loads == 0 || n.frozen == 0 || n.limits == 0 || n.held == 0 ||
         n.solved == 0 || n.fallback == 0 || n.discards == 0 || n.cancels == 0 || n.clears == 0 ||
         n.overflow == 0 || n.warming == 0 || n.unresolved == 0 || n.blind == 0 || n.commits == 0 ||
-        n.band == 0 || n.band_only == 0 || n.resolution_only == 0) {
+        n.band == 0 || n.band_only == 0 || n.resolution_alone == 0 || n.near_bound_solved == 0) {
       fail("a kind of window never came up");
     }
   }
@@ -810,6 +1012,8 @@ class Harness {
   Solver reference_;
   Outcome last_outcome_;
   std::vector<std::string> failed_cases_;
+  bool directed_ = false;
+  std::string case_error_;
   Config config_;
   Counts counts_;
   std::array<i64, kAddrs> bank_{};

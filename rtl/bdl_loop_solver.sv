@@ -53,25 +53,25 @@ module bdl_loop_solver
   localparam int WIDE_W = 72;  // operand of the magnitude length
   localparam int JOINT_W = SOL_GRADIENT_W - 2;  // N B - (Nyquist sums), shifted by at least 2
   localparam int FOLD_W = SOL_STAT_W + 2;
-  localparam int PRODUCT_W = 2 * SOL_MOMENT_W + 2;
-  localparam int PRODUCT_HALF_W = PRODUCT_W / 2;
+  localparam int BOUND_W = SOL_MOMENT_W + SOL_SIGMA_W + 1;  // P2 sigma, and det sign-extended
+  localparam int BOUND_HALF_W = BOUND_W / 2;
   localparam int MOMENT_WORDS = 4 * SOL_PATTERNS;
   localparam int OUTPUTS = 2 * SOL_PATTERNS;  // re and im of m = 1 to 8, im of 8 is zero
   localparam logic [SOL_PATTERNS:1][5:0] DET_SHIFT_OFFSET = {
-    6'd12, 6'd9, 6'd7, 6'd6, 6'd5, 6'd5, 6'd4, 6'd2
+    6'd9, 6'd7, 6'd5, 6'd4, 6'd3, 6'd2, 6'd2, 6'd0
   };  // R[m], pattern 8 first
 
   // SCHEDULE
   // The solve starts with the bank copy. The bank is read once, five words a
   // lane (B, its Nyquist sum, C, its Nyquist sum and one moment word), while
   // engine A forms N B_k - (Nyquist product) and engine B the same for C_k
-  // two cycles later. The pattern transforms of B and C follow. Everything
-  // that needs the evaluation runs on a second count, which starts once the
-  // evaluation is ready and the engines are free: the average update, the
-  // moment normalization, the pattern tests and the pattern slots. The tests
-  // start once the first pair of patterns is normalized. Every slot waits for
-  // the last test, because the resolution test is common to all patterns and
-  // decides what the slot issues.
+  // two cycles later. The pattern transforms of B and C follow, and so does a
+  // pass that caps the P0 and P2 averages of both outcomes for C0 and C2.
+  // Everything that needs the evaluation runs on a second count, which starts
+  // once the evaluation is ready and the engines are free: the average commit,
+  // the moment normalization, the pattern tests and the pattern slots. The
+  // tests start once the first pair of patterns is normalized, and the slots
+  // once every pattern is tested.
   localparam int READ_LANES_AT = 2;
   localparam int READ_MOMENTS_AT = READ_LANES_AT + 5 * LANES;
   localparam int READ_STEPS = READ_MOMENTS_AT + MOMENT_WORDS - LANES;
@@ -83,7 +83,10 @@ module bdl_loop_solver
   localparam int LANES_FOLD_AT = LANES_LOAD_AT + LANES / 4;
   localparam int DFT_CYCLES = 30;  // checked by the engines against their program
   localparam int TRANSFORM_AT = LANES_FOLD_AT + 2;
-  localparam int MOMENTS_DONE_AT = READ_STEPS + 10;  // last word averaged, lengths and P2 total
+  localparam int MOMENTS_DONE_AT = READ_STEPS + 10;  // last word averaged, lengths and totals
+  localparam int CAP_AT = MOMENTS_DONE_AT;
+  localparam int CAP_LATENCY = 4;  // read, cap, low half, high half
+  localparam int CAP_DONE_AT = CAP_AT + SOL_PATTERNS + CAP_LATENCY;  // C0 and C2 readable
   localparam int NORMALIZE_LAG = 1;  // on the second count from here on, pattern m ready at m + 1
   localparam int BAND_AT = SOL_PATTERNS + NORMALIZE_LAG + 1;
   localparam int TEST_AT = NORMALIZE_LAG + 2;
@@ -106,6 +109,9 @@ module bdl_loop_solver
   end
   if (MOMENTS_DONE_AT > LATE_AT) begin : g_moments_late
     $error("moment average not complete at the commit");
+  end
+  if (CAP_DONE_AT > LATE_AT) begin : g_caps_late
+    $error("band caps not complete at the commit");
   end
   if (TRANSFORM_AT + DFT_CYCLES + LATENCY > LATE_AT + 1 + PATTERN_AT) begin : g_transform_late
     $error("transforms resolved too late");
@@ -427,6 +433,7 @@ module bdl_loop_solver
   end
 
   moment_t [MOMENT_WORDS-1:0] moment;
+  logic [SOL_PATTERNS:1][SOL_SIGMA_W-1:0] sigma;
   logic [SOL_PATTERNS:1] blind;
   logic band_empty;
 
@@ -438,10 +445,12 @@ module bdl_loop_solver
       .word_value     (stats_loop_sol_rd_data),
       .average_loaded (loaded_before),
       .average_shift  (run_average_shift),
+      .cap_start      (running && step == STEP_W'(CAP_AT)),
       .normalize_start(late_start),
       .average_commit (late_start && update),
       .p2_shift       (run_p2_shift),
       .moment         (moment),
+      .sigma          (sigma),
       .blind          (blind),
       .band_empty     (band_empty)
   );
@@ -655,18 +664,18 @@ module bdl_loop_solver
   sign_t [OUTPUTS-1:0] skew_error_sign;
 
   // PATTERN TESTS
-  // A pattern is solved once the average is warm, no pattern is singular
-  // (P0 P2 <= 0 or det(M) < (P0 P2) >>> (det_shift - R[m])), no pattern's
-  // band is empty, and its own moments are not blind.
+  // A pattern is solved once the average is warm, no pattern's band is empty,
+  // and it is neither singular (P2 <= 0 or det(M) < (P2 sigma) >>>
+  // (det_shift - R[m])) nor blind.
   logic [SOL_PATTERNS:1] singular;
-  logic resolved;  // every pattern
+  logic [SOL_PATTERNS:1] p2_positive;
   logic [SOL_PATTERNS:1] solved;
-
-  assign resolved = singular == '0;
 
   always_comb begin
     for (int m = 1; m <= SOL_PATTERNS; m++) begin
-      solved[m] = run_loaded && run_averaged >= run_warm_up && resolved && !blind[m] && !band_empty;
+      p2_positive[m] = !moment[4*(m-1)+3][SOL_MOMENT_W-1] && moment[4*(m-1)+3] != '0;
+      solved[m] = run_loaded && run_averaged >= run_warm_up && !singular[m] && !blind[m] &&
+          !band_empty;
     end
   end
 
@@ -698,6 +707,7 @@ module bdl_loop_solver
       .c_word       (c_word),
       .alt_c_word   (alt_c_word),
       .moment       (moment),
+      .sigma        (sigma),
       .b_out        (b_out),
       .c_out        (c_out),
       .vector_slot  (vector_slot),
@@ -734,17 +744,16 @@ module bdl_loop_solver
   endfunction
 
   // Pattern tests
-  typedef logic signed [PRODUCT_W-1:0] product_t;
-  logic [1:0] product_positive;
-  product_t [1:0] product_shifted;
+  typedef logic signed [BOUND_W-1:0] bound_t;
+  logic   [1:0] bound_positive;  // P2 of the pattern under test above zero
+  bound_t [1:0] bound;
 
-  function automatic logic product_less(logic signed [PRODUCT_W-1:0] a,
-                                        logic signed [PRODUCT_W-1:0] b);
+  function automatic logic bound_less(logic signed [BOUND_W-1:0] a, logic signed [BOUND_W-1:0] b);
     logic high_less;
     logic high_equal;
-    high_less  = $signed(a[PRODUCT_W-1:PRODUCT_HALF_W]) < $signed(b[PRODUCT_W-1:PRODUCT_HALF_W]);
-    high_equal = a[PRODUCT_W-1:PRODUCT_HALF_W] == b[PRODUCT_W-1:PRODUCT_HALF_W];
-    return high_less || (high_equal && a[PRODUCT_HALF_W-1:0] < b[PRODUCT_HALF_W-1:0]);
+    high_less  = $signed(a[BOUND_W-1:BOUND_HALF_W]) < $signed(b[BOUND_W-1:BOUND_HALF_W]);
+    high_equal = a[BOUND_W-1:BOUND_HALF_W] == b[BOUND_W-1:BOUND_HALF_W];
+    return high_less || (high_equal && a[BOUND_HALF_W-1:0] < b[BOUND_HALF_W-1:0]);
   endfunction
 
   always_ff @(posedge clk) begin
@@ -770,19 +779,18 @@ module bdl_loop_solver
     end
 
     for (int e = 0; e < 2; e++) begin
-      logic valid;
-      tag_t tag;
-      logic signed [MAC_W-1:0] value;
+      logic   valid;
+      tag_t   tag;
+      bound_t value;
       valid = e == 0 ? mac_a_valid : mac_b_valid;
       tag   = e == 0 ? mac_a_tag : mac_b_tag;
-      value = e == 0 ? mac_a_value : mac_b_value;
+      value = e == 0 ? mac_a_value[BOUND_W-1:0] : mac_b_value[BOUND_W-1:0];
       if (valid && tag.kind == TAG_PRODUCT) begin
-        product_positive[e] <= !value[MAC_W-1] && value != '0;
-        product_shifted[e]  <= $signed(value[PRODUCT_W-1:0]) >>> run_det_shift[tag.index[3:0]];
+        bound_positive[e] <= p2_positive[tag.index[3:0]];
+        bound[e] <= value >>> run_det_shift[tag.index[3:0]];
       end
       if (valid && tag.kind == TAG_DET) begin
-        singular[tag.index[3:0]] <= !product_positive[e] ||
-            product_less(value[PRODUCT_W-1:0], product_shifted[e]);
+        singular[tag.index[3:0]] <= !bound_positive[e] || bound_less(value, bound[e]);
       end
     end
   end

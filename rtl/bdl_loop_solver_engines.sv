@@ -38,6 +38,7 @@ module bdl_loop_solver_engines
     input logic [     47:0] alt_c_word,
 
     input logic [MOMENT_WORDS-1:0][SOL_MOMENT_W-1:0] moment,
+    input logic [  SOL_PATTERNS:1][ SOL_SIGMA_W-1:0] sigma,
     input logic [     OUTPUTS-1:0][   SOL_DFT_W-1:0] b_out,
     input logic [     OUTPUTS-1:0][   SOL_DFT_W-1:0] c_out,
 
@@ -241,6 +242,8 @@ module bdl_loop_solver_engines
   logic [4:0] dft_index;
   dft_entry_t dft_entry;
   logic [3:0] test_index;
+  logic [3:0] test_pattern_a;  // m
+  logic [3:0] test_pattern_b;
   logic [3:0] error_pattern;  // m - 1
   logic error_im;
   logic [1:0] error_term;
@@ -268,6 +271,8 @@ module bdl_loop_solver_engines
   assign dft_entry = DFT_PROGRAM[dft_index];
   assign vector_slot = dft_entry.slot;
   assign test_index = 4'(late_step - STEP_W'(TEST_AT));
+  assign test_pattern_a = 4'({test_index[3:2], 1'b1});
+  assign test_pattern_b = 4'({test_index[3:2], 1'b0}) + 4'd2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -390,14 +395,16 @@ module bdl_loop_solver_engines
     return issue;
   endfunction
 
-  // Test of pattern m: P0 P2 alone, then P0 P2 - |P1|^2
+  // Test of pattern m: the bound P2 sigma alone, then P0 P2 - |P1|^2
   function automatic issue_t test_issue(logic [1:0] part, logic [3:0] m,
-                                        moment_t [MOMENT_WORDS-1:0] p);
+                                        moment_t [MOMENT_WORDS-1:0] p,
+                                        logic [SOL_SIGMA_W-1:0] sigma_m);
     issue_t issue;
     logic [4:0] base;
     base = 5'(4 * (int'(m) - 1));
     case (part)
-      2'd0, 2'd1: issue = product_issue(32'(p[base]), 32'(p[base+3]), 1'b0);
+      2'd0: issue = product_issue(32'(p[base+3]), 32'(sigma_m), 1'b0);
+      2'd1: issue = product_issue(32'(p[base]), 32'(p[base+3]), 1'b0);
       2'd2: issue = product_issue(32'(p[base+1]), 32'(p[base+1]), 1'b1);
       default: issue = product_issue(32'(p[base+2]), 32'(p[base+2]), 1'b1);
     endcase
@@ -457,8 +464,8 @@ module bdl_loop_solver_engines
       issue_b = transform_issue(TAG_TRANSFORM, dft_entry.out, dft_entry.first, dft_entry.last,
                                 dft_entry.weight, c_term);
     end else if (test_active) begin
-      issue_a = test_issue(test_index[1:0], 4'({test_index[3:2], 1'b0}) + 4'd1, moment);
-      issue_b = test_issue(test_index[1:0], 4'({test_index[3:2], 1'b0}) + 4'd2, moment);
+      issue_a = test_issue(test_index[1:0], test_pattern_a, moment, sigma[test_pattern_a]);
+      issue_b = test_issue(test_index[1:0], test_pattern_b, moment, sigma[test_pattern_b]);
     end else if (error_active && solved[error_pattern+1]) begin
       issue_a = error_issue(1'b0, error_pattern, error_im, error_term, moment, b_out, c_out);
       issue_b = error_issue(1'b1, error_pattern, error_im, error_term, moment, b_out, c_out);

@@ -1,4 +1,4 @@
-// Leaky average of the pattern moments, its normalization and the blind and band tests.
+// Leaky average of the pattern moments, its normalization, the band caps and the blind and band tests.
 module bdl_loop_solver_moments
   import bdl_pkg::*;
   import bdl_solver_pkg::*;
@@ -15,27 +15,30 @@ module bdl_loop_solver_moments
     input logic              average_loaded,
     input logic [       2:0] average_shift,
 
+    input logic cap_start,  // every word averaged and both totals complete
+
     input logic       normalize_start,
     input logic       average_commit,   // take the window into the average first
     input logic [5:0] p2_shift,
 
     output logic signed [     WORDS-1:0][SOL_MOMENT_W-1:0] moment,
+    output logic        [SOL_PATTERNS:1][ SOL_SIGMA_W-1:0] sigma,
     output logic        [SOL_PATTERNS:1]                   blind,
     output logic                                           band_empty
 );
 
   localparam int HALF_W = ACC_W / 2;
   localparam int DIFF_W = ACC_W + 1;
-  localparam int P2_TOTAL_W = ACC_W + 3;  // sum of the eight P2
-  localparam int P2_HALF_W = (P2_TOTAL_W + 1) / 2;
   localparam int LENGTH_W = $clog2(ACC_W + 1);
-  localparam int P0_TOTAL_W = ACC_W + 3;  // sum of the eight P0, unsigned
-  localparam int P0_HALF_W = (P0_TOTAL_W + 1) / 2;
+  localparam int SUM_W = ACC_W + 3;  // unsigned sum over the eight patterns
+  localparam int SUM_HALF_W = (SUM_W + 1) / 2;
+  localparam int CAP_LENGTH_W = $clog2(SUM_W + SOL_SIGMA_W + 1);
+  localparam int CAP_SHIFT = 3;  // each term capped at an eighth of its total
   localparam int BAND_SHIFT = 7;
-  localparam int BAND_W = P0_TOTAL_W - BAND_SHIFT;
+  localparam int SIGMA_MARGIN = SOL_SIGMA_W - (SOL_MOMENT_W - 1);
 
   typedef logic signed [ACC_W-1:0] value_t;
-  typedef logic signed [P2_TOTAL_W-1:0] p2_total_t;
+  typedef logic [SUM_W-1:0] total_t;
 
   function automatic logic [LENGTH_W-1:0] magnitude_length(value_t value);
     value_t folded;
@@ -53,25 +56,28 @@ module bdl_loop_solver_moments
     return length + LENGTH_W'(value[ACC_W-1] && low_clear);
   endfunction
 
-  // Signed compare of two wide values as two half-width compares.
-  function automatic logic less_than(p2_total_t a, p2_total_t b);
-    logic high_less;
-    logic high_equal;
-    logic low_less;
-    high_less  = $signed(a[P2_TOTAL_W-1:P2_HALF_W]) < $signed(b[P2_TOTAL_W-1:P2_HALF_W]);
-    high_equal = a[P2_TOTAL_W-1:P2_HALF_W] == b[P2_TOTAL_W-1:P2_HALF_W];
-    low_less   = a[P2_HALF_W-1:0] < b[P2_HALF_W-1:0];
-    return high_less || (high_equal && low_less);
+  function automatic logic [CAP_LENGTH_W-1:0] bit_length(total_t value);
+    logic [CAP_LENGTH_W-1:0] length;
+    length = '0;
+    for (int i = 0; i < SUM_W; i++) begin
+      if (value[i]) length = CAP_LENGTH_W'(i + 1);
+    end
+    return length;
   endfunction
 
-  // Unsigned compare of two averages as two half-width compares.
-  function automatic logic below(value_t a, value_t b);
+  // An average taken as 56 bits unsigned
+  function automatic total_t widened(value_t value);
+    return SUM_W'(unsigned'(value));
+  endfunction
+
+  // Unsigned compare of two sums as two half-width compares.
+  function automatic logic below(total_t a, total_t b);
     logic high_less;
     logic high_equal;
     logic low_less;
-    high_less  = a[ACC_W-1:HALF_W] < b[ACC_W-1:HALF_W];
-    high_equal = a[ACC_W-1:HALF_W] == b[ACC_W-1:HALF_W];
-    low_less   = a[HALF_W-1:0] < b[HALF_W-1:0];
+    high_less  = a[SUM_W-1:SUM_HALF_W] < b[SUM_W-1:SUM_HALF_W];
+    high_equal = a[SUM_W-1:SUM_HALF_W] == b[SUM_W-1:SUM_HALF_W];
+    low_less   = a[SUM_HALF_W-1:0] < b[SUM_HALF_W-1:0];
     return high_less || (high_equal && low_less);
   endfunction
 
@@ -157,34 +163,32 @@ module bdl_loop_solver_moments
 
   // LENGTHS, P0 AND P2 TOTALS
   // Kept for both outcomes, the average as it was (set 0) and with the
-  // window taken in (set 1).
+  // window taken in (set 1). Kind 0 sums P0 and kind 1 sums P2, and each
+  // sum takes its low half one cycle and its high half the next.
   logic length_valid;
   logic [WORD_W-1:0] length_index;
   value_t [1:0] length_value;
   logic [1:0][LENGTH_W-1:0] length;
   logic [1:0][SOL_PATTERNS:1][LENGTH_W-1:0] pattern_length;
+  logic length_summed;  // P0 or P2
   logic total_valid;
+  logic total_kind;
   logic total_first;
-  logic [1:0][ACC_W-P2_HALF_W-1:0] total_value;  // high part of the P2 just added
-  logic [1:0][P2_HALF_W-1:0] total_low;
+  logic [1:0][ACC_W-SUM_HALF_W-1:0] total_value;  // high part of the word just added
   logic [1:0] total_carry;
-  logic [1:0][P2_TOTAL_W-P2_HALF_W-1:0] total_high;
-  logic p0_total_valid;
-  logic p0_total_first;
-  logic [1:0][ACC_W-P0_HALF_W-1:0] p0_total_value;  // high part of the P0 just added
-  logic [1:0][P0_HALF_W-1:0] p0_total_low;
-  logic [1:0] p0_total_carry;
-  logic [1:0][P0_TOTAL_W-P0_HALF_W-1:0] p0_total_high;
+  logic [1:0][1:0][SUM_HALF_W-1:0] total_low;
+  logic [1:0][1:0][SUM_W-SUM_HALF_W-1:0] total_high;
+  total_t [1:0][1:0] total;
+
+  assign length_summed = length_index[1:0] == 2'd0 || length_index[1:0] == 2'd3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      length_valid   <= 1'b0;
-      total_valid    <= 1'b0;
-      p0_total_valid <= 1'b0;
+      length_valid <= 1'b0;
+      total_valid  <= 1'b0;
     end else begin
-      length_valid   <= stage_valid[5];
-      total_valid    <= length_valid && length_index[1:0] == 2'd3;
-      p0_total_valid <= length_valid && length_index[1:0] == 2'd0;
+      length_valid <= stage_valid[5];
+      total_valid  <= length_valid && length_summed;
     end
   end
 
@@ -196,8 +200,10 @@ module bdl_loop_solver_moments
       length_index <= stage_index[5];
       length_value <= {settled, kept};
     end
-    if (length_valid && length_index[1:0] == 2'd3) total_first <= length_index[WORD_W-1:2] == '0;
-    if (length_valid && length_index[1:0] == 2'd0) p0_total_first <= length_index[WORD_W-1:2] == '0;
+    if (length_valid && length_summed) begin
+      total_kind  <= length_index[0];
+      total_first <= length_index[WORD_W-1:2] == '0;
+    end
     for (int s = 0; s < 2; s++) begin
       if (length_valid) begin
         if (length_index[1:0] == 2'd0 ||
@@ -205,44 +211,128 @@ module bdl_loop_solver_moments
           pattern_length[s][length_index[WORD_W-1:2]+1] <= length[s];
         end
       end
-      if (length_valid && length_index[1:0] == 2'd3) begin
-        total_value[s] <= length_value[s][ACC_W-1:P2_HALF_W];
-        {total_carry[s], total_low[s]} <=
-            (length_index[WORD_W-1:2] == '0 ? '0 : {1'b0, total_low[s]}) +
-            (P2_HALF_W + 1)'(length_value[s][P2_HALF_W-1:0]);
+      if (length_valid && length_summed) begin
+        total_value[s] <= length_value[s][ACC_W-1:SUM_HALF_W];
+        {total_carry[s], total_low[s][length_index[0]]} <=
+            (length_index[WORD_W-1:2] == '0 ? '0 : {1'b0, total_low[s][length_index[0]]}) +
+            (SUM_HALF_W + 1)'(length_value[s][SUM_HALF_W-1:0]);
       end
       if (total_valid) begin
-        total_high[s] <= (total_first ? '0 : total_high[s]) + (P2_TOTAL_W - P2_HALF_W)
-            '($signed(total_value[s])) + (P2_TOTAL_W - P2_HALF_W)'(total_carry[s]);
+        total_high[s][total_kind] <= (total_first ? '0 : total_high[s][total_kind]) +
+            (SUM_W - SUM_HALF_W)'(total_value[s]) + (SUM_W - SUM_HALF_W)'(total_carry[s]);
       end
-      if (length_valid && length_index[1:0] == 2'd0) begin
-        p0_total_value[s] <= length_value[s][ACC_W-1:P0_HALF_W];
-        {p0_total_carry[s], p0_total_low[s]} <=
-            (length_index[WORD_W-1:2] == '0 ? '0 : {1'b0, p0_total_low[s]}) +
-            (P0_HALF_W + 1)'(length_value[s][P0_HALF_W-1:0]);
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      for (int k = 0; k < 2; k++) total[s][k] = {total_high[s][k], total_low[s][k]};
+    end
+  end
+
+  // BAND CAPS
+  // C0 and C2 of both sets, one pattern a cycle once the totals are in: each
+  // P0 and P2 is capped at an eighth of its total and summed like the totals.
+  logic cap_active;
+  logic [2:0] cap_pattern;
+  logic cap_read_valid;
+  logic cap_read_first;
+  value_t [1:0][1:0] cap_read;
+  logic cap_term_valid;
+  logic cap_term_first;
+  value_t [1:0][1:0] cap_term;
+  logic cap_sum_valid;
+  logic cap_sum_first;
+  logic [1:0][1:0][ACC_W-SUM_HALF_W-1:0] cap_value;  // high part of the term just added
+  logic [1:0][1:0] cap_carry;
+  logic [1:0][1:0][SUM_HALF_W-1:0] cap_low;
+  logic [1:0][1:0][SUM_W-SUM_HALF_W-1:0] cap_high;
+  total_t [1:0][1:0] capped;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cap_active     <= 1'b0;
+      cap_pattern    <= '0;
+      cap_read_valid <= 1'b0;
+      cap_term_valid <= 1'b0;
+      cap_sum_valid  <= 1'b0;
+    end else begin
+      if (cap_start) begin
+        cap_active  <= 1'b1;
+        cap_pattern <= '0;
+      end else if (cap_active) begin
+        cap_pattern <= cap_pattern + 1'b1;
+        cap_active  <= cap_pattern != 3'(SOL_PATTERNS - 1);
       end
-      if (p0_total_valid) begin
-        p0_total_high[s] <= (p0_total_first ? '0 : p0_total_high[s]) +
-            (P0_TOTAL_W - P0_HALF_W)'(p0_total_value[s]) +
-            (P0_TOTAL_W - P0_HALF_W)'(p0_total_carry[s]);
+      cap_read_valid <= cap_active;
+      cap_term_valid <= cap_read_valid;
+      cap_sum_valid  <= cap_term_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cap_active) begin
+      cap_read_first <= cap_pattern == '0;
+      cap_read[0][0] <= average[4*cap_pattern];
+      cap_read[0][1] <= average[4*cap_pattern+3];
+      cap_read[1][0] <= pending[4*cap_pattern];
+      cap_read[1][1] <= pending[4*cap_pattern+3];
+    end
+    if (cap_read_valid) begin
+      cap_term_first <= cap_read_first;
+      for (int s = 0; s < 2; s++) begin
+        for (int k = 0; k < 2; k++) begin
+          cap_term[s][k] <= below(widened(cap_read[s][k]), total[s][k] >> CAP_SHIFT) ?
+              cap_read[s][k] : ACC_W'(total[s][k] >> CAP_SHIFT);
+        end
       end
+    end
+    if (cap_term_valid) begin
+      cap_sum_first <= cap_term_first;
+      for (int s = 0; s < 2; s++) begin
+        for (int k = 0; k < 2; k++) begin
+          cap_value[s][k] <= cap_term[s][k][ACC_W-1:SUM_HALF_W];
+          {cap_carry[s][k], cap_low[s][k]} <= (cap_term_first ? '0 : {1'b0, cap_low[s][k]}) +
+              (SUM_HALF_W + 1)'(cap_term[s][k][SUM_HALF_W-1:0]);
+        end
+      end
+    end
+    if (cap_sum_valid) begin
+      for (int s = 0; s < 2; s++) begin
+        for (int k = 0; k < 2; k++) begin
+          cap_high[s][k] <= (cap_sum_first ? '0 : cap_high[s][k]) +
+              (SUM_W - SUM_HALF_W)'(cap_value[s][k]) +
+              (SUM_W - SUM_HALF_W)'(cap_carry[s][k]);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      for (int k = 0; k < 2; k++) capped[s][k] = {cap_high[s][k], cap_low[s][k]};
     end
   end
 
   // NORMALIZATION AND PATTERN TESTS
   // Each pattern's four averages are brought to 24 bits by the shift of the
-  // largest, one pattern a cycle. The band test of every pattern is folded
-  // into one flag the cycle after the last.
+  // largest, one pattern a cycle, and C0 by the same shift to give sigma. The
+  // band test of every pattern is folded into one flag the cycle after the
+  // last.
   logic pass_active;
   logic [2:0] pass_pattern;
   logic pass_set;
+  logic [LENGTH_W-1:0] pass_length;
+  logic [LENGTH_W-1:0] pass_shift;
   logic read_valid;
   logic [2:0] read_pattern;
   value_t [3:0] read_value;
   logic [LENGTH_W-1:0] read_shift;
-  p2_total_t p2_threshold;
-  logic [LENGTH_W-1:0] read_length;
-  logic [BAND_W-1:0] band_threshold;
+  logic read_sigma_full;  // C0 >> shift reaches 2^31
+  total_t c0;  // C0 of the set in use
+  logic [CAP_LENGTH_W-1:0] c0_length;
+  total_t p2_threshold;
+  total_t band_threshold;
   logic [SOL_PATTERNS:1] band_short;
   logic band_fold;
 
@@ -265,27 +355,34 @@ module bdl_loop_solver_moments
     end
   end
 
-  assign read_length = pattern_length[pass_set][pass_pattern+1];
+  assign pass_length = pattern_length[pass_set][pass_pattern+1];
+  assign pass_shift = pass_length > LENGTH_W'(SOL_MOMENT_W - 1) ?
+      pass_length - LENGTH_W'(SOL_MOMENT_W - 1) : '0;
 
   always_ff @(posedge clk) begin
     if (normalize_start) begin
       pass_set <= average_commit;
-      p2_threshold <= $signed({total_high[average_commit], total_low[average_commit]}) >>> p2_shift;
-      band_threshold <= BAND_W'({p0_total_high[average_commit], p0_total_low[average_commit]} >>
-                                BAND_SHIFT);
+      c0 <= capped[average_commit][0];
+      c0_length <= bit_length(capped[average_commit][0]);
+      p2_threshold <= capped[average_commit][1] >> p2_shift;
+      band_threshold <= total[average_commit][0] >> BAND_SHIFT;
     end
     if (pass_active) begin
       read_pattern <= pass_pattern;
       for (int i = 0; i < 4; i++) read_value[i] <= average[4*pass_pattern+i];
-      read_shift <= read_length > LENGTH_W'(SOL_MOMENT_W - 1) ?
-          read_length - LENGTH_W'(SOL_MOMENT_W - 1) : '0;
+      read_shift <= pass_shift;
+      // Saturation is told from the lengths alone, in parallel with the
+      // shift: C0's length must pass 31 and the pattern's length plus 8.
+      read_sigma_full <= c0_length > CAP_LENGTH_W'(SOL_SIGMA_W) &&
+          c0_length - CAP_LENGTH_W'(SIGMA_MARGIN) > CAP_LENGTH_W'(pass_length);
     end
     if (read_valid) begin
       for (int i = 0; i < 4; i++) begin
         moment[4*read_pattern+i] <= SOL_MOMENT_W'(read_value[i] >>> read_shift);
       end
-      blind[read_pattern+1] <= less_than(P2_TOTAL_W'(read_value[3]), p2_threshold);
-      band_short[read_pattern+1] <= below(read_value[0], ACC_W'(band_threshold));
+      sigma[read_pattern+1] <= read_sigma_full ? '1 : SOL_SIGMA_W'(c0 >> read_shift);
+      blind[read_pattern+1] <= below(widened(read_value[3]), p2_threshold);
+      band_short[read_pattern+1] <= below(widened(read_value[0]), band_threshold);
     end
     if (band_fold) band_empty <= band_short != '0;
   end

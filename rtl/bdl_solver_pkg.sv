@@ -31,6 +31,7 @@ package bdl_solver_pkg;
   localparam int SOL_GRADIENT_W = 70;  // N B - (Nyquist sums) before the shift
   localparam int SOL_STAT_W = 24;  // B and C after the common normalizing shift
   localparam int SOL_MOMENT_W = 24;  // moments after each pattern's normalizing shift
+  localparam int SOL_SIGMA_W = 31;  // C0 at a pattern's moment scale, saturated
   localparam int SOL_DFT_W = 28;  // b_m and c_m
   localparam int SOL_ERROR_W = 56;  // e_G and e_T
   localparam int SOL_WANTED_W = 36;  // wanted gain and total skew, beyond the clamps

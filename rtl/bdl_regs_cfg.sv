@@ -74,7 +74,7 @@ module bdl_regs_cfg
     value[TRIM_WIN] = 32'd1000;
     value[TRIM_Q] = 32'(Q_DEFAULT);
     value[TRIM_HOLD] = 32'd4;
-    value[SOLVER_CFG] = 32'h0866_0A0E;
+    value[SOLVER_CFG] = 32'h0866_0A0F;
     return value;
   endfunction
 

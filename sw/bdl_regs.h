@@ -98,7 +98,7 @@
 #define BDL_SOLVER(det_shift, p2_shift, moment_leak, gear_slack, warm_up)                \
   (((det_shift) & 0x3Fu) | (((p2_shift) & 0x3Fu) << 8) | (((moment_leak) & 0x7u) << 16) | \
    (((gear_slack) & 0xFu) << 20) | (((warm_up) & 0xFFu) << 24))
-#define BDL_SOLVER_CFG_RESET 0x08660A0Eu
+#define BDL_SOLVER_CFG_RESET 0x08660A0Fu
 
 /* COUNTERS */
 #define BDL_COUNTER(i) (0x0C0u + 4u * (i))

@@ -28,8 +28,13 @@ constexpr int kBandShift = 7;
 constexpr int kCapShift = 3;
 constexpr i64 kSigmaLimit = (i64{1} << 31) - 1;
 
-// R[m], taken off DET_SHIFT for the resolution threshold of pattern m
+// Q[m] and R[m], taken off DET_SHIFT for the conditioning and resolution
+// thresholds of pattern m
+constexpr std::array<int, kPatterns + 1> kConditionMargin = {0, 3, 4, 4, 4, 4, 4, 4, 4};
 constexpr std::array<int, kPatterns + 1> kResolutionMargin = {0, 0, 2, 2, 3, 4, 5, 7, 9};
+
+inline int condition_shift(int det_shift, int m) { return std::max(0, det_shift - kConditionMargin[m]); }
+inline int resolution_shift(int det_shift, int m) { return std::max(0, det_shift - kResolutionMargin[m]); }
 
 // Twiddles at 2^14, as the RTL package holds them
 constexpr std::array<i64, 16> kCos = {16384, 15137, 11585, 6270,   0,      -6270,  -11585, -15137,
@@ -149,9 +154,11 @@ struct Tests {
   uint64_t power_total = 0, power_capped = 0;  // S2, C2
   std::array<int, kPatterns + 1> shift{};      // s_m
   std::array<i64, kPatterns + 1> sigma{}, det{}, threshold{};
-  uint32_t band_short = 0;  // bits 1 to 8, patterns whose band fails the common test
-  uint32_t unresolved = 0;  // bits 1 to 8, patterns that fail their own resolution test
-  uint32_t blind = 0;       // bits 1 to 8, patterns that fail the P2 share test
+  std::array<i64, kPatterns + 1> condition{};  // (p0 p2) >>> max(0, DET_SHIFT - Q[m])
+  uint32_t unconditioned = 0;  // bits 1 to 8, patterns that fail the common conditioning test
+  uint32_t band_short = 0;     // bits 1 to 8, patterns whose band fails the common test
+  uint32_t unresolved = 0;     // bits 1 to 8, patterns that fail their own resolution test
+  uint32_t blind = 0;          // bits 1 to 8, patterns that fail the P2 share test
 };
 
 inline uint64_t unsigned_word(i64 value) { return static_cast<uint64_t>(value) & ((uint64_t{1} << kAccWidth) - 1); }
@@ -183,11 +190,15 @@ inline Tests fallback_tests(const std::array<i64, kPatterns + 1>& p0, const std:
     const i128 a = values[0] >> shift, re = values[1] >> shift, im = values[2] >> shift, d = values[3] >> shift;
     const i64 sigma = static_cast<i64>(std::min<uint64_t>(tests.band_capped >> shift, kSigmaLimit));
     const i128 det = a * d - re * re - im * im;
-    const i128 threshold = (d * sigma) >> std::max(0, det_shift - kResolutionMargin[m]);
+    const i128 product = a * d;
+    const i128 condition = product >> condition_shift(det_shift, m);
+    const i128 threshold = (d * sigma) >> resolution_shift(det_shift, m);
     tests.shift[m] = shift;
     tests.sigma[m] = sigma;
     tests.det[m] = static_cast<i64>(det);
+    tests.condition[m] = static_cast<i64>(condition);
     tests.threshold[m] = static_cast<i64>(threshold);
+    if (!(product > 0 && det >= condition)) tests.unconditioned |= bit;
     if (!(d > 0 && det >= threshold)) tests.unresolved |= bit;
   }
   return tests;
@@ -277,7 +288,8 @@ inline Expectation solve(State& state, const Settings& settings, const Window& w
   for (int m = 1; m <= kPatterns; ++m) {
     const uint32_t bit = 1u << m;
     const uint32_t own = (result.tests.unresolved | result.tests.blind) & bit;
-    solved[m] = result.warm && result.tests.band_short == 0 && own == 0;
+    const bool common = result.tests.unconditioned == 0 && result.tests.band_short == 0;
+    solved[m] = result.warm && common && own == 0;
     if (!solved[m]) result.fallback |= bit;
   }
 

@@ -345,9 +345,21 @@ struct Totals {
   // Signs taken per pattern and part (Re, Im): gain -, gain +, skew -, skew +
   std::array<std::array<std::array<int, 4>, 2>, kPatterns + 1> seen{};
   int held_windows = 0;
+
+  // Outcomes of each fallback test on warm windows. A test decides alone
+  // when every test ahead of it and every common test passed.
+  int warm_windows = 0;
+  int unconditioned_windows = 0;
+  int condition_alone_windows = 0;
+  int near_condition_windows = 0;  // every pattern conditioned, one with det under twice its threshold
+  int band_short_windows = 0;
+  int band_alone_windows = 0;
+  int common_passed_windows = 0;
   int resolution_alone = 0;          // patterns that fell back on their own resolution test alone
   int resolution_alone_windows = 0;  // windows with at least one such pattern
   int near_bound_solved = 0;         // patterns solved with det under twice their threshold
+  int blind_alone = 0;               // patterns that fell back on the P2 share test alone
+  int p2_passed = 0;                 // patterns that passed it with the other tests
 };
 
 struct Taken {
@@ -500,24 +512,14 @@ class Harness {
     taken.tests = expected.tests;
     last_fallback_ = out.fallback;
     const Tests& tests = expected.tests;
-    bool alone = false;
     for (int m = 1; m <= kPatterns; ++m) {
-      const uint32_t bit = 1u << m;
-      if (out.fallback & bit) {
+      if (out.fallback & (1u << m)) {
         ++totals.fell_back[m];
       } else {
         ++totals.solved[m];
       }
-      const bool others_pass = expected.warm && tests.band_short == 0 && (tests.blind & bit) == 0;
-      if (others_pass && (tests.unresolved & bit) != 0) {
-        ++totals.resolution_alone;
-        alone = true;
-      }
-      if (others_pass && (tests.unresolved & bit) == 0 && tests.det[m] < 2 * tests.threshold[m]) {
-        ++totals.near_bound_solved;
-      }
     }
-    totals.resolution_alone_windows += alone;
+    if (expected.warm) tally(tests);
 
     // Gain update
     bool limit = false;
@@ -646,6 +648,34 @@ class Harness {
     if ((count == 1) != expected) fail(format("%s: %d, expected %d", what.c_str(), count, expected ? 1 : 0));
   }
 
+  void tally(const Tests& tests) {
+    const bool conditioned = tests.unconditioned == 0;
+    const bool band = tests.band_short == 0;
+    ++totals.warm_windows;
+    totals.unconditioned_windows += !conditioned;
+    totals.condition_alone_windows += !conditioned && band;
+    totals.band_short_windows += !band;
+    totals.band_alone_windows += conditioned && !band;
+    if (!conditioned || !band) return;
+    ++totals.common_passed_windows;
+    bool near = false, alone = false;
+    for (int m = 1; m <= kPatterns; ++m) {
+      const uint32_t bit = 1u << m;
+      near |= tests.condition[m] > 0 && tests.det[m] < 2 * tests.condition[m];
+      const bool resolved = (tests.unresolved & bit) == 0;
+      const bool shared = (tests.blind & bit) == 0;
+      if (!resolved && shared) {
+        ++totals.resolution_alone;
+        alone = true;
+      }
+      if (resolved && shared && tests.det[m] < 2 * tests.threshold[m]) ++totals.near_bound_solved;
+      if (resolved && !shared) ++totals.blind_alone;
+      if (resolved && shared) ++totals.p2_passed;
+    }
+    totals.near_condition_windows += near;
+    totals.resolution_alone_windows += alone;
+  }
+
   void note_signs(const SignValues& signs, int base) {
     for (int m = 1; m <= kPatterns; ++m) {
       for (int part = 0; part < 2; ++part) {
@@ -731,24 +761,51 @@ void scenario_pure_patterns(Harness& harness) {
   }
 }
 
-// A pattern whose moments are singular (W_m = Z_m), or that sees no skew at
-// all (W_m = 0, so p2 = 0), fails its own resolution test, and a pattern
-// whose skew is weak but uncorrelated (W_m at 50) fails the P2 share test.
-// Each falls back alone while the other patterns are solved, in every mode
-// that uses the solver. The lanes' rounding leaves W_m a few LSB where it
-// should be zero, so the no-skew case clears its moment sums in the bank.
+// C0 over a pattern's own P0, from the powers that a scene gives its bands
+double sigma_ratio(const Scene& scene, int m) {
+  double total = 0.0, capped = 0.0;
+  for (int other = 1; other <= kPatterns; ++other) total += scene.z_scale[other] * scene.z_scale[other];
+  for (int other = 1; other <= kPatterns; ++other) {
+    capped += std::min(scene.z_scale[other] * scene.z_scale[other], total / 8.0);
+  }
+  return capped / (scene.z_scale[m] * scene.z_scale[m]);
+}
+
+// W_m = coupling Z_m plus the independent part that leaves det / (p0 p2)
+// at the given value
+void set_unexplained(Scene& scene, int m, Complex coupling, double unexplained) {
+  scene.coupling[m] = coupling;
+  scene.independent[m] = std::abs(coupling) * scene.z_scale[m] * std::sqrt(unexplained / (1.0 - unexplained));
+}
+
+// A pattern whose moments are singular (W_m = Z_m) or that sees no skew at
+// all (W_m = 0, so p2 = 0) fails the conditioning test, and every pattern
+// falls back. A quiet band whose det / (p0 p2) lies a bit over its
+// conditioning threshold and a bit under its resolution threshold fails
+// only its own resolution test, and a pattern whose skew is weak but
+// uncorrelated (W_m at 50) fails only the P2 share test. Each of these two
+// falls back alone while the others are solved. The lanes' rounding leaves
+// W_m a few LSB where it should be zero, so the no-skew case clears its
+// moment sums in the bank.
 void scenario_singular_blind(Harness& harness) {
-  enum Kind { kSingular, kNoSkew, kBlind };
-  const char* const names[] = {"singular", "no skew", "blind"};
+  enum Kind { kSingular, kNoSkew, kUnresolved, kBlind };
+  const char* const names[] = {"singular", "no skew", "unresolved", "blind"};
   for (const int mode : {kHybrid, kOutOfBand, kHybridAlias}) {
     harness.settings.mode = mode;
     for (int m = 1; m <= kPatterns; ++m) {
-      for (const Kind kind : {kSingular, kNoSkew, kBlind}) {
+      for (const Kind kind : {kSingular, kNoSkew, kUnresolved, kBlind}) {
         harness.reset();
         Scene scene = Scene::broadband();
         scene.coupling[m] = kind == kSingular ? 1.0 : 0.0;
         scene.independent[m] = kind == kBlind ? 50.0 : 0.0;
         if (kind == kSingular) scene.z_scale[m] = 2000.0;
+        if (kind == kUnresolved) {
+          scene.z_scale[m] = 1500.0;
+          const int det_shift = harness.settings.det_shift;
+          const double middle = 0.5 * (std::log2(sigma_ratio(scene, m)) - resolution_shift(det_shift, m) -
+                                       condition_shift(det_shift, m));
+          set_unexplained(scene, m, 1.0, std::exp2(middle));
+        }
         scene.gain_error = pattern(m, false, 1e-3);
         const std::string tag = format("%s m=%d mode %d", names[kind], m, mode);
         Taken taken;
@@ -764,21 +821,29 @@ void scenario_singular_blind(Harness& harness) {
           if (kind == kNoSkew) window.bank.p1_re[m] = window.bank.p1_im[m] = window.bank.p2[m] = 0;
           taken = harness.run(window, tag);
         }
-        const uint32_t want = 1u << m;
+        const bool common = kind == kSingular || kind == kNoSkew;
+        const uint32_t bit = 1u << m;
+        const uint32_t want = common ? 0x1FEu : bit;
         if (taken.fallback != want) {
           fail(format("%s: fallback 0x%03x, expected 0x%03x", tag.c_str(), taken.fallback, want));
         }
-        const uint32_t reason = kind == kBlind ? taken.tests.blind : taken.tests.unresolved;
-        if (reason != want) {
-          fail(format("%s: the reference finds unresolved 0x%03x, blind 0x%03x", tag.c_str(), taken.tests.unresolved,
-                      taken.tests.blind));
+        const Tests& tests = taken.tests;
+        bool reason = tests.unconditioned == (common ? bit : 0u) && tests.band_short == 0;
+        if (kind == kUnresolved) reason = reason && tests.unresolved == bit && tests.blind == 0;
+        if (kind == kBlind) reason = reason && tests.unresolved == 0 && tests.blind == bit;
+        if (!reason) {
+          fail(format("%s: the reference finds unconditioned 0x%03x, unresolved 0x%03x, blind 0x%03x, band 0x%03x",
+                      tag.c_str(), tests.unconditioned, tests.unresolved, tests.blind, tests.band_short));
         }
         const bool stepped = taken.gain[m][0] != 0 || taken.gain[m][1] != 0;
         if (hybrid(mode) && !stepped) fail(tag + ": hybrid mode took no in-band step");
         if (!hybrid(mode) && (stepped || taken.skew[m][0] != 0 || taken.skew[m][1] != 0)) {
           fail(tag + ": out-of-band-only mode stepped a pattern that fell back");
         }
-        if (!taken.gain_update) fail(tag + ": no gain update although seven patterns are solved");
+        if (!common && !taken.gain_update) fail(tag + ": no gain update although seven patterns are solved");
+        if (common && !hybrid(mode) && (taken.gain_update || taken.skew_update)) {
+          fail(tag + ": out-of-band-only mode updated with every pattern fallen back");
+        }
       }
     }
   }
@@ -808,10 +873,15 @@ void set_pattern(Window& window, int m, const std::array<i64, 4>& sums) {
 // A scene of one tone in the bands of patterns 3 and 4, and mismatch images
 // in the others at the given amplitude against the tone. The images' W is
 // raised so that their moments have full rank and pass the P2 share test.
-Scene tone_scene(double image) {
+// A strong tone leaves the skew of its bands explained by the tone within
+// 2^-14 of det / (p0 p2), which a weak one does not.
+Scene tone_scene(double image, bool strong) {
   Scene scene = Scene::broadband();
   for (int m = 1; m <= kPatterns; ++m) {
-    if (m == 3 || m == 4) continue;
+    if (m == 3 || m == 4) {
+      if (strong) set_unexplained(scene, m, scene.coupling[m], std::ldexp(1.0, -14));
+      continue;
+    }
     scene.z_scale[m] = 3000.0 * image;
     scene.independent[m] = 2000.0 * std::min(1.0, 16.0 * image);
   }
@@ -824,8 +894,10 @@ Scene tone_scene(double image) {
 // moments. With 127 x < 7 A < 127 x + 128 the threshold (7 A + x) >> 7 is x,
 // and (7 A + x - 1) >> 7 is x too. DET_SHIFT is raised to 18 because a band
 // at 2^-7 of S0 cannot resolve pattern 8 at the reset value. Then a tone
-// whose images would pass every other test falls back everywhere, and takes
-// no step at all in out-of-band-only mode.
+// whose faint images leave bands empty falls back everywhere, and takes no
+// step at all in out-of-band-only mode. Images strong enough to fill every
+// band are solved, unless the tone is strong enough to fail the
+// conditioning test of its own bands.
 void scenario_band(Harness& harness) {
   harness.reset();
   harness.settings.warm_up = 1;
@@ -850,34 +922,47 @@ void scenario_band(Harness& harness) {
       const uint32_t want = below ? 0x1FEu : 0u;
       if (taken.fallback != want) fail(format("%s: fallback 0x%03x, expected 0x%03x", tag.c_str(), taken.fallback, want));
       const uint32_t band = below ? 1u << shorts[i] : 0u;
-      if (taken.tests.band_short != band || taken.tests.unresolved != 0 || taken.tests.blind != 0) {
-        fail(format("%s: the reference finds band 0x%03x, unresolved 0x%03x, blind 0x%03x", tag.c_str(),
-                    taken.tests.band_short, taken.tests.unresolved, taken.tests.blind));
+      if (taken.tests.band_short != band || taken.tests.unconditioned != 0 || taken.tests.unresolved != 0 ||
+          taken.tests.blind != 0) {
+        fail(format("%s: the reference finds band 0x%03x, unconditioned 0x%03x, unresolved 0x%03x, blind 0x%03x",
+                    tag.c_str(), taken.tests.band_short, taken.tests.unconditioned, taken.tests.unresolved,
+                    taken.tests.blind));
       }
     }
   }
 
   harness.settings.det_shift = Settings{}.det_shift;
   harness.settings.warm_up = 4;
+  struct Tone {
+    double image;
+    bool strong;
+  };
   for (const int mode : {kHybrid, kOutOfBand}) {
-    for (const double image : {std::ldexp(1.0, -6), 0.5}) {
+    for (const Tone tone : {Tone{std::ldexp(1.0, -6), false}, Tone{0.5, false}, Tone{0.5, true}}) {
       harness.settings.mode = mode;
       harness.configure();
       harness.clear();
-      const bool empty = image < 0.1;
-      const Scene scene = tone_scene(image);
-      const std::string tag = format("tone, images at %g, mode %d", image, mode);
+      const bool empty = tone.image < 0.1;
+      const Scene scene = tone_scene(tone.image, tone.strong);
+      const std::string tag =
+          format("%s tone, images at %g, mode %d", tone.strong ? "strong" : "weak", tone.image, mode);
       for (int w = 0; w < harness.settings.warm_up + 3; ++w) {
         const Taken taken = harness.run(harness.window(scene), tag);
         if (w < harness.settings.warm_up - 1) continue;
-        const uint32_t want = empty ? 0x1FEu : 0u;
+        const bool none = empty || tone.strong;
+        const uint32_t want = none ? 0x1FEu : 0u;
         if (taken.fallback != want) {
           fail(format("%s window %d: fallback 0x%03x, expected 0x%03x", tag.c_str(), w, taken.fallback, want));
         }
-        if (empty && mode == kOutOfBand && (taken.gain_update || taken.skew_update)) {
+        const uint32_t unconditioned = tone.strong ? 0x018u : 0u;
+        if (taken.tests.unconditioned != unconditioned || (taken.tests.band_short != 0) != empty) {
+          fail(format("%s window %d: the reference finds unconditioned 0x%03x, band 0x%03x", tag.c_str(), w,
+                      taken.tests.unconditioned, taken.tests.band_short));
+        }
+        if (none && mode == kOutOfBand && (taken.gain_update || taken.skew_update)) {
           fail(tag + ": out-of-band-only mode stepped with every pattern fallen back");
         }
-        if (empty && mode == kHybrid && !taken.gain_update) fail(tag + ": hybrid mode took no in-band step");
+        if (none && mode == kHybrid && !taken.gain_update) fail(tag + ": hybrid mode took no in-band step");
       }
     }
   }
@@ -888,7 +973,7 @@ void scenario_band(Harness& harness) {
 
 // CRAFTED BOUNDS
 // The cases below place pattern m's normalized moments, scaled by 2^20, on
-// a bound of its own tests. The sums S and C are worked out here from the
+// a bound of one test. The sums S and C are worked out here from the
 // crafted words, apart from the reference, which must agree on the reasons.
 
 constexpr int kScale = 20;
@@ -900,8 +985,8 @@ i64 floor_sqrt(i64 value) {
   return root;
 }
 
-// Sum of positive words below 2^56, and the same with each capped at an
-// eighth of the sum
+// Sum of the words read as 56-bit unsigned, and the same with each capped
+// at an eighth of the sum
 struct Sums {
   i64 total = 0;
   i64 capped = 0;
@@ -909,17 +994,24 @@ struct Sums {
 
 Sums sums_of(const std::array<i64, kPatterns + 1>& words) {
   Sums sums;
-  for (int m = 1; m <= kPatterns; ++m) sums.total += words[m];
-  for (int m = 1; m <= kPatterns; ++m) sums.capped += std::min(words[m], sums.total >> 3);
+  for (int m = 1; m <= kPatterns; ++m) sums.total += static_cast<i64>(unsigned_word(words[m]));
+  for (int m = 1; m <= kPatterns; ++m) {
+    sums.capped += std::min(static_cast<i64>(unsigned_word(words[m])), sums.total >> 3);
+  }
   return sums;
 }
 
+i64 det_of(const std::array<i64, 4>& moments) {
+  return moments[0] * moments[3] - moments[1] * moments[1] - moments[2] * moments[2];
+}
+
 // Normalized moments p0 = x, p1 = a - i b and p2 whose det is exactly
-// ((p2 sigma) >>> shift) + offset. p2 steps up from start until x p2 less
-// that det is a square plus a small square.
-std::array<i64, 4> threshold_moments(i64 x, i64 sigma, int shift, i64 offset, i64 start) {
+// ((p2 scale) >>> shift) + offset. p2 steps up from start until x p2 less
+// that det is a square plus a small square. The scale is sigma for the
+// resolution bound and x for the conditioning bound.
+std::array<i64, 4> threshold_moments(i64 x, i64 scale, int shift, i64 offset, i64 start) {
   for (i64 p2 = start; p2 < std::min(start + 100000, i64{1} << 23); ++p2) {
-    const i64 det = static_cast<i64>((i128{p2} * sigma) >> shift) + offset;
+    const i64 det = static_cast<i64>((i128{p2} * scale) >> shift) + offset;
     const i64 rest = x * p2 - det;
     if (rest < 0) continue;
     const i64 root = floor_sqrt(rest);
@@ -931,23 +1023,30 @@ std::array<i64, 4> threshold_moments(i64 x, i64 sigma, int shift, i64 offset, i6
   return {0, 0, 0, 0};
 }
 
+enum class Bound { kResolution, kCondition };
+
 // A window whose pattern m has p0 = x or a little more and det at its own
-// threshold plus offset, and whose other patterns take the crafted moments
-// of the given P0. x moves on when x p2 - det has a factor 4k + 3 to an odd
-// power that few p2 can cancel.
+// resolution or conditioning threshold plus offset, and whose other
+// patterns take the crafted moments of the given P0. x moves on when
+// x p2 - det has a factor 4k + 3 to an odd power that few p2 can cancel.
+// On the resolution bound pattern m must stay conditioned.
 Window bound_window(Harness& harness, std::array<i64, kPatterns + 1> p0, int m, i64 x, int det_shift,
-                    i64 offset) {
-  const int shift = std::max(0, det_shift - kResolutionMargin[m]);
+                    i64 offset, Bound bound = Bound::kResolution) {
+  const bool resolution = bound == Bound::kResolution;
+  const int shift = resolution ? resolution_shift(det_shift, m) : condition_shift(det_shift, m);
   std::array<i64, 4> moments{};
-  i64 sigma = 0;
+  i64 scale = 0;
   for (i64 candidate = x; candidate < x + 64 && moments[0] == 0; ++candidate) {
     p0[m] = candidate << kScale;
-    sigma = std::min(sums_of(p0).capped >> kScale, kSigmaLimit);
-    moments = threshold_moments(candidate, sigma, shift, offset, candidate - candidate / 4);
+    scale = resolution ? std::min(sums_of(p0).capped >> kScale, kSigmaLimit) : candidate;
+    moments = threshold_moments(candidate, scale, shift, offset, candidate - candidate / 4);
   }
-  const i64 det = moments[0] * moments[3] - moments[1] * moments[1] - moments[2] * moments[2];
-  if (moments[0] == 0 || det != static_cast<i64>((i128{moments[3]} * sigma) >> shift) + offset) {
-    fail(format("no moments of pattern %d at its threshold at DET_SHIFT %d", m, det_shift));
+  if (moments[0] == 0 || det_of(moments) != static_cast<i64>((i128{moments[3]} * scale) >> shift) + offset) {
+    fail(format("no moments of pattern %d at its %s threshold at DET_SHIFT %d", m,
+                resolution ? "resolution" : "conditioning", det_shift));
+  }
+  if (resolution && det_of(moments) < ((moments[0] * moments[3]) >> condition_shift(det_shift, m))) {
+    fail(format("pattern %d at its resolution threshold at DET_SHIFT %d is not conditioned", m, det_shift));
   }
   Window window = crafted_window(harness, p0);
   std::array<i64, 4> sums{};
@@ -959,14 +1058,16 @@ Window bound_window(Harness& harness, std::array<i64, kPatterns + 1> p0, int m, 
 // Runs a window on its own after a clear and checks the mask and the
 // reference's reasons
 void expect_alone(Harness& harness, const Window& window, const std::string& tag, uint32_t want,
-                  uint32_t unresolved, uint32_t blind = 0) {
+                  uint32_t unresolved, uint32_t blind = 0, uint32_t unconditioned = 0) {
   harness.configure();
   harness.clear();
   const Taken taken = harness.run(window, tag);
   if (taken.fallback != want) fail(format("%s: fallback 0x%03x, expected 0x%03x", tag.c_str(), taken.fallback, want));
-  if (taken.tests.unresolved != unresolved || taken.tests.blind != blind || taken.tests.band_short != 0) {
-    fail(format("%s: the reference finds unresolved 0x%03x, blind 0x%03x, band 0x%03x", tag.c_str(),
-                taken.tests.unresolved, taken.tests.blind, taken.tests.band_short));
+  const Tests& tests = taken.tests;
+  if (tests.unconditioned != unconditioned || tests.unresolved != unresolved || tests.blind != blind ||
+      tests.band_short != 0) {
+    fail(format("%s: the reference finds unconditioned 0x%03x, unresolved 0x%03x, blind 0x%03x, band 0x%03x",
+                tag.c_str(), tests.unconditioned, tests.unresolved, tests.blind, tests.band_short));
   }
 }
 
@@ -1002,7 +1103,7 @@ void bounds_capped(Harness& harness) {
       const std::string tag = format("pattern %d det %s its threshold beside a loud band %d", m,
                                      offset == 0 ? "at" : "one below", loud);
       const Window window = bound_window(harness, p0, m, x, harness.settings.det_shift, offset);
-      const int shift = std::max(0, harness.settings.det_shift - kResolutionMargin[m]);
+      const int shift = resolution_shift(harness.settings.det_shift, m);
       const i64 uncapped = std::min(sums_of(window.bank.p0).total >> kScale, kSigmaLimit);
       const i64 p0 = window.bank.p0[m] >> kScale, re = window.bank.p1_re[m] >> kScale;
       const i64 im = window.bank.p1_im[m] >> kScale, p2 = window.bank.p2[m] >> kScale;
@@ -1015,11 +1116,55 @@ void bounds_capped(Harness& harness) {
   }
 }
 
+// Pattern m with det exactly at its conditioning threshold at DET_SHIFT 15
+// passes the test, and one below it sends every pattern to fallback. The
+// other bands hold 1/32 of its P0, which puts sigma near 0.37 p0, so that
+// patterns 1 to 6 are resolved on their conditioning bound. sigma cannot
+// fall under p0 / 8, and patterns 7 and 8, whose resolution thresholds
+// lie 3 and 5 bits over it, stay unresolved there and fall back alone.
+void bounds_condition(Harness& harness) {
+  const int det_shift = harness.settings.det_shift;
+  for (int m = 1; m <= kPatterns; ++m) {
+    const i64 x = (i64{5} << 20) + 619 * m;
+    std::array<i64, kPatterns + 1> p0{};
+    p0.fill(x << (kScale - 5));
+    const uint32_t bit = 1u << m;
+    const uint32_t unresolved = kResolutionMargin[m] - kConditionMargin[m] >= 3 ? bit : 0u;
+    for (const i64 offset : {i64{0}, i64{-1}}) {
+      const std::string tag = format("pattern %d det %s its conditioning threshold at DET_SHIFT %d", m,
+                                     offset == 0 ? "at" : "one below", det_shift);
+      const Window window = bound_window(harness, p0, m, x, det_shift, offset, Bound::kCondition);
+      const uint32_t want = offset == 0 ? unresolved : 0x1FEu;
+      expect_alone(harness, window, tag, want, unresolved, 0, offset == 0 ? 0u : bit);
+    }
+  }
+}
+
+// Moments of a band that are conditioned at DET_SHIFT but fall short of
+// the resolution threshold given by sigma: p1 = 0 when det = p0 p2 is
+// short already, or else det one below the threshold
+std::array<i64, 4> unresolved_moments(i64 x, i64 sigma, int det_shift, int m) {
+  const int shift = resolution_shift(det_shift, m);
+  std::array<i64, 4> moments = {x, 0, 0, x};
+  if (det_of(moments) >= static_cast<i64>((i128{x} * sigma) >> shift)) {
+    moments = threshold_moments(x, sigma, shift, -1, x - x / 4);
+  }
+  if (moments[0] == 0 || det_of(moments) < ((moments[0] * moments[3]) >> condition_shift(det_shift, m))) {
+    fail(format("no moments of pattern %d conditioned and unresolved at DET_SHIFT %d", m, det_shift));
+  }
+  return moments;
+}
+
 // DET_SHIFT at R[m] and below it leaves pattern m a shift of 0, so the
-// threshold is p2 sigma itself, which only a dominant band can reach. The
-// other bands hold 1/32 of its P0 with singular moments (det 0) and fall
-// back. A shift that wrapped would resolve the case one below.
+// threshold is p2 sigma itself, which only a dominant band can reach.
+// Pattern m takes p0 = x, p1 = 0 and p2 = 1, so det = x, and the other
+// bands are set so that sigma is x, then x + 1. They hold 8/9 x at a scale
+// of 2^17 with moments that are conditioned and unresolved, and fall back.
+// A shift that wrapped would resolve the case one below. P2_SHIFT 63 keeps
+// the P2 share test out of the way.
 void bounds_low_shift(Harness& harness) {
+  constexpr int kOtherScale = kScale - 3;
+  harness.settings.p2_shift = 63;
   for (int m = 1; m <= kPatterns; ++m) {
     std::vector<int> shifts = {kResolutionMargin[m]};
     if (kResolutionMargin[m] > 0) shifts.push_back(kResolutionMargin[m] - 1);
@@ -1027,12 +1172,24 @@ void bounds_low_shift(Harness& harness) {
     for (const int det_shift : shifts) {
       harness.settings.det_shift = det_shift;
       const i64 x = (i64{3} << 21) + 131 * m;
-      std::array<i64, kPatterns + 1> p0{};
-      p0.fill(x << (kScale - 5));
       for (const i64 offset : {i64{0}, i64{-1}}) {
-        Window window = bound_window(harness, p0, m, x, det_shift, offset);
-        for (int other = 1; other <= kPatterns; ++other) {
-          if (other != m) set_pattern(window, other, {p0[other], p0[other], 0, p0[other]});
+        std::array<i64, kPatterns + 1> p0{};
+        i64 other = 8 * x / 9 - 64;
+        for (; other < 8 * x / 9 + 64; ++other) {
+          p0.fill(other << kOtherScale);
+          p0[m] = x << kScale;
+          if (sums_of(p0).capped >> kScale == x - offset) break;
+        }
+        if (sums_of(p0).capped >> kScale != x - offset) fail(format("no bands for pattern %d", m));
+        Window window = crafted_window(harness, p0);
+        set_pattern(window, m, {x << kScale, 0, 0, i64{1} << kScale});
+        const i64 sigma = sums_of(p0).capped >> kOtherScale;
+        for (int band = 1; band <= kPatterns; ++band) {
+          if (band == m) continue;
+          const std::array<i64, 4> moments = unresolved_moments(other, sigma, det_shift, band);
+          std::array<i64, 4> sums{};
+          for (int i = 0; i < 4; ++i) sums[i] = moments[i] * (i64{1} << kOtherScale);
+          set_pattern(window, band, sums);
         }
         const std::string tag = format("pattern %d det %s p2 sigma at DET_SHIFT %d", m,
                                        offset == 0 ? "at" : "one below", det_shift);
@@ -1041,15 +1198,49 @@ void bounds_low_shift(Harness& harness) {
       }
     }
   }
+  harness.settings = Settings{};
+  harness.settings.trim_only = kTrimOnly;
+  harness.settings.warm_up = 1;
+}
+
+// DET_SHIFT at Q[m] and below it leaves pattern m a conditioning shift of
+// 0, so only p1 = 0 passes. Pattern m's band dominates, with p0 = p2 = x,
+// and the others hold 1/100 of it with p1 = 0, which passes at any shift.
+// sigma is then near 20 p0 for the others, which leaves them unresolved at
+// these shifts, and near 0.2 p0 for pattern m, which is resolved. One unit
+// of p1 in pattern m sends every pattern to fallback, where a shift that
+// wrapped would pass it.
+void bounds_condition_low(Harness& harness) {
+  for (int m = 1; m <= kPatterns; ++m) {
+    for (const int det_shift : {kConditionMargin[m], kConditionMargin[m] - 1, 0}) {
+      harness.settings.det_shift = det_shift;
+      const i64 x = (i64{5} << 20) + 409 * m;
+      std::array<i64, kPatterns + 1> p0{};
+      p0.fill((x << kScale) / 100);
+      p0[m] = x << kScale;
+      Window window = crafted_window(harness, p0);
+      for (int band = 1; band <= kPatterns; ++band) set_pattern(window, band, {p0[band], 0, 0, p0[band]});
+      const uint32_t bit = 1u << m;
+      for (const i64 p1 : {i64{0}, i64{1}}) {
+        window.bank.p1_re[m] = p1 << kScale;
+        const std::string tag = format("pattern %d with p1 = %lld at DET_SHIFT %d", m, static_cast<long long>(p1),
+                                       det_shift);
+        const uint32_t want = p1 == 0 ? 0x1FEu & ~bit : 0x1FEu;
+        expect_alone(harness, window, tag, want, 0x1FEu & ~bit, 0, p1 == 0 ? 0u : bit);
+      }
+    }
+  }
   harness.settings.det_shift = Settings{}.det_shift;
 }
 
-// p2 = 0 leaves det = 0 and a zero threshold, and a negative p2 at a shift
-// of 3 gives a det above its threshold, so only p2 > 0 makes them fall
-// back. P2_SHIFT 63 keeps the P2 share test out of the way. Then p0 = 0 in
-// a window small enough that every band passes, at DET_SHIFT 63, where det
-// = 0 meets the zero threshold.
-void bounds_p2(Harness& harness) {
+// p0 p2 <= 0 fails the conditioning test whatever det is. Each case puts
+// det on or over its thresholds, so that only the sign decides: p2 = 0 or
+// p0 = 0 with p1 = 0 gives det = 0 against a zero threshold, and p0 p2 =
+// -1 gives det = -1, which -1 >>> s still equals. p0 = 0 needs a window
+// small enough that every band passes, and a negative P0 word reads as
+// 2^56 less its magnitude, so the other bands are raised to pass against
+// it. P2_SHIFT 63 keeps the P2 share test out of the way.
+void bounds_sign(Harness& harness) {
   harness.settings.p2_shift = 63;
   for (int m = 1; m <= kPatterns; ++m) {
     const i64 x = (i64{5} << 20) + 313 * m;
@@ -1057,38 +1248,36 @@ void bounds_p2(Harness& harness) {
     p0.fill(x << kScale);
     Window window = crafted_window(harness, p0);
     set_pattern(window, m, {x << kScale, 0, 0, 0});
-    expect_alone(harness, window, format("pattern %d with p2 = 0", m), 1u << m, 1u << m);
+    expect_alone(harness, window, format("pattern %d with p2 = 0", m), 0x1FEu, 1u << m, 0, 1u << m);
   }
 
-  harness.settings.det_shift = 12;
-  {
-    const i64 x = (i64{5} << 20) + 5;
-    std::array<i64, kPatterns + 1> p0{};
-    p0.fill(x << kScale);
-    p0[8] = x << (kScale - 1);
-    Window window = crafted_window(harness, p0);
-    set_pattern(window, 8, {p0[8], 0, 0, -p0[8]});
-    expect_alone(harness, window, "pattern 8 with p2 < 0 at DET_SHIFT 12", 1u << 8, 1u << 8);
-  }
-
-  harness.settings.det_shift = 63;
-  harness.settings.p2_shift = Settings{}.p2_shift;
-  for (const int m : {1, 8}) {
-    std::array<i64, kPatterns + 1> p0{};
-    p0.fill(15);
-    p0[m] = 0;
-    Window window = crafted_window(harness, p0);
+  for (const int m : {1, 5, 8}) {
+    std::array<i64, kPatterns + 1> small{};
+    small.fill(15);
+    small[m] = 0;
+    harness.settings.det_shift = 63;
+    Window window = crafted_window(harness, small);
     set_pattern(window, m, {0, 0, 0, 15});
-    expect_alone(harness, window, format("pattern %d with p0 = 0 at DET_SHIFT 63", m), 0u, 0u);
+    expect_alone(harness, window, format("pattern %d with p0 = 0 at DET_SHIFT 63", m), 0x1FEu, 0, 0, 1u << m);
+
+    harness.settings.det_shift = Settings{}.det_shift;
+    window = crafted_window(harness, small);
+    set_pattern(window, m, {1, 0, 0, -1});
+    expect_alone(harness, window, format("pattern %d with p0 = 1 and p2 = -1", m), 0x1FEu, 1u << m, 0, 1u << m);
+
+    std::array<i64, kPatterns + 1> loud{};
+    loud.fill(i64{1} << 52);
+    window = crafted_window(harness, loud);
+    set_pattern(window, m, {-1, 0, 0, 1});
+    expect_alone(harness, window, format("pattern %d with p0 = -1 and p2 = 1", m), 0x1FEu, 1u << m, 0, 1u << m);
   }
-  harness.settings.det_shift = Settings{}.det_shift;
+  harness.settings.p2_shift = Settings{}.p2_shift;
 }
 
-// A negative P0 word reads as 2^56 less its magnitude in the sums, and the
-// other bands are raised to pass the band test against it. sigma then
-// saturates, and the negative det leaves pattern m unresolved whatever
-// sigma is. With a non-negative P0 that passes the band test, C0 >> s_m
-// stays under 2^30, so this is the only way to saturate sigma.
+// A negative P0 and P2 give p0 p2 > 0, so pattern m is conditioned and
+// fails its resolution test on p2 > 0 alone. Its sigma saturates, which
+// changes nothing here. With a non-negative P0 that passes the band test,
+// C0 >> s_m stays under 2^30, so only such a pattern can saturate sigma.
 void bounds_saturated(Harness& harness) {
   harness.settings.p2_shift = 63;
   for (const int m : {1, 5, 8}) {
@@ -1096,8 +1285,8 @@ void bounds_saturated(Harness& harness) {
     std::array<i64, kPatterns + 1> p0{};
     p0.fill(i64{1} << 52);
     Window window = crafted_window(harness, p0);
-    set_pattern(window, m, {-(x << kScale), 0, 0, x << kScale});
-    const std::string tag = format("pattern %d with a negative P0 and sigma saturated", m);
+    set_pattern(window, m, {-(x << kScale), 0, 0, -(x << kScale)});
+    const std::string tag = format("pattern %d with a negative P0 and P2 and sigma saturated", m);
     const Tests tests = fallback_tests(window.bank.p0, window.bank.p1_re, window.bank.p1_im, window.bank.p2,
                                        harness.settings.det_shift, harness.settings.p2_shift);
     if (tests.sigma[m] != kSigmaLimit) fail(tag + ": sigma is not saturated");
@@ -1143,8 +1332,10 @@ void scenario_bounds(Harness& harness) {
   harness.settings.warm_up = 1;
   bounds_own(harness);
   bounds_capped(harness);
+  bounds_condition(harness);
   bounds_low_shift(harness);
-  bounds_p2(harness);
+  bounds_condition_low(harness);
+  bounds_sign(harness);
   bounds_saturated(harness);
   bounds_blind(harness);
   harness.settings = Settings{};
@@ -1152,30 +1343,65 @@ void scenario_bounds(Harness& harness) {
   harness.configure();
 }
 
-// Bands a few bits apart, and in each run one or two patterns whose W_m
-// leaves det / (p2 sigma_m) within a bit of the pattern's own threshold,
-// so that its resolution test goes either way from window to window
+// Total of the capped band powers that a scene gives, of Z (P0) or of W (P2)
+double capped_power(const Scene& scene, bool skew) {
+  std::array<double, kPatterns + 1> power{};
+  double total = 0.0, capped = 0.0;
+  for (int m = 1; m <= kPatterns; ++m) {
+    const double z = scene.z_scale[m] * scene.z_scale[m];
+    power[m] = skew ? std::norm(scene.coupling[m]) * z + scene.independent[m] * scene.independent[m] : z;
+    total += power[m];
+  }
+  for (int m = 1; m <= kPatterns; ++m) capped += std::min(power[m], total / 8.0);
+  return capped;
+}
+
+// Bands a few bits apart, and in each run one or two patterns placed within
+// a bit of the bound of one test: the resolution or the conditioning
+// threshold through det / (p0 p2), the P2 share through a weak W_m that Z_m
+// does not explain, or the band share through a quiet Z_m. The average
+// keeps the outcome of a run steady, so the first target of each run takes
+// the tests in turn and falls on either side of the bound in turn, and a
+// second one, in half the runs, takes any test and side.
 void scenario_random_bounds(Harness& harness) {
+  enum Kind { kResolution, kCondition, kShare, kBand, kKinds };
   harness.reset();
-  for (int run = 0; run < 12; ++run) {
+  const int det_shift = harness.settings.det_shift;
+  for (int run = 0; run < 20; ++run) {
     Scene scene = Scene::broadband();
-    std::array<double, kPatterns + 1> power{};
-    double total = 0.0;
-    for (int m = 1; m <= kPatterns; ++m) {
-      scene.z_scale[m] = 3000.0 * std::exp2(harness.generator.uniform(-1.5, 1.5));
-      power[m] = scene.z_scale[m] * scene.z_scale[m];
-      total += power[m];
-    }
-    double capped = 0.0;
-    for (int m = 1; m <= kPatterns; ++m) capped += std::min(power[m], total / 8.0);
+    for (int m = 1; m <= kPatterns; ++m) scene.z_scale[m] = 3000.0 * std::exp2(harness.generator.uniform(-1.5, 1.5));
     const int targets = 1 + static_cast<int>(harness.generator.bits() % 2);
     for (int i = 0; i < targets; ++i) {
       const int m = 1 + static_cast<int>(harness.generator.bits() % kPatterns);
-      const int shift = std::max(0, harness.settings.det_shift - kResolutionMargin[m]);
-      const double ratio = std::exp2(-shift + harness.generator.uniform(-1.0, 1.0));
-      const double unexplained = std::min(0.9, ratio * capped / power[m]);  // 1 - rho^2
-      scene.coupling[m] = m == kPatterns ? 1.0 : std::polar(1.0, harness.generator.uniform(0.0, 2.0 * kPi));
-      scene.independent[m] = scene.z_scale[m] * std::sqrt(unexplained / (1.0 - unexplained));
+      Kind kind = static_cast<Kind>(run % kKinds);
+      double spread = harness.generator.uniform(0.25, 1.0) * (run / kKinds % 2 ? 1.0 : -1.0);
+      if (i > 0) {
+        kind = static_cast<Kind>(harness.generator.bits() % kKinds);
+        spread = harness.generator.uniform(-1.0, 1.0);
+      }
+      const Complex coupling = m == kPatterns ? 1.0 : std::polar(1.0, harness.generator.uniform(0.0, 2.0 * kPi));
+      switch (kind) {
+        case kResolution: {
+          const double ratio = std::exp2(spread - resolution_shift(det_shift, m)) * sigma_ratio(scene, m);
+          set_unexplained(scene, m, coupling, std::min(0.9, ratio));
+          break;
+        }
+        case kCondition:
+          set_unexplained(scene, m, coupling, std::min(0.9, std::exp2(spread - condition_shift(det_shift, m))));
+          break;
+        case kShare:
+          scene.coupling[m] = 0.0;
+          scene.independent[m] = 0.0;
+          scene.independent[m] = std::sqrt(capped_power(scene, true) * std::exp2(spread - harness.settings.p2_shift));
+          break;
+        default: {
+          scene.z_scale[m] = 0.0;
+          double rest = 0.0;
+          for (int other = 1; other <= kPatterns; ++other) rest += scene.z_scale[other] * scene.z_scale[other];
+          scene.z_scale[m] = std::sqrt(rest * std::exp2(spread - kBandShift));
+          break;
+        }
+      }
     }
     for (int k = 0; k < kLanes; ++k) {
       scene.gain_error[k] = harness.generator.uniform(-2e-3, 2e-3);
@@ -1188,12 +1414,26 @@ void scenario_random_bounds(Harness& harness) {
     }
   }
   const Totals& totals = harness.totals;
-  std::printf("random bounds: %d windows with a pattern fallen back on its resolution alone (%d patterns), "
-              "%d patterns solved with det under twice their threshold\n",
-              totals.resolution_alone_windows, totals.resolution_alone, totals.near_bound_solved);
+  std::printf("random bounds: of %d warm windows, conditioning failed in %d (%d alone) and passed in %d, %d of "
+              "them with a pattern under twice its threshold\n",
+              totals.warm_windows, totals.unconditioned_windows, totals.condition_alone_windows,
+              totals.warm_windows - totals.unconditioned_windows, totals.near_condition_windows);
+  std::printf("random bounds: band test failed in %d windows (%d alone), %d windows passed both common tests\n",
+              totals.band_short_windows, totals.band_alone_windows, totals.common_passed_windows);
+  std::printf("random bounds: resolution failed alone for %d patterns in %d windows, %d patterns solved with det "
+              "under twice their threshold, P2 share failed alone for %d patterns and passed for %d\n",
+              totals.resolution_alone, totals.resolution_alone_windows, totals.near_bound_solved, totals.blind_alone,
+              totals.p2_passed);
+  if (totals.condition_alone_windows == 0 || totals.near_condition_windows == 0) {
+    fail("random bounds: the conditioning test did not go both ways near the bound");
+  }
+  if (totals.band_alone_windows == 0 || totals.common_passed_windows == 0) {
+    fail("random bounds: the band test did not go both ways");
+  }
   if (totals.resolution_alone_windows == 0 || totals.near_bound_solved == 0) {
     fail("random bounds: the resolution test did not go both ways near the bound");
   }
+  if (totals.blind_alone == 0 || totals.p2_passed == 0) fail("random bounds: the P2 share test did not go both ways");
 }
 
 // Broadband statistics in a closed loop with random errors, gears running,

@@ -30,9 +30,12 @@ constexpr int kBandShift = 7;
 constexpr int kCapShift = 3;
 constexpr i64 kSigmaLimit = (i64{1} << 31) - 1;
 
-// R[m], taken off DET_SHIFT for the resolution threshold of pattern m
+// Q[m] and R[m], taken off DET_SHIFT for the conditioning and resolution
+// thresholds of pattern m
+constexpr std::array<int, kPatterns + 1> kConditionMargin = {0, 3, 4, 4, 4, 4, 4, 4, 4};
 constexpr std::array<int, kPatterns + 1> kResolutionMargin = {0, 0, 2, 2, 3, 4, 5, 7, 9};
 
+inline int condition_shift(int det_shift, int m) { return std::max(0, det_shift - kConditionMargin[m]); }
 inline int resolution_shift(int det_shift, int m) { return std::max(0, det_shift - kResolutionMargin[m]); }
 
 constexpr std::array<i64, 16> kTwiddleCos = {16384,  15137,  11585,  6270,  0,     -6270, -11585, -15137,
@@ -81,10 +84,11 @@ struct Outcome {
   // Reasons, for the testbench's tally only
   bool overflow = false;
   bool warming = false;
-  unsigned unresolved = 0;  // patterns that fail their own resolution test
+  unsigned unconditioned = 0;  // patterns that fail the conditioning test, so every pattern falls back
+  unsigned unresolved = 0;     // patterns that fail their own resolution test
   unsigned blind = 0;
   unsigned band_short = 0;  // patterns whose band fails, so every pattern falls back
-  std::array<i64, kPatterns + 1> det{}, threshold{}, sigma{};
+  std::array<i64, kPatterns + 1> det{}, threshold{}, sigma{}, condition{};
 };
 
 inline i64 saturate(i64 value, int width, bool* clamped) {
@@ -247,13 +251,17 @@ class Solver {
       p2[m] = values[3] >> shift;
       out.sigma[m] = static_cast<i64>(std::min<u64>(band_capped >> shift, kSigmaLimit));
       out.det[m] = p0[m] * p2[m] - p1_re[m] * p1_re[m] - p1_im[m] * p1_im[m];
+      const i64 product = p0[m] * p2[m];
+      out.condition[m] = product >> condition_shift(cfg.det_shift, m);
       out.threshold[m] = (p2[m] * out.sigma[m]) >> resolution_shift(cfg.det_shift, m);
+      if (!(product > 0 && out.det[m] >= out.condition[m])) out.unconditioned |= bit;
       if (!(p2[m] > 0 && out.det[m] >= out.threshold[m])) out.unresolved |= bit;
     }
     for (int m = 1; m <= kPatterns; ++m) {
       const unsigned bit = 1u << (m - 1);
       const bool own = ((out.unresolved | out.blind) & bit) == 0;
-      solved[m] = loaded && averaged >= cfg.warm_up && out.band_short == 0 && own;
+      const bool common = out.unconditioned == 0 && out.band_short == 0;
+      solved[m] = loaded && averaged >= cfg.warm_up && common && own;
       if (!solved[m]) out.fallback |= bit;
     }
 

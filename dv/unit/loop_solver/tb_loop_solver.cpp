@@ -116,20 +116,51 @@ class Stimulus {
     }
   }
 
-  // Moments of one pattern, positive definite unless asked otherwise. Some
-  // land within a bit of the pattern's resolution threshold at DET_SHIFT 15,
-  // taking det / (p2 sigma) as (1 - rho^2) P0 / C0.
+  // Patterns held near a threshold at DET_SHIFT 15 over a run of windows,
+  // so that the average settles there: det / (p2 sigma) within a bit of
+  // the resolution threshold, taken as (1 - rho^2) P0 / C0, or det / (p0 p2)
+  // within a bit of the conditioning threshold, taken as 1 - rho^2. The
+  // windows of a run keep their scale within a bit, because a window far
+  // louder than the rest would leave its own moments in the average.
+  enum TargetKind { kFree, kResolutionTarget, kConditionTarget };
+  struct Target {
+    TargetKind kind = kFree;
+    double spread = 0.0;
+    double theta = 0.0;
+    double p2_ratio = 1.0;
+  };
+
+  void redraw_targets() {
+    scale_ = uniform(19, 52);
+    for (int m = 1; m <= kPatterns; ++m) {
+      Target& target = targets_[m];
+      target.kind = !chance(0.25) ? kFree : chance(0.7) ? kResolutionTarget : kConditionTarget;
+      target.spread = 2.0 * real() - 1.0;
+      target.theta = m == kPatterns ? 0.0 : 2.0 * M_PI * real();
+      target.p2_ratio = std::ldexp(0.5 + real(), uniform(-8, 8));
+    }
+  }
+
+  // Moments of one pattern, positive definite unless asked otherwise. A
+  // weak P2 is mostly drawn against P0, because one that normalizes to 0
+  // fails the conditioning test and sends every pattern to fallback.
   void moments(std::array<i64, kAddrs>& bank, int m, double p0, double capped, double singular, double blind) {
     const int base = kAddrMoment + 4 * (m - 1);
     double p2 = std::ldexp(0.5 + real(), uniform(16, 53));
-    if (chance(blind)) p2 = std::ldexp(real(), uniform(0, 12));
+    if (chance(blind)) {
+      p2 = chance(0.9) ? std::ldexp(p0 * (0.5 + real()), -uniform(8, 20)) : std::ldexp(real(), uniform(0, 12));
+    }
     double rho = std::sqrt(real());
-    if (chance(0.1)) {
-      const double ratio = std::ldexp(std::exp2(2.0 * real() - 1.0), -resolution_shift(15, m));
-      rho = std::sqrt(std::max(0.0, 1.0 - ratio * capped / p0));
+    double theta = 2.0 * M_PI * real();
+    const Target& target = targets_[m];
+    if (target.kind != kFree) {
+      const int shift = target.kind == kResolutionTarget ? resolution_shift(15, m) : condition_shift(15, m);
+      const double share = target.kind == kResolutionTarget ? capped / p0 : 1.0;
+      rho = std::sqrt(std::max(0.0, 1.0 - std::ldexp(std::exp2(target.spread), -shift) * share));
+      theta = target.theta;
+      p2 = p0 * target.p2_ratio;
     }
     if (chance(singular)) rho = chance(0.5) ? 1.0 : 1.0 - std::ldexp(1.0, -uniform(8, 20));
-    const double theta = 2.0 * M_PI * real();
     const double p1 = rho * std::sqrt(p0 * p2);
     auto clip = [](double v) {
       const double limit = std::ldexp(1.0, 55) - 1024.0;
@@ -139,8 +170,8 @@ class Stimulus {
     bank[base + 1] = clip(p1 * std::cos(theta));
     bank[base + 2] = clip(p1 * std::sin(theta));
     bank[base + 3] = clip(p2);
-    if (chance(0.005)) bank[base + uniform(0, 3)] = chance(0.5) ? (i64{1} << 55) - 1 : -(i64{1} << 55);
-    if (chance(0.005)) bank[base + 0] = -bank[base + 0];
+    if (chance(0.002)) bank[base + uniform(0, 3)] = chance(0.5) ? (i64{1} << 55) - 1 : -(i64{1} << 55);
+    if (chance(0.002)) bank[base + 0] = -bank[base + 0];
   }
 
   Window window() {
@@ -160,10 +191,11 @@ class Stimulus {
       w.bank[kAddrAltB + k] = value(widest ? 43 : std::min(43, 18 + walk));
       w.bank[kAddrAltC + k] = value(widest ? 45 : std::min(45, 20 + walk));
     }
-    const double singular = chance(0.2) ? 0.3 : 0.02;
+    const double singular = chance(0.1) ? 0.2 : 0.01;
     const double blind = chance(0.2) ? 0.4 : 0.02;
     if (chance(0.08)) redraw_bands();
-    const int scale = uniform(18, 53);
+    if (chance(0.05)) redraw_targets();
+    const int scale = scale_ + uniform(-1, 1);
     std::array<double, kPatterns + 1> p0{};
     double total = 0.0, capped = 0.0;
     for (int m = 1; m <= kPatterns; ++m) {
@@ -212,13 +244,14 @@ class Stimulus {
  private:
   std::mt19937_64 rng_;
   std::array<int, kPatterns + 1> band_offset_{};
+  std::array<Target, kPatterns + 1> targets_{};
+  int scale_ = 36;
 };
 
 // CRAFTED BOUNDS
 // The directed cases place pattern m's normalized moments, scaled by 2^20,
-// on a bound of its own tests. The sums S and C are worked out here from
-// the crafted words, apart from the reference, which must agree on the
-// reasons.
+// on a bound of one test. The sums S and C are worked out here from the
+// crafted words, apart from the reference, which must agree on the reasons.
 
 constexpr int kScale = 20;
 
@@ -229,8 +262,8 @@ inline i64 floor_sqrt(i64 value) {
   return root;
 }
 
-// Sum of positive words below 2^56, and the same with each capped at an
-// eighth of the sum
+// Sum of the words read as 56-bit unsigned, and the same with each capped
+// at an eighth of the sum
 struct Sums {
   i64 total = 0;
   i64 capped = 0;
@@ -238,17 +271,24 @@ struct Sums {
 
 inline Sums sums_of(const std::array<i64, kPatterns + 1>& words) {
   Sums sums;
-  for (int m = 1; m <= kPatterns; ++m) sums.total += words[m];
-  for (int m = 1; m <= kPatterns; ++m) sums.capped += std::min(words[m], sums.total >> 3);
+  for (int m = 1; m <= kPatterns; ++m) sums.total += static_cast<i64>(unsigned_word(words[m]));
+  for (int m = 1; m <= kPatterns; ++m) {
+    sums.capped += std::min(static_cast<i64>(unsigned_word(words[m])), sums.total >> 3);
+  }
   return sums;
 }
 
+inline i64 det_of(const std::array<i64, 4>& moments) {
+  return moments[0] * moments[3] - moments[1] * moments[1] - moments[2] * moments[2];
+}
+
 // Normalized moments p0 = x, p1 = a - i b and p2 whose det is exactly
-// ((p2 sigma) >>> shift) + offset. p2 steps up from start until x p2 less
-// that det is a square plus a small square.
-inline std::array<i64, 4> threshold_moments(i64 x, i64 sigma, int shift, i64 offset, i64 start) {
+// ((p2 scale) >>> shift) + offset. p2 steps up from start until x p2 less
+// that det is a square plus a small square. The scale is sigma for the
+// resolution bound and x for the conditioning bound.
+inline std::array<i64, 4> threshold_moments(i64 x, i64 scale, int shift, i64 offset, i64 start) {
   for (i64 p2 = start; p2 < std::min(start + 100000, i64{1} << 23); ++p2) {
-    const i64 det = static_cast<i64>((static_cast<i128>(p2) * sigma) >> shift) + offset;
+    const i64 det = static_cast<i64>((static_cast<i128>(p2) * scale) >> shift) + offset;
     const i64 rest = x * p2 - det;
     if (rest < 0) continue;
     const i64 root = floor_sqrt(rest);
@@ -266,7 +306,9 @@ struct Counts {
   int frozen = 0, discards = 0, cancels = 0, clears = 0, held = 0, statistics = 0;
   int commits = 0, overflow = 0, warming = 0, unresolved = 0, blind = 0;
   int band = 0, band_only = 0, directed = 0;
+  int unconditioned = 0, condition_alone = 0, near_condition = 0, common_passed = 0;
   int resolution_alone = 0, resolution_alone_windows = 0, near_bound_solved = 0;
+  int blind_alone = 0, shared = 0;
 };
 
 class Harness {
@@ -619,20 +661,36 @@ class Harness {
     counts_.warming += expect.warming;
     counts_.unresolved += __builtin_popcount(expect.unresolved);
     counts_.blind += __builtin_popcount(expect.blind);
-    counts_.band += expect.band_short != 0;
-    if (expect.band_short != 0 && expect.unresolved == 0 && !expect.warming) {
-      counts_.band_only += __builtin_popcount(~expect.blind & 0xFF);
+    if (!directed_ && !expect.warming) tally(expect);
+  }
+
+  // Outcomes of each fallback test on random windows past the warm-up. A
+  // test decides alone when every test ahead of it and every common test
+  // passed.
+  void tally(const Outcome& expect) {
+    const bool conditioned = expect.unconditioned == 0;
+    const bool band = expect.band_short == 0;
+    counts_.unconditioned += !conditioned;
+    counts_.condition_alone += !conditioned && band;
+    counts_.band += !band;
+    if (conditioned && !band && expect.unresolved == 0) counts_.band_only += __builtin_popcount(~expect.blind & 0xFF);
+    if (!conditioned || !band) return;
+    ++counts_.common_passed;
+    bool near = false;
+    unsigned alone = 0;
+    for (int m = 1; m <= kPatterns; ++m) {
+      const unsigned bit = 1u << (m - 1);
+      near |= expect.condition[m] > 0 && expect.det[m] < 2 * expect.condition[m];
+      const bool resolved = (expect.unresolved & bit) == 0;
+      const bool shared = (expect.blind & bit) == 0;
+      if (!resolved && shared) alone |= bit;
+      if (resolved && shared && expect.det[m] < 2 * expect.threshold[m]) ++counts_.near_bound_solved;
+      if (resolved && !shared) ++counts_.blind_alone;
+      if (resolved && shared) ++counts_.shared;
     }
-    if (!directed_ && expect.band_short == 0 && !expect.warming) {
-      const unsigned alone = expect.unresolved & ~expect.blind & 0xFF;
-      counts_.resolution_alone += __builtin_popcount(alone);
-      counts_.resolution_alone_windows += alone != 0;
-      for (int m = 1; m <= kPatterns; ++m) {
-        const unsigned bit = 1u << (m - 1);
-        const bool passed = ((expect.unresolved | expect.blind) & bit) == 0;
-        if (passed && expect.det[m] < 2 * expect.threshold[m]) ++counts_.near_bound_solved;
-      }
-    }
+    counts_.near_condition += near;
+    counts_.resolution_alone += __builtin_popcount(alone);
+    counts_.resolution_alone_windows += alone != 0;
   }
 
   // DIRECTED CASES
@@ -642,7 +700,7 @@ class Harness {
   // also holds the RTL to the reference.
   struct Expected {
     unsigned fallback = 0;
-    unsigned unresolved = 0, blind = 0, band = 0;
+    unsigned unconditioned = 0, unresolved = 0, blind = 0, band = 0;
   };
 
   void directed_solve(const std::string& what, Window w, int det_shift, int p2_shift, const Expected& want) {
@@ -672,10 +730,10 @@ class Harness {
     if (reference_.fallback != want.fallback) {
       fail("%s: the reference gives fallback 0x%02x, expected 0x%02x", name, reference_.fallback, want.fallback);
     }
-    if (last_outcome_.unresolved != want.unresolved || last_outcome_.blind != want.blind ||
-        last_outcome_.band_short != want.band) {
-      fail("%s: the reference finds unresolved 0x%02x, blind 0x%02x, band 0x%02x", name, last_outcome_.unresolved,
-           last_outcome_.blind, last_outcome_.band_short);
+    if (last_outcome_.unconditioned != want.unconditioned || last_outcome_.unresolved != want.unresolved ||
+        last_outcome_.blind != want.blind || last_outcome_.band_short != want.band) {
+      fail("%s: the reference finds unconditioned 0x%02x, unresolved 0x%02x, blind 0x%02x, band 0x%02x", name,
+           last_outcome_.unconditioned, last_outcome_.unresolved, last_outcome_.blind, last_outcome_.band_short);
     }
     directed_ = false;
     if (errors_ != errors_before) failed_cases_.push_back(case_error_);
@@ -688,28 +746,52 @@ class Harness {
     return w;
   }
 
-  // Pattern m takes p0 = x or a little more and det at its own threshold
-  // plus offset, and the others the crafted moments of the given P0. x
-  // moves on when x p2 - det has a factor 4k + 3 to an odd power that few
-  // p2 can cancel.
-  Window bound_window(std::array<i64, kPatterns + 1> p0, int m, i64 x, int det_shift, i64 offset) {
-    const int shift = resolution_shift(det_shift, m);
+  enum class Bound { kResolution, kCondition };
+
+  // Pattern m takes p0 = x or a little more and det at its own resolution
+  // or conditioning threshold plus offset, and the others the crafted
+  // moments of the given P0. x moves on when x p2 - det has a factor 4k + 3
+  // to an odd power that few p2 can cancel. On the resolution bound pattern
+  // m must stay conditioned.
+  Window bound_window(std::array<i64, kPatterns + 1> p0, int m, i64 x, int det_shift, i64 offset,
+                      Bound bound = Bound::kResolution) {
+    const bool resolution = bound == Bound::kResolution;
+    const int shift = resolution ? resolution_shift(det_shift, m) : condition_shift(det_shift, m);
     std::array<i64, 4> moments{};
-    i64 sigma = 0;
+    i64 scale = 0;
     for (i64 candidate = x; candidate < x + 64 && moments[0] == 0; ++candidate) {
       p0[m] = candidate << kScale;
-      sigma = std::min(sums_of(p0).capped >> kScale, kSigmaLimit);
-      moments = threshold_moments(candidate, sigma, shift, offset, candidate - candidate / 4);
+      scale = resolution ? std::min(sums_of(p0).capped >> kScale, kSigmaLimit) : candidate;
+      moments = threshold_moments(candidate, scale, shift, offset, candidate - candidate / 4);
     }
-    const i64 det = moments[0] * moments[3] - moments[1] * moments[1] - moments[2] * moments[2];
-    if (moments[0] == 0 || det != static_cast<i64>((static_cast<i128>(moments[3]) * sigma) >> shift) + offset) {
-      fail("no moments of pattern %d at its threshold at DET_SHIFT %d", m, det_shift);
+    if (moments[0] == 0 ||
+        det_of(moments) != static_cast<i64>((static_cast<i128>(moments[3]) * scale) >> shift) + offset) {
+      fail("no moments of pattern %d at its %s threshold at DET_SHIFT %d", m,
+           resolution ? "resolution" : "conditioning", det_shift);
+    }
+    if (resolution && det_of(moments) < ((moments[0] * moments[3]) >> condition_shift(det_shift, m))) {
+      fail("pattern %d at its resolution threshold at DET_SHIFT %d is not conditioned", m, det_shift);
     }
     Window w = crafted(p0);
     std::array<i64, 4> sums{};
     for (int i = 0; i < 4; ++i) sums[i] = moments[i] * (i64{1} << kScale);
     Stimulus::set_pattern(w, m, sums);
     return w;
+  }
+
+  // Moments of a band that are conditioned at DET_SHIFT but fall short of
+  // the resolution threshold given by sigma: p1 = 0 when det = p0 p2 is
+  // short already, or else det one below the threshold
+  std::array<i64, 4> unresolved_moments(i64 x, i64 sigma, int det_shift, int m) {
+    const int shift = resolution_shift(det_shift, m);
+    std::array<i64, 4> moments = {x, 0, 0, x};
+    if (det_of(moments) >= static_cast<i64>((static_cast<i128>(x) * sigma) >> shift)) {
+      moments = threshold_moments(x, sigma, shift, -1, x - x / 4);
+    }
+    if (moments[0] == 0 || det_of(moments) < ((moments[0] * moments[3]) >> condition_shift(det_shift, m))) {
+      fail("no moments of pattern %d conditioned and unresolved at DET_SHIFT %d", m, det_shift);
+    }
+    return moments;
   }
 
   static std::string at_or_below(i64 offset) { return offset == 0 ? "at" : "one below"; }
@@ -745,7 +827,9 @@ class Harness {
     // A tone that fills patterns 3 and 4, with full-rank images in the
     // others at 2^-10 of the tone, and the same with images at 2^-3. The
     // faint images also leave det / (p2 sigma) near 2^-9, under the
-    // thresholds of patterns 7 and 8.
+    // thresholds of patterns 7 and 8. Then the tone's bands take a rank of
+    // nearly one, det / (p0 p2) = 2^-14 as a strong tone leaves it, which
+    // fails their conditioning and resolution tests.
     std::array<i64, kPatterns + 1> tone{};
     for (int m = 1; m <= kPatterns; ++m) tone[m] = (i64{1} << 38) + (i64{m} << 30);
     tone[3] = i64{1} << 48;
@@ -759,6 +843,15 @@ class Harness {
       if (m != 3 && m != 4) tone[m] <<= 7;
     }
     directed_solve("tone with images at 2^-3", crafted(tone), 15, 10, Expected{});
+    Window w = crafted(tone);
+    for (const int m : {3, 4}) {
+      const double explained = std::sqrt(1.0 - std::ldexp(1.0, -14));
+      Stimulus::set_pattern(w, m, {tone[m], static_cast<i64>(static_cast<double>(tone[m]) * explained), 0, tone[m]});
+    }
+    Expected strong;
+    strong.fallback = 0xFF;
+    strong.unconditioned = strong.unresolved = 0x0C;
+    directed_solve("strong tone with images at 2^-3", w, 15, 10, strong);
   }
 
   // Pattern m exactly at its own threshold, then one below it, at the reset
@@ -799,8 +892,7 @@ class Harness {
         const i64 uncapped = std::min(sums_of(words).total >> kScale, kSigmaLimit);
         std::array<i64, 4> v{};
         for (int i = 0; i < 4; ++i) v[i] = w.bank[kAddrMoment + 4 * (m - 1) + i] >> kScale;
-        const i64 det = v[0] * v[3] - v[1] * v[1] - v[2] * v[2];
-        if (det >= static_cast<i64>((static_cast<i128>(v[3]) * uncapped) >> resolution_shift(15, m))) {
+        if (det_of(v) >= static_cast<i64>((static_cast<i128>(v[3]) * uncapped) >> resolution_shift(15, m))) {
           fail("%s: S0 would resolve it as well", what.c_str());
         }
         Expected want;
@@ -810,40 +902,115 @@ class Harness {
     }
   }
 
+  // Pattern m with det exactly at its conditioning threshold at DET_SHIFT
+  // 15 passes the test, and one below it sends every pattern to fallback.
+  // The other bands hold 1/32 of its P0, which puts sigma near 0.37 p0, so
+  // that patterns 1 to 6 are resolved on their conditioning bound. sigma
+  // cannot fall under p0 / 8, and patterns 7 and 8, whose resolution
+  // thresholds lie 3 and 5 bits over it, stay unresolved there and fall
+  // back alone.
+  void directed_condition() {
+    for (int m = 1; m <= kPatterns; ++m) {
+      const i64 x = (i64{5} << 20) + 619 * m;
+      std::array<i64, kPatterns + 1> p0{};
+      p0.fill(x << (kScale - 5));
+      const unsigned bit = 1u << (m - 1);
+      const unsigned unresolved = kResolutionMargin[m] - kConditionMargin[m] >= 3 ? bit : 0u;
+      for (const i64 offset : {i64{0}, i64{-1}}) {
+        Expected want;
+        want.fallback = offset == 0 ? unresolved : 0xFF;
+        want.unresolved = unresolved;
+        want.unconditioned = offset == 0 ? 0 : bit;
+        const std::string what = "pattern " + std::to_string(m) + " det " + at_or_below(offset) +
+                                 " its conditioning threshold at DET_SHIFT 15";
+        directed_solve(what, bound_window(p0, m, x, 15, offset, Bound::kCondition), 15, 10, want);
+      }
+    }
+  }
+
   // DET_SHIFT at R[m] and below it leaves pattern m a shift of 0, so the
-  // threshold is p2 sigma itself, which only a dominant band can reach. The
-  // other bands hold 1/32 of its P0 with singular moments (det 0) and fall
-  // back. A shift that wrapped would resolve the case one below.
+  // threshold is p2 sigma itself, which only a dominant band can reach.
+  // Pattern m takes p0 = x, p1 = 0 and p2 = 1, so det = x, and the other
+  // bands are set so that sigma is x, then x + 1. They hold 8/9 x at a
+  // scale of 2^17 with moments that are conditioned and unresolved, and
+  // fall back. A shift that wrapped would resolve the case one below.
+  // P2_SHIFT 63 keeps the P2 share test out of the way.
   void directed_low_shift() {
+    constexpr int kOtherScale = kScale - 3;
     for (int m = 1; m <= kPatterns; ++m) {
       std::vector<int> shifts = {kResolutionMargin[m]};
       if (kResolutionMargin[m] > 0) shifts.push_back(kResolutionMargin[m] - 1);
       if (kResolutionMargin[m] > 1) shifts.push_back(0);
       for (const int det_shift : shifts) {
         const i64 x = (i64{3} << 21) + 131 * m;
-        std::array<i64, kPatterns + 1> p0{};
-        p0.fill(x << (kScale - 5));
         for (const i64 offset : {i64{0}, i64{-1}}) {
-          Window w = bound_window(p0, m, x, det_shift, offset);
-          for (int other = 1; other <= kPatterns; ++other) {
-            if (other != m) Stimulus::set_pattern(w, other, {p0[other], p0[other], 0, p0[other]});
+          std::array<i64, kPatterns + 1> p0{};
+          i64 other = 8 * x / 9 - 64;
+          for (; other < 8 * x / 9 + 64; ++other) {
+            p0.fill(other << kOtherScale);
+            p0[m] = x << kScale;
+            if (sums_of(p0).capped >> kScale == x - offset) break;
+          }
+          if (sums_of(p0).capped >> kScale != x - offset) fail("no bands for pattern %d", m);
+          Window w = crafted(p0);
+          Stimulus::set_pattern(w, m, {x << kScale, 0, 0, i64{1} << kScale});
+          const i64 sigma = sums_of(p0).capped >> kOtherScale;
+          for (int band = 1; band <= kPatterns; ++band) {
+            if (band == m) continue;
+            const std::array<i64, 4> moments = unresolved_moments(other, sigma, det_shift, band);
+            std::array<i64, 4> sums{};
+            for (int i = 0; i < 4; ++i) sums[i] = moments[i] * (i64{1} << kOtherScale);
+            Stimulus::set_pattern(w, band, sums);
           }
           Expected want;
           want.fallback = want.unresolved = offset == 0 ? 0xFF & ~(1u << (m - 1)) : 0xFF;
           const std::string what = "pattern " + std::to_string(m) + " det " + at_or_below(offset) +
                                    " p2 sigma at DET_SHIFT " + std::to_string(det_shift);
+          directed_solve(what, w, det_shift, 63, want);
+        }
+      }
+    }
+  }
+
+  // DET_SHIFT at Q[m] and below it leaves pattern m a conditioning shift of
+  // 0, so only p1 = 0 passes. Pattern m's band dominates, with p0 = p2 = x,
+  // and the others hold 1/100 of it with p1 = 0, which passes at any shift.
+  // sigma is then near 20 p0 for the others, which leaves them unresolved
+  // at these shifts, and near 0.2 p0 for pattern m, which is resolved. One
+  // unit of p1 in pattern m sends every pattern to fallback, where a shift
+  // that wrapped would pass it.
+  void directed_condition_low() {
+    for (int m = 1; m <= kPatterns; ++m) {
+      for (const int det_shift : {kConditionMargin[m], kConditionMargin[m] - 1, 0}) {
+        const i64 x = (i64{5} << 20) + 409 * m;
+        std::array<i64, kPatterns + 1> p0{};
+        p0.fill((x << kScale) / 100);
+        p0[m] = x << kScale;
+        Window w = crafted(p0);
+        for (int band = 1; band <= kPatterns; ++band) Stimulus::set_pattern(w, band, {p0[band], 0, 0, p0[band]});
+        const unsigned bit = 1u << (m - 1);
+        for (const i64 p1 : {i64{0}, i64{1}}) {
+          w.bank[kAddrMoment + 4 * (m - 1) + 1] = p1 << kScale;
+          Expected want;
+          want.fallback = p1 == 0 ? 0xFF & ~bit : 0xFF;
+          want.unresolved = 0xFF & ~bit;
+          want.unconditioned = p1 == 0 ? 0 : bit;
+          const std::string what = "pattern " + std::to_string(m) + " with p1 = " + std::to_string(p1) +
+                                   " at DET_SHIFT " + std::to_string(det_shift);
           directed_solve(what, w, det_shift, 10, want);
         }
       }
     }
   }
 
-  // p2 = 0 leaves det = 0 and a zero threshold, and a negative p2 at a
-  // shift of 3 gives a det above its threshold, so only p2 > 0 makes them
-  // fall back. P2_SHIFT 63 keeps the P2 share test out of the way. Then
-  // p0 = 0 in a window small enough that every band passes, at DET_SHIFT
-  // 63, where det = 0 meets the zero threshold.
-  void directed_p2() {
+  // p0 p2 <= 0 fails the conditioning test whatever det is. Each case puts
+  // det on or over its thresholds, so that only the sign decides: p2 = 0
+  // or p0 = 0 with p1 = 0 gives det = 0 against a zero threshold, and
+  // p0 p2 = -1 gives det = -1, which -1 >>> s still equals. p0 = 0 needs a
+  // window small enough that every band passes, and a negative P0 word
+  // reads as 2^56 less its magnitude, so the other bands are raised to pass
+  // against it. P2_SHIFT 63 keeps the P2 share test out of the way.
+  void directed_sign() {
     for (int m = 1; m <= kPatterns; ++m) {
       const i64 x = (i64{5} << 20) + 313 * m;
       std::array<i64, kPatterns + 1> p0{};
@@ -851,45 +1018,50 @@ class Harness {
       Window w = crafted(p0);
       Stimulus::set_pattern(w, m, {x << kScale, 0, 0, 0});
       Expected want;
-      want.fallback = want.unresolved = 1u << (m - 1);
+      want.fallback = 0xFF;
+      want.unconditioned = want.unresolved = 1u << (m - 1);
       directed_solve("pattern " + std::to_string(m) + " with p2 = 0", w, 15, 63, want);
     }
-    {
-      const i64 x = (i64{5} << 20) + 5;
-      std::array<i64, kPatterns + 1> p0{};
-      p0.fill(x << kScale);
-      p0[8] = x << (kScale - 1);
-      Window w = crafted(p0);
-      Stimulus::set_pattern(w, 8, {p0[8], 0, 0, -p0[8]});
-      Expected want;
-      want.fallback = want.unresolved = 0x80;
-      directed_solve("pattern 8 with p2 < 0 at DET_SHIFT 12", w, 12, 63, want);
-    }
-    for (const int m : {1, 8}) {
-      std::array<i64, kPatterns + 1> p0{};
-      p0.fill(15);
-      p0[m] = 0;
-      Window w = crafted(p0);
+    for (const int m : {1, 5, 8}) {
+      const std::string name = "pattern " + std::to_string(m);
+      const unsigned bit = 1u << (m - 1);
+      std::array<i64, kPatterns + 1> small{};
+      small.fill(15);
+      small[m] = 0;
+      Window w = crafted(small);
       Stimulus::set_pattern(w, m, {0, 0, 0, 15});
-      directed_solve("pattern " + std::to_string(m) + " with p0 = 0 at DET_SHIFT 63", w, 63, 10, Expected{});
+      Expected want;
+      want.fallback = 0xFF;
+      want.unconditioned = bit;
+      directed_solve(name + " with p0 = 0 at DET_SHIFT 63", w, 63, 63, want);
+
+      w = crafted(small);
+      Stimulus::set_pattern(w, m, {1, 0, 0, -1});
+      want.unresolved = bit;
+      directed_solve(name + " with p0 = 1 and p2 = -1", w, 15, 63, want);
+
+      std::array<i64, kPatterns + 1> loud{};
+      loud.fill(i64{1} << 52);
+      w = crafted(loud);
+      Stimulus::set_pattern(w, m, {-1, 0, 0, 1});
+      directed_solve(name + " with p0 = -1 and p2 = 1", w, 15, 63, want);
     }
   }
 
-  // A negative P0 word reads as 2^56 less its magnitude in the sums, and
-  // the other bands are raised to pass the band test against it. sigma then
-  // saturates, and the negative det leaves pattern m unresolved whatever
-  // sigma is. With a non-negative P0 that passes the band test, C0 >> s_m
-  // stays under 2^30, so this is the only way to saturate sigma.
+  // A negative P0 and P2 give p0 p2 > 0, so pattern m is conditioned and
+  // fails its resolution test on p2 > 0 alone. Its sigma saturates, which
+  // changes nothing here. With a non-negative P0 that passes the band test,
+  // C0 >> s_m stays under 2^30, so only such a pattern can saturate sigma.
   void directed_saturated() {
     for (const int m : {1, 5, 8}) {
       const i64 x = (i64{5} << 20) + 71 * m;
       std::array<i64, kPatterns + 1> p0{};
       p0.fill(i64{1} << 52);
       Window w = crafted(p0);
-      Stimulus::set_pattern(w, m, {-(x << kScale), 0, 0, x << kScale});
+      Stimulus::set_pattern(w, m, {-(x << kScale), 0, 0, -(x << kScale)});
       Expected want;
       want.fallback = want.unresolved = 1u << (m - 1);
-      const std::string what = "pattern " + std::to_string(m) + " with a negative P0 and sigma saturated";
+      const std::string what = "pattern " + std::to_string(m) + " with a negative P0 and P2 and sigma saturated";
       directed_solve(what, w, 15, 63, want);
       if (last_outcome_.sigma[m] != kSigmaLimit) fail("%s: sigma is not saturated", what.c_str());
     }
@@ -933,8 +1105,10 @@ class Harness {
     directed_band();
     directed_own();
     directed_capped();
+    directed_condition();
     directed_low_shift();
-    directed_p2();
+    directed_condition_low();
+    directed_sign();
     directed_saturated();
     directed_blind();
   }
@@ -974,14 +1148,18 @@ class Harness {
     std::printf("patterns solved %d, fallen back %d; discards %d, cancels %d, clears %d, commits %d, "
                 "statistics-mode starts %d\n",
                 n.solved, n.fallback, n.discards, n.cancels, n.clears, n.commits, n.statistics);
-    std::printf("gradients past 70 bits %d, windows warming up %d, unresolved patterns %d, blind patterns %d\n",
-                n.overflow, n.warming, n.unresolved, n.blind);
-    std::printf("windows with an empty band %d, patterns that fell back on the band test alone %d, "
+    std::printf("gradients past 70 bits %d, windows warming up %d, unresolved patterns %d, blind patterns %d, "
                 "directed windows %d\n",
-                n.band, n.band_only, n.directed);
-    std::printf("patterns that fell back on their own resolution alone %d in %d windows, patterns solved "
-                "with det under twice their threshold %d\n",
-                n.resolution_alone, n.resolution_alone_windows, n.near_bound_solved);
+                n.overflow, n.warming, n.unresolved, n.blind, n.directed);
+    std::printf("random windows past the warm-up: %d unconditioned (%d on the conditioning test alone), %d with "
+                "an empty band, %d passing both common tests, %d of them with a pattern under twice its "
+                "conditioning threshold\n",
+                n.unconditioned, n.condition_alone, n.band, n.common_passed, n.near_condition);
+    std::printf("patterns that fell back on the band test alone %d, on their own resolution alone %d in %d "
+                "windows, on the P2 share test alone %d, patterns solved %d, %d of them with det under twice "
+                "their threshold\n",
+                n.band_only, n.resolution_alone, n.resolution_alone_windows, n.blind_alone, n.shared,
+                n.near_bound_solved);
     std::printf("cycles from start: gain write %llu, last trim load %llu, idle %llu, idle with the "
                 "evaluation ready on cycle 115 to 130 %llu\n",
                 (unsigned long long)max_gain_write_, (unsigned long long)max_last_command_,
@@ -991,7 +1169,8 @@ class Harness {
     if (n.gain_writes == 0 || n.skew_loads == 0 || n.frozen == 0 || n.limits == 0 || n.held == 0 ||
         n.solved == 0 || n.fallback == 0 || n.discards == 0 || n.cancels == 0 || n.clears == 0 ||
         n.overflow == 0 || n.warming == 0 || n.unresolved == 0 || n.blind == 0 || n.commits == 0 ||
-        n.band == 0 || n.band_only == 0 || n.resolution_alone == 0 || n.near_bound_solved == 0) {
+        n.condition_alone == 0 || n.near_condition == 0 || n.common_passed == 0 || n.band_only == 0 ||
+        n.resolution_alone == 0 || n.near_bound_solved == 0 || n.blind_alone == 0 || n.shared == 0) {
       fail("a kind of window never came up");
     }
   }

@@ -66,7 +66,8 @@ module bdl_loop_solver
   // lane (B, its Nyquist sum, C, its Nyquist sum and one moment word), while
   // engine A forms N B_k - (Nyquist product) and engine B the same for C_k
   // two cycles later. The pattern transforms of B and C follow, and so does a
-  // pass that caps the P0 and P2 averages of both outcomes for C0 and C2.
+  // pass that caps P0 and P2 of the average with the window taken in for C0
+  // and C2.
   // Everything that needs the evaluation runs on a second count, which starts
   // once the evaluation is ready and the engines are free: the average commit,
   // the moment normalization, the pattern tests and the pattern slots. The

@@ -102,7 +102,6 @@ module bdl_loop_solver_moments
   logic [HALF_W-1:0] step_high;
   value_t updated;
   value_t settled;
-  value_t kept;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -152,7 +151,6 @@ module bdl_loop_solver_moments
   // are dropped safely.
   assign updated = {stage_average[5][ACC_W-1:HALF_W] + step_high + HALF_W'(sum_carry), sum_low};
   assign settled = average_loaded ? updated : stage_window[5];
-  assign kept = stage_average[5];
 
   always_ff @(posedge clk) begin
     if (stage_valid[5]) pending[stage_index[5]] <= settled;
@@ -162,25 +160,27 @@ module bdl_loop_solver_moments
   end
 
   // LENGTHS, P0 AND P2 TOTALS
-  // Kept for both outcomes, the average as it was (set 0) and with the
-  // window taken in (set 1). Kind 0 sums P0 and kind 1 sums P2, and each
-  // sum takes its low half one cycle and its high half the next.
+  // Formed on the average with the window taken in. The average changes only
+  // at a commit, so the lengths, totals and caps of the average as it was are
+  // those of the last commit. Kind 0 sums P0 and kind 1 sums P2, each taking
+  // its low half one cycle and its high half the next.
   logic length_valid;
   logic [WORD_W-1:0] length_index;
-  value_t [1:0] length_value;
-  logic [1:0][LENGTH_W-1:0] length;
-  logic [1:0][SOL_PATTERNS:1][LENGTH_W-1:0] pattern_length;
+  value_t length_value;
+  logic [LENGTH_W-1:0] length;
+  logic [SOL_PATTERNS:1][LENGTH_W-1:0] pending_length;
   logic length_summed;  // P0 or P2
   logic total_valid;
   logic total_kind;
   logic total_first;
-  logic [1:0][ACC_W-SUM_HALF_W-1:0] total_value;  // high part of the word just added
-  logic [1:0] total_carry;
-  logic [1:0][1:0][SUM_HALF_W-1:0] total_low;
-  logic [1:0][1:0][SUM_W-SUM_HALF_W-1:0] total_high;
-  total_t [1:0][1:0] total;
+  logic [ACC_W-SUM_HALF_W-1:0] total_value;  // high part of the word just added
+  logic total_carry;
+  logic [1:0][SUM_HALF_W-1:0] total_low;
+  logic [1:0][SUM_W-SUM_HALF_W-1:0] total_high;
+  total_t [1:0] pending_total;
 
   assign length_summed = length_index[1:0] == 2'd0 || length_index[1:0] == 2'd3;
+  assign length = magnitude_length(length_value);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -192,62 +192,52 @@ module bdl_loop_solver_moments
     end
   end
 
-  assign length[0] = magnitude_length(length_value[0]);
-  assign length[1] = magnitude_length(length_value[1]);
-
   always_ff @(posedge clk) begin
     if (stage_valid[5]) begin
       length_index <= stage_index[5];
-      length_value <= {settled, kept};
+      length_value <= settled;
+    end
+    if (length_valid) begin
+      if (length_index[1:0] == 2'd0 || length > pending_length[length_index[WORD_W-1:2]+1]) begin
+        pending_length[length_index[WORD_W-1:2]+1] <= length;
+      end
     end
     if (length_valid && length_summed) begin
-      total_kind  <= length_index[0];
+      total_kind <= length_index[0];
       total_first <= length_index[WORD_W-1:2] == '0;
+      total_value <= length_value[ACC_W-1:SUM_HALF_W];
+      {total_carry, total_low[length_index[0]]} <=
+          (length_index[WORD_W-1:2] == '0 ? '0 : {1'b0, total_low[length_index[0]]}) +
+          (SUM_HALF_W + 1)'(length_value[SUM_HALF_W-1:0]);
     end
-    for (int s = 0; s < 2; s++) begin
-      if (length_valid) begin
-        if (length_index[1:0] == 2'd0 ||
-            length[s] > pattern_length[s][length_index[WORD_W-1:2]+1]) begin
-          pattern_length[s][length_index[WORD_W-1:2]+1] <= length[s];
-        end
-      end
-      if (length_valid && length_summed) begin
-        total_value[s] <= length_value[s][ACC_W-1:SUM_HALF_W];
-        {total_carry[s], total_low[s][length_index[0]]} <=
-            (length_index[WORD_W-1:2] == '0 ? '0 : {1'b0, total_low[s][length_index[0]]}) +
-            (SUM_HALF_W + 1)'(length_value[s][SUM_HALF_W-1:0]);
-      end
-      if (total_valid) begin
-        total_high[s][total_kind] <= (total_first ? '0 : total_high[s][total_kind]) +
-            (SUM_W - SUM_HALF_W)'(total_value[s]) + (SUM_W - SUM_HALF_W)'(total_carry[s]);
-      end
+    if (total_valid) begin
+      total_high[total_kind] <= (total_first ? '0 : total_high[total_kind]) +
+          (SUM_W - SUM_HALF_W)'(total_value) + (SUM_W - SUM_HALF_W)'(total_carry);
     end
   end
 
   always_comb begin
-    for (int s = 0; s < 2; s++) begin
-      for (int k = 0; k < 2; k++) total[s][k] = {total_high[s][k], total_low[s][k]};
-    end
+    for (int k = 0; k < 2; k++) pending_total[k] = {total_high[k], total_low[k]};
   end
 
   // BAND CAPS
-  // C0 and C2 of both sets, one pattern a cycle once the totals are in: each
-  // P0 and P2 is capped at an eighth of its total and summed like the totals.
+  // One pattern a cycle once the totals are in: each P0 and P2 is capped at
+  // an eighth of its total and summed like the totals.
   logic cap_active;
   logic [2:0] cap_pattern;
   logic cap_read_valid;
   logic cap_read_first;
-  value_t [1:0][1:0] cap_read;
+  value_t [1:0] cap_read;
   logic cap_term_valid;
   logic cap_term_first;
-  value_t [1:0][1:0] cap_term;
+  value_t [1:0] cap_term;
   logic cap_sum_valid;
   logic cap_sum_first;
-  logic [1:0][1:0][ACC_W-SUM_HALF_W-1:0] cap_value;  // high part of the term just added
-  logic [1:0][1:0] cap_carry;
-  logic [1:0][1:0][SUM_HALF_W-1:0] cap_low;
-  logic [1:0][1:0][SUM_W-SUM_HALF_W-1:0] cap_high;
-  total_t [1:0][1:0] capped;
+  logic [1:0][ACC_W-SUM_HALF_W-1:0] cap_value;  // high part of the term just added
+  logic [1:0] cap_carry;
+  logic [1:0][SUM_HALF_W-1:0] cap_low;
+  logic [1:0][SUM_W-SUM_HALF_W-1:0] cap_high;
+  total_t [1:0] pending_cap;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -273,44 +263,46 @@ module bdl_loop_solver_moments
   always_ff @(posedge clk) begin
     if (cap_active) begin
       cap_read_first <= cap_pattern == '0;
-      cap_read[0][0] <= average[4*cap_pattern];
-      cap_read[0][1] <= average[4*cap_pattern+3];
-      cap_read[1][0] <= pending[4*cap_pattern];
-      cap_read[1][1] <= pending[4*cap_pattern+3];
+      cap_read[0] <= pending[4*cap_pattern];
+      cap_read[1] <= pending[4*cap_pattern+3];
     end
     if (cap_read_valid) begin
       cap_term_first <= cap_read_first;
-      for (int s = 0; s < 2; s++) begin
-        for (int k = 0; k < 2; k++) begin
-          cap_term[s][k] <= below(widened(cap_read[s][k]), total[s][k] >> CAP_SHIFT) ?
-              cap_read[s][k] : ACC_W'(total[s][k] >> CAP_SHIFT);
-        end
+      for (int k = 0; k < 2; k++) begin
+        cap_term[k] <= below(widened(cap_read[k]), pending_total[k] >> CAP_SHIFT) ? cap_read[k] :
+            ACC_W'(pending_total[k] >> CAP_SHIFT);
       end
     end
     if (cap_term_valid) begin
       cap_sum_first <= cap_term_first;
-      for (int s = 0; s < 2; s++) begin
-        for (int k = 0; k < 2; k++) begin
-          cap_value[s][k] <= cap_term[s][k][ACC_W-1:SUM_HALF_W];
-          {cap_carry[s][k], cap_low[s][k]} <= (cap_term_first ? '0 : {1'b0, cap_low[s][k]}) +
-              (SUM_HALF_W + 1)'(cap_term[s][k][SUM_HALF_W-1:0]);
-        end
+      for (int k = 0; k < 2; k++) begin
+        cap_value[k] <= cap_term[k][ACC_W-1:SUM_HALF_W];
+        {cap_carry[k], cap_low[k]} <= (cap_term_first ? '0 : {1'b0, cap_low[k]}) +
+            (SUM_HALF_W + 1)'(cap_term[k][SUM_HALF_W-1:0]);
       end
     end
     if (cap_sum_valid) begin
-      for (int s = 0; s < 2; s++) begin
-        for (int k = 0; k < 2; k++) begin
-          cap_high[s][k] <= (cap_sum_first ? '0 : cap_high[s][k]) +
-              (SUM_W - SUM_HALF_W)'(cap_value[s][k]) +
-              (SUM_W - SUM_HALF_W)'(cap_carry[s][k]);
-        end
+      for (int k = 0; k < 2; k++) begin
+        cap_high[k] <= (cap_sum_first ? '0 : cap_high[k]) + (SUM_W - SUM_HALF_W)'(cap_value[k]) +
+            (SUM_W - SUM_HALF_W)'(cap_carry[k]);
       end
     end
   end
 
   always_comb begin
-    for (int s = 0; s < 2; s++) begin
-      for (int k = 0; k < 2; k++) capped[s][k] = {cap_high[s][k], cap_low[s][k]};
+    for (int k = 0; k < 2; k++) pending_cap[k] = {cap_high[k], cap_low[k]};
+  end
+
+  // AVERAGE AS COMMITTED
+  logic [SOL_PATTERNS:1][LENGTH_W-1:0] average_length;
+  total_t average_p0_total;
+  total_t [1:0] average_cap;  // C0 and C2
+
+  always_ff @(posedge clk) begin
+    if (average_commit) begin
+      average_length <= pending_length;
+      average_p0_total <= pending_total[0];
+      average_cap <= pending_cap;
     end
   end
 
@@ -321,7 +313,6 @@ module bdl_loop_solver_moments
   // last.
   logic pass_active;
   logic [2:0] pass_pattern;
-  logic pass_set;
   logic [LENGTH_W-1:0] pass_length;
   logic [LENGTH_W-1:0] pass_shift;
   logic read_valid;
@@ -329,7 +320,6 @@ module bdl_loop_solver_moments
   value_t [3:0] read_value;
   logic [LENGTH_W-1:0] read_shift;
   logic read_sigma_full;  // C0 >> shift reaches 2^31
-  total_t c0;  // C0 of the set in use
   logic [CAP_LENGTH_W-1:0] c0_length;
   total_t p2_threshold;
   total_t band_threshold;
@@ -355,17 +345,15 @@ module bdl_loop_solver_moments
     end
   end
 
-  assign pass_length = pattern_length[pass_set][pass_pattern+1];
+  assign pass_length = average_length[pass_pattern+1];
   assign pass_shift = pass_length > LENGTH_W'(SOL_MOMENT_W - 1) ?
       pass_length - LENGTH_W'(SOL_MOMENT_W - 1) : '0;
 
   always_ff @(posedge clk) begin
     if (normalize_start) begin
-      pass_set <= average_commit;
-      c0 <= capped[average_commit][0];
-      c0_length <= bit_length(capped[average_commit][0]);
-      p2_threshold <= capped[average_commit][1] >> p2_shift;
-      band_threshold <= total[average_commit][0] >> BAND_SHIFT;
+      c0_length <= bit_length(average_commit ? pending_cap[0] : average_cap[0]);
+      p2_threshold <= (average_commit ? pending_cap[1] : average_cap[1]) >> p2_shift;
+      band_threshold <= (average_commit ? pending_total[0] : average_p0_total) >> BAND_SHIFT;
     end
     if (pass_active) begin
       read_pattern <= pass_pattern;
@@ -380,7 +368,7 @@ module bdl_loop_solver_moments
       for (int i = 0; i < 4; i++) begin
         moment[4*read_pattern+i] <= SOL_MOMENT_W'(read_value[i] >>> read_shift);
       end
-      sigma[read_pattern+1] <= read_sigma_full ? '1 : SOL_SIGMA_W'(c0 >> read_shift);
+      sigma[read_pattern+1] <= read_sigma_full ? '1 : SOL_SIGMA_W'(average_cap[0] >> read_shift);
       blind[read_pattern+1] <= below(widened(read_value[3]), p2_threshold);
       band_short[read_pattern+1] <= below(widened(read_value[0]), band_threshold);
     end

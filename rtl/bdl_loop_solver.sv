@@ -47,17 +47,19 @@ module bdl_loop_solver
 );
 
   localparam int STEP_W = 9;
-  localparam int TAG_W = 8;
   localparam int MAC_W = 96;
   localparam int LENGTH_W = 7;
   localparam int WIDE_W = 72;  // operand of the magnitude length
   localparam int JOINT_W = SOL_GRADIENT_W - 2;  // N B - (Nyquist sums), shifted by at least 2
   localparam int FOLD_W = SOL_STAT_W + 2;
-  localparam int BOUND_W = SOL_MOMENT_W + SOL_SIGMA_W + 1;  // P2 sigma, and det sign-extended
+  localparam int BOUND_W = SOL_MOMENT_W + SOL_SIGMA_W + 1;  // P2 sigma and the test operands
   localparam int BOUND_HALF_W = BOUND_W / 2;
   localparam int MOMENT_WORDS = 4 * SOL_PATTERNS;
   localparam int OUTPUTS = 2 * SOL_PATTERNS;  // re and im of m = 1 to 8, im of 8 is zero
-  localparam logic [SOL_PATTERNS:1][5:0] DET_SHIFT_OFFSET = {
+  localparam logic [SOL_PATTERNS:1][5:0] CONDITION_OFFSET = {
+    6'd4, 6'd4, 6'd4, 6'd4, 6'd4, 6'd4, 6'd4, 6'd3
+  };  // Q[m], pattern 8 first
+  localparam logic [SOL_PATTERNS:1][5:0] RESOLUTION_OFFSET = {
     6'd9, 6'd7, 6'd5, 6'd4, 6'd3, 6'd2, 6'd2, 6'd0
   };  // R[m], pattern 8 first
 
@@ -134,20 +136,6 @@ module bdl_loop_solver
   typedef logic signed [SOL_DFT_W-1:0] dft_t;
   typedef logic signed [1:0] sign_t;
   typedef logic signed [WIDE_W-1:0] wide_t;
-
-  typedef enum logic [2:0] {
-    TAG_GRADIENT,
-    TAG_INBAND,
-    TAG_TRANSFORM,
-    TAG_PRODUCT,
-    TAG_DET,
-    TAG_ERROR
-  } tag_kind_e;
-
-  typedef struct packed {
-    tag_kind_e kind;
-    logic [TAG_W-4:0] index;
-  } tag_t;
 
   function automatic logic [LENGTH_W-1:0] magnitude_length(wide_t value);
     wide_t folded;
@@ -264,7 +252,8 @@ module bdl_loop_solver
   logic run_loaded;
   logic [7:0] run_averaged;
   logic [2:0] run_average_shift;
-  logic [SOL_PATTERNS:1][5:0] run_det_shift;  // less R[m], floored at zero
+  logic [SOL_PATTERNS:1][5:0] run_condition_shift;  // det_shift less Q[m], floored at zero
+  logic [SOL_PATTERNS:1][5:0] run_resolution_shift;  // det_shift less R[m], floored at zero
   logic [5:0] run_p2_shift;
   logic [7:0] run_warm_up;
   logic [EXP_W-1:0] run_gain_exp;
@@ -310,8 +299,10 @@ module bdl_loop_solver
       run_average_shift <= averaged_length > 4'(regs_cal_cfg.solver.moment_leak) ?
           regs_cal_cfg.solver.moment_leak : 3'(averaged_length);
       for (int m = 1; m <= SOL_PATTERNS; m++) begin
-        run_det_shift[m] <= regs_cal_cfg.solver.det_shift > DET_SHIFT_OFFSET[m] ?
-            regs_cal_cfg.solver.det_shift - DET_SHIFT_OFFSET[m] : '0;
+        run_condition_shift[m] <= regs_cal_cfg.solver.det_shift > CONDITION_OFFSET[m] ?
+            regs_cal_cfg.solver.det_shift - CONDITION_OFFSET[m] : '0;
+        run_resolution_shift[m] <= regs_cal_cfg.solver.det_shift > RESOLUTION_OFFSET[m] ?
+            regs_cal_cfg.solver.det_shift - RESOLUTION_OFFSET[m] : '0;
       end
       run_p2_shift  <= regs_cal_cfg.solver.p2_shift;
       run_warm_up   <= regs_cal_cfg.solver.warm_up;
@@ -544,10 +535,10 @@ module bdl_loop_solver
   logic [LENGTH_W-1:0] joint_length;
   logic [LENGTH_W-1:0] stat_shift;
   logic mac_a_valid;
-  tag_t mac_a_tag;
+  sol_tag_t mac_a_tag;
   logic signed [MAC_W-1:0] mac_a_value;
   logic mac_b_valid;
-  tag_t mac_b_tag;
+  sol_tag_t mac_b_tag;
   logic signed [MAC_W-1:0] mac_b_value;
   logic gradient_result;
   logic signed [MAC_W-1:0] gradient_value;
@@ -665,18 +656,19 @@ module bdl_loop_solver
   sign_t [OUTPUTS-1:0] skew_error_sign;
 
   // PATTERN TESTS
-  // A pattern is solved once the average is warm, no pattern's band is empty,
-  // and it is neither singular (P2 <= 0 or det(M) < (P2 sigma) >>>
-  // (det_shift - R[m])) nor blind.
-  logic [SOL_PATTERNS:1] singular;
+  // A pattern is solved once the average is warm, every pattern is
+  // conditioned and every band holds input, and when it is resolved and not
+  // blind.
+  logic [SOL_PATTERNS:1] unconditioned;
+  logic [SOL_PATTERNS:1] unresolved;
   logic [SOL_PATTERNS:1] p2_positive;
   logic [SOL_PATTERNS:1] solved;
 
   always_comb begin
     for (int m = 1; m <= SOL_PATTERNS; m++) begin
       p2_positive[m] = !moment[4*(m-1)+3][SOL_MOMENT_W-1] && moment[4*(m-1)+3] != '0;
-      solved[m] = run_loaded && run_averaged >= run_warm_up && !singular[m] && !blind[m] &&
-          !band_empty;
+      solved[m] = run_loaded && run_averaged >= run_warm_up && unconditioned == '0 &&
+          !band_empty && !unresolved[m] && !blind[m];
     end
   end
 
@@ -745,9 +737,24 @@ module bdl_loop_solver
   endfunction
 
   // Pattern tests
+  // det = P0 P2 + n with n = -(p1r^2 + p1i^2). Each test compares n with its
+  // threshold less P0 P2, and the two halves of that difference are formed in
+  // the two cycles between P0 P2 and n.
   typedef logic signed [BOUND_W-1:0] bound_t;
-  logic   [1:0] bound_positive;  // P2 of the pattern under test above zero
-  bound_t [1:0] bound;
+  typedef logic [BOUND_W-BOUND_HALF_W-1:0] bound_high_t;
+  typedef logic [BOUND_HALF_W-1:0] bound_low_t;
+  logic        [1:0] bound_positive;  // P2 of the pattern under test above zero
+  bound_t      [1:0] bound;  // (P2 sigma) >>> resolution shift
+  logic        [1:0] power_valid;
+  logic        [1:0] power_positive;
+  bound_high_t [1:0] power_high;
+  bound_high_t [1:0] scaled_high;  // (P0 P2) >>> condition shift
+  bound_low_t  [1:0] condition_low;
+  logic        [1:0] condition_borrow;
+  bound_low_t  [1:0] resolution_low;
+  logic        [1:0] resolution_borrow;
+  bound_t      [1:0] condition_limit;
+  bound_t      [1:0] resolution_limit;
 
   function automatic logic bound_less(logic signed [BOUND_W-1:0] a, logic signed [BOUND_W-1:0] b);
     logic high_less;
@@ -756,6 +763,16 @@ module bdl_loop_solver
     high_equal = a[BOUND_W-1:BOUND_HALF_W] == b[BOUND_W-1:BOUND_HALF_W];
     return high_less || (high_equal && a[BOUND_HALF_W-1:0] < b[BOUND_HALF_W-1:0]);
   endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      power_valid <= '0;
+    end else begin
+      power_valid <= {
+        mac_b_valid && mac_b_tag.kind == TAG_POWER, mac_a_valid && mac_a_tag.kind == TAG_POWER
+      };
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (mac_a_valid) begin
@@ -780,18 +797,41 @@ module bdl_loop_solver
     end
 
     for (int e = 0; e < 2; e++) begin
-      logic   valid;
-      tag_t   tag;
+      logic valid;
+      sol_tag_t tag;
+      logic [3:0] pattern;
       bound_t value;
+      bound_t scaled;
       valid = e == 0 ? mac_a_valid : mac_b_valid;
-      tag   = e == 0 ? mac_a_tag : mac_b_tag;
+      tag = e == 0 ? mac_a_tag : mac_b_tag;
+      pattern = tag.index[3:0];
       value = e == 0 ? mac_a_value[BOUND_W-1:0] : mac_b_value[BOUND_W-1:0];
-      if (valid && tag.kind == TAG_PRODUCT) begin
-        bound_positive[e] <= p2_positive[tag.index[3:0]];
-        bound[e] <= value >>> run_det_shift[tag.index[3:0]];
+      scaled = value >>> run_condition_shift[pattern];
+      if (valid && tag.kind == TAG_BOUND) begin
+        bound_positive[e] <= p2_positive[pattern];
+        bound[e] <= value >>> run_resolution_shift[pattern];
       end
-      if (valid && tag.kind == TAG_DET) begin
-        singular[tag.index[3:0]] <= !bound_positive[e] || bound_less(value, bound[e]);
+      if (valid && tag.kind == TAG_POWER) begin
+        power_positive[e] <= !value[BOUND_W-1] && value != '0;
+        power_high[e] <= value[BOUND_W-1:BOUND_HALF_W];
+        scaled_high[e] <= scaled[BOUND_W-1:BOUND_HALF_W];
+        {condition_borrow[e], condition_low[e]} <= {1'b0, scaled[BOUND_HALF_W-1:0]} -
+            {1'b0, value[BOUND_HALF_W-1:0]};
+        {resolution_borrow[e], resolution_low[e]} <= {1'b0, bound[e][BOUND_HALF_W-1:0]} -
+            {1'b0, value[BOUND_HALF_W-1:0]};
+      end
+      if (power_valid[e]) begin
+        condition_limit[e] <= {
+          scaled_high[e] - power_high[e] - bound_high_t'(condition_borrow[e]), condition_low[e]
+        };
+        resolution_limit[e] <= {
+          bound[e][BOUND_W-1:BOUND_HALF_W] - power_high[e] - bound_high_t'(resolution_borrow[e]),
+          resolution_low[e]
+        };
+      end
+      if (valid && tag.kind == TAG_CROSS) begin
+        unconditioned[pattern] <= !power_positive[e] || bound_less(value, condition_limit[e]);
+        unresolved[pattern] <= !bound_positive[e] || bound_less(value, resolution_limit[e]);
       end
     end
   end

@@ -12,7 +12,7 @@ module bdl_loop_solver_engines
     parameter int PATTERN_AT = 25,
     parameter int PATTERN_CYCLES = 45,
     parameter int DFT_CYCLES = 30,
-    localparam int TAG_W = 8,
+    localparam int TAG_W = SOL_TAG_W,
     localparam int MAC_W = 96,
     localparam int FOLD_W = SOL_STAT_W + 2,
     localparam int MOMENT_WORDS = 4 * SOL_PATTERNS,
@@ -64,26 +64,12 @@ module bdl_loop_solver_engines
   typedef logic signed [SOL_MOMENT_W-1:0] moment_t;
   typedef logic signed [SOL_DFT_W-1:0] dft_t;
 
-  typedef enum logic [2:0] {
-    TAG_GRADIENT,
-    TAG_INBAND,
-    TAG_TRANSFORM,
-    TAG_PRODUCT,
-    TAG_DET,
-    TAG_ERROR
-  } tag_kind_e;
-
-  typedef struct packed {
-    tag_kind_e kind;
-    logic [TAG_W-4:0] index;
-  } tag_t;
-
   typedef struct packed {
     logic valid;
     logic first;
     logic last;
     logic round;
-    tag_t tag;
+    sol_tag_t tag;
     logic [PIECES-1:0][LIMB_W-1:0] x;
     logic [PIECES-1:0][LIMB_W-1:0] y;
     logic [PIECES-1:0][2:0] shift;
@@ -357,7 +343,7 @@ module bdl_loop_solver_engines
     return issue;
   endfunction
 
-  function automatic issue_t transform_issue(tag_kind_e kind, logic [3:0] out, logic first,
+  function automatic issue_t transform_issue(sol_tag_kind_e kind, logic [3:0] out, logic first,
                                              logic last, logic [1:0][15:0] weight,
                                              fold_t [1:0] term);
     issue_t issue;
@@ -395,22 +381,35 @@ module bdl_loop_solver_engines
     return issue;
   endfunction
 
-  // Test of pattern m: the bound P2 sigma alone, then P0 P2 - |P1|^2
+  // Test of pattern m: P2 sigma and P0 P2 alone, then -(p1r^2 + p1i^2)
   function automatic issue_t test_issue(logic [1:0] part, logic [3:0] m,
                                         moment_t [MOMENT_WORDS-1:0] p,
                                         logic [SOL_SIGMA_W-1:0] sigma_m);
     issue_t issue;
+    sol_tag_kind_e kind;
     logic [4:0] base;
     base = 5'(4 * (int'(m) - 1));
     case (part)
-      2'd0: issue = product_issue(32'(p[base+3]), 32'(sigma_m), 1'b0);
-      2'd1: issue = product_issue(32'(p[base]), 32'(p[base+3]), 1'b0);
-      2'd2: issue = product_issue(32'(p[base+1]), 32'(p[base+1]), 1'b1);
-      default: issue = product_issue(32'(p[base+2]), 32'(p[base+2]), 1'b1);
+      2'd0: begin
+        issue = product_issue(32'(p[base+3]), 32'(sigma_m), 1'b0);
+        kind  = TAG_BOUND;
+      end
+      2'd1: begin
+        issue = product_issue(32'(p[base]), 32'(p[base+3]), 1'b0);
+        kind  = TAG_POWER;
+      end
+      2'd2: begin
+        issue = product_issue(32'(p[base+1]), 32'(p[base+1]), 1'b1);
+        kind  = TAG_CROSS;
+      end
+      default: begin
+        issue = product_issue(32'(p[base+2]), 32'(p[base+2]), 1'b1);
+        kind  = TAG_CROSS;
+      end
     endcase
-    issue.first = part != 2'd3 && part != 2'd2;
-    issue.last  = part == 2'd0 || part == 2'd3;
-    issue.tag   = '{kind: part == 2'd0 ? TAG_PRODUCT : TAG_DET, index: 5'(m)};
+    issue.first = part != 2'd3;
+    issue.last  = part != 2'd2;
+    issue.tag   = '{kind: kind, index: 5'(m)};
     return issue;
   endfunction
 

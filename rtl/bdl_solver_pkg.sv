@@ -38,6 +38,24 @@ package bdl_solver_pkg;
   localparam int SOL_PATTERNS = 8;
   localparam int TWIDDLE_SHIFT = 14;
 
+  // ENGINE RESULT TAGS
+  localparam int SOL_TAG_W = 8;
+
+  typedef enum logic [2:0] {
+    TAG_GRADIENT,
+    TAG_INBAND,
+    TAG_TRANSFORM,
+    TAG_BOUND,  // P2 sigma
+    TAG_POWER,  // P0 P2
+    TAG_CROSS,  // -(p1r^2 + p1i^2)
+    TAG_ERROR
+  } sol_tag_kind_e;
+
+  typedef struct packed {
+    sol_tag_kind_e kind;
+    logic [SOL_TAG_W-4:0] index;
+  } sol_tag_t;
+
   // cos and sin of 2 pi k / 16 at 2^14
   localparam logic signed [15:0] TWIDDLE_COS[16] = '{
       16'sd16384,

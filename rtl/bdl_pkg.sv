@@ -141,8 +141,8 @@ package bdl_pkg;
   } bdl_cal_mode_e;
 
   typedef struct packed {
-    logic [5:0] det_shift;  // det(M) below P0 P2 >> (det_shift - R[m]) leaves pattern m unresolved
-    logic [5:0] p2_shift;  // P2 below the sum over patterns >> p2_shift falls back
+    logic [5:0] det_shift;  // conditioning and resolution shifts of det(M), less Q[m] and R[m]
+    logic [5:0] p2_shift;  // P2 below the capped P2 sum >> p2_shift falls back
     logic [2:0] moment_leak;  // moment average over 2^moment_leak windows
     logic [3:0] gear_slack;  // fallback skew waits for the gain gear within this many bits of final
     logic [7:0] warm_up;  // averaged windows before a pattern is solved

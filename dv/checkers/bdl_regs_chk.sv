@@ -81,7 +81,7 @@ module bdl_regs_chk
   localparam logic [APB_ADDR_W-1:0] SNAP_FIRST_LO = REG_SNAP_FIRST_LO;
   localparam logic [APB_ADDR_W-1:0] SNAP_FIRST_HI = REG_SNAP_FIRST_HI;
   localparam bdl_solver_cfg_t SOLVER_RESET = '{
-      det_shift: 6'd14,
+      det_shift: 6'd15,
       p2_shift: 6'd10,
       moment_leak: 3'd6,
       gear_slack: 4'd6,

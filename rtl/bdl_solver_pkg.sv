@@ -31,11 +31,30 @@ package bdl_solver_pkg;
   localparam int SOL_GRADIENT_W = 70;  // N B - (Nyquist sums) before the shift
   localparam int SOL_STAT_W = 24;  // B and C after the common normalizing shift
   localparam int SOL_MOMENT_W = 24;  // moments after each pattern's normalizing shift
+  localparam int SOL_SIGMA_W = 31;  // C0 at a pattern's moment scale, saturated
   localparam int SOL_DFT_W = 28;  // b_m and c_m
   localparam int SOL_ERROR_W = 56;  // e_G and e_T
   localparam int SOL_WANTED_W = 36;  // wanted gain and total skew, beyond the clamps
   localparam int SOL_PATTERNS = 8;
   localparam int TWIDDLE_SHIFT = 14;
+
+  // ENGINE RESULT TAGS
+  localparam int SOL_TAG_W = 8;
+
+  typedef enum logic [2:0] {
+    TAG_GRADIENT,
+    TAG_INBAND,
+    TAG_TRANSFORM,
+    TAG_BOUND,  // P2 sigma
+    TAG_POWER,  // P0 P2
+    TAG_CROSS,  // -(p1r^2 + p1i^2)
+    TAG_ERROR
+  } sol_tag_kind_e;
+
+  typedef struct packed {
+    sol_tag_kind_e kind;
+    logic [SOL_TAG_W-4:0] index;
+  } sol_tag_t;
 
   // cos and sin of 2 pi k / 16 at 2^14
   localparam logic signed [15:0] TWIDDLE_COS[16] = '{

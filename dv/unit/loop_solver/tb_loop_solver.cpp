@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <cstdarg>
 #include <cmath>
 #include <cstdint>
 #include <cstdio>
@@ -91,8 +92,8 @@ class Stimulus {
     c.trim_en = chance(0.8);
     c.gain_leak = chance(0.6) ? 0 : uniform(1, 31);
     c.skew_leak = chance(0.6) ? 0 : uniform(1, 31);
-    c.det_shift = chance(0.7) ? 14 : uniform(0, 63);
-    c.p2_shift = chance(0.7) ? 12 : uniform(0, 63);
+    c.det_shift = chance(0.7) ? 15 : uniform(0, 63);
+    c.p2_shift = chance(0.7) ? 10 : uniform(0, 63);
     c.moment_leak = chance(0.7) ? 6 : uniform(0, 7);
     c.warm_up = chance(0.6) ? 8 : chance(0.8) ? uniform(0, 20) : 255;
     return c;
@@ -115,20 +116,51 @@ class Stimulus {
     }
   }
 
-  // Moments of one pattern, positive definite unless asked otherwise. Some
-  // land within a bit of the pattern's resolution threshold at DET_SHIFT 14.
-  void moments(std::array<i64, kAddrs>& bank, int m, int p0_exponent, double singular, double blind) {
+  // Patterns held near a threshold at DET_SHIFT 15 over a run of windows,
+  // so that the average settles there: det / (p2 sigma) within a bit of
+  // the resolution threshold, taken as (1 - rho^2) P0 / C0, or det / (p0 p2)
+  // within a bit of the conditioning threshold, taken as 1 - rho^2. The
+  // windows of a run keep their scale within a bit, because a window far
+  // louder than the rest would leave its own moments in the average.
+  enum TargetKind { kFree, kResolutionTarget, kConditionTarget };
+  struct Target {
+    TargetKind kind = kFree;
+    double spread = 0.0;
+    double theta = 0.0;
+    double p2_ratio = 1.0;
+  };
+
+  void redraw_targets() {
+    scale_ = uniform(19, 52);
+    for (int m = 1; m <= kPatterns; ++m) {
+      Target& target = targets_[m];
+      target.kind = !chance(0.25) ? kFree : chance(0.7) ? kResolutionTarget : kConditionTarget;
+      target.spread = 2.0 * real() - 1.0;
+      target.theta = m == kPatterns ? 0.0 : 2.0 * M_PI * real();
+      target.p2_ratio = std::ldexp(0.5 + real(), uniform(-8, 8));
+    }
+  }
+
+  // Moments of one pattern, positive definite unless asked otherwise. A
+  // weak P2 is mostly drawn against P0, because one that normalizes to 0
+  // fails the conditioning test and sends every pattern to fallback.
+  void moments(std::array<i64, kAddrs>& bank, int m, double p0, double capped, double singular, double blind) {
     const int base = kAddrMoment + 4 * (m - 1);
-    const double p0 = std::ldexp(0.5 + real(), p0_exponent);
     double p2 = std::ldexp(0.5 + real(), uniform(16, 53));
-    if (chance(blind)) p2 = std::ldexp(real(), uniform(0, 12));
+    if (chance(blind)) {
+      p2 = chance(0.9) ? std::ldexp(p0 * (0.5 + real()), -uniform(8, 20)) : std::ldexp(real(), uniform(0, 12));
+    }
     double rho = std::sqrt(real());
-    if (chance(0.04)) {
-      const double ratio = std::ldexp(std::exp2(2.0 * real() - 1.0), -resolution_shift(14, m));
-      rho = std::sqrt(1.0 - ratio);
+    double theta = 2.0 * M_PI * real();
+    const Target& target = targets_[m];
+    if (target.kind != kFree) {
+      const int shift = target.kind == kResolutionTarget ? resolution_shift(15, m) : condition_shift(15, m);
+      const double share = target.kind == kResolutionTarget ? capped / p0 : 1.0;
+      rho = std::sqrt(std::max(0.0, 1.0 - std::ldexp(std::exp2(target.spread), -shift) * share));
+      theta = target.theta;
+      p2 = p0 * target.p2_ratio;
     }
     if (chance(singular)) rho = chance(0.5) ? 1.0 : 1.0 - std::ldexp(1.0, -uniform(8, 20));
-    const double theta = 2.0 * M_PI * real();
     const double p1 = rho * std::sqrt(p0 * p2);
     auto clip = [](double v) {
       const double limit = std::ldexp(1.0, 55) - 1024.0;
@@ -138,8 +170,8 @@ class Stimulus {
     bank[base + 1] = clip(p1 * std::cos(theta));
     bank[base + 2] = clip(p1 * std::sin(theta));
     bank[base + 3] = clip(p2);
-    if (chance(0.005)) bank[base + uniform(0, 3)] = chance(0.5) ? (i64{1} << 55) - 1 : -(i64{1} << 55);
-    if (chance(0.005)) bank[base + 0] = -bank[base + 0];
+    if (chance(0.002)) bank[base + uniform(0, 3)] = chance(0.5) ? (i64{1} << 55) - 1 : -(i64{1} << 55);
+    if (chance(0.002)) bank[base + 0] = -bank[base + 0];
   }
 
   Window window() {
@@ -159,11 +191,19 @@ class Stimulus {
       w.bank[kAddrAltB + k] = value(widest ? 43 : std::min(43, 18 + walk));
       w.bank[kAddrAltC + k] = value(widest ? 45 : std::min(45, 20 + walk));
     }
-    const double singular = chance(0.2) ? 0.3 : 0.02;
+    const double singular = chance(0.1) ? 0.2 : 0.01;
     const double blind = chance(0.2) ? 0.4 : 0.02;
     if (chance(0.08)) redraw_bands();
-    const int scale = uniform(18, 53);
-    for (int m = 1; m <= kPatterns; ++m) moments(w.bank, m, scale - band_offset_[m], singular, blind);
+    if (chance(0.05)) redraw_targets();
+    const int scale = scale_ + uniform(-1, 1);
+    std::array<double, kPatterns + 1> p0{};
+    double total = 0.0, capped = 0.0;
+    for (int m = 1; m <= kPatterns; ++m) {
+      p0[m] = std::ldexp(0.5 + real(), scale - band_offset_[m]);
+      total += p0[m];
+    }
+    for (int m = 1; m <= kPatterns; ++m) capped += std::min(p0[m], total / 8.0);
+    for (int m = 1; m <= kPatterns; ++m) moments(w.bank, m, p0[m], capped, singular, blind);
     // A moment sum saturates at 56 bits, a bank word carries the rest as its sign
     for (i64& word : w.bank) word = sign_extend(word, kAccWidth);
 
@@ -204,12 +244,16 @@ class Stimulus {
  private:
   std::mt19937_64 rng_;
   std::array<int, kPatterns + 1> band_offset_{};
+  std::array<Target, kPatterns + 1> targets_{};
+  int scale_ = 36;
 };
 
-// THRESHOLD MOMENTS
-// Normalized moments p0 = x, p2 = x - x / 4 and p1 = a + i b, with x of 23
-// bits, whose det is exactly (p0 p2 >>> shift) + offset. x steps up from
-// start until p0 p2 - (p0 p2 >>> shift) - offset is a sum of two squares.
+// CRAFTED BOUNDS
+// The directed cases place pattern m's normalized moments, scaled by 2^20,
+// on a bound of one test. The sums S and C are worked out here from the
+// crafted words, apart from the reference, which must agree on the reasons.
+
+constexpr int kScale = 20;
 
 inline i64 floor_sqrt(i64 value) {
   i64 root = static_cast<i64>(std::sqrt(static_cast<double>(value)));
@@ -218,15 +262,39 @@ inline i64 floor_sqrt(i64 value) {
   return root;
 }
 
-inline std::array<i64, 4> threshold_moments(int shift, i64 offset, i64 start) {
-  for (i64 x = start; x < (i64{1} << 23); ++x) {
-    const i64 p2 = x - x / 4;
-    const i64 product = x * p2;
-    const i64 square = product - (product >> shift) - offset;
-    if (square < 0) continue;
-    for (i64 b = 0; 2 * b * b <= square; ++b) {
-      const i64 a = floor_sqrt(square - b * b);
-      if (a * a + b * b == square) return {x, a, -b, p2};
+// Sum of the words read as 56-bit unsigned, and the same with each capped
+// at an eighth of the sum
+struct Sums {
+  i64 total = 0;
+  i64 capped = 0;
+};
+
+inline Sums sums_of(const std::array<i64, kPatterns + 1>& words) {
+  Sums sums;
+  for (int m = 1; m <= kPatterns; ++m) sums.total += static_cast<i64>(unsigned_word(words[m]));
+  for (int m = 1; m <= kPatterns; ++m) {
+    sums.capped += std::min(static_cast<i64>(unsigned_word(words[m])), sums.total >> 3);
+  }
+  return sums;
+}
+
+inline i64 det_of(const std::array<i64, 4>& moments) {
+  return moments[0] * moments[3] - moments[1] * moments[1] - moments[2] * moments[2];
+}
+
+// Normalized moments p0 = x, p1 = a - i b and p2 whose det is exactly
+// ((p2 scale) >>> shift) + offset. p2 steps up from start until x p2 less
+// that det is a square plus a small square. The scale is sigma for the
+// resolution bound and x for the conditioning bound.
+inline std::array<i64, 4> threshold_moments(i64 x, i64 scale, int shift, i64 offset, i64 start) {
+  for (i64 p2 = start; p2 < std::min(start + 100000, i64{1} << 23); ++p2) {
+    const i64 det = static_cast<i64>((static_cast<i128>(p2) * scale) >> shift) + offset;
+    const i64 rest = x * p2 - det;
+    if (rest < 0) continue;
+    const i64 root = floor_sqrt(rest);
+    for (i64 a = root; a >= 0 && a > root - 64; --a) {
+      const i64 b = floor_sqrt(rest - a * a);
+      if (b * b == rest - a * a) return {x, a, -b, p2};
     }
   }
   return {0, 0, 0, 0};
@@ -237,7 +305,10 @@ struct Counts {
   int windows = 0, solved = 0, fallback = 0, gain_writes = 0, skew_loads = 0, limits = 0;
   int frozen = 0, discards = 0, cancels = 0, clears = 0, held = 0, statistics = 0;
   int commits = 0, overflow = 0, warming = 0, unresolved = 0, blind = 0;
-  int band = 0, band_only = 0, resolution_only = 0, directed = 0;
+  int band = 0, band_only = 0, directed = 0;
+  int unconditioned = 0, condition_alone = 0, near_condition = 0, common_passed = 0;
+  int resolution_alone = 0, resolution_alone_windows = 0, near_bound_solved = 0;
+  int blind_alone = 0, shared = 0;
 };
 
 class Harness {
@@ -590,27 +661,54 @@ class Harness {
     counts_.warming += expect.warming;
     counts_.unresolved += __builtin_popcount(expect.unresolved);
     counts_.blind += __builtin_popcount(expect.blind);
-    counts_.band += expect.band_short != 0;
-    if (expect.band_short != 0 && expect.unresolved == 0 && !expect.warming) {
-      counts_.band_only += __builtin_popcount(~expect.blind & 0xFF);
+    if (!directed_ && !expect.warming) tally(expect);
+  }
+
+  // Outcomes of each fallback test on random windows past the warm-up. A
+  // test decides alone when every test ahead of it and every common test
+  // passed.
+  void tally(const Outcome& expect) {
+    const bool conditioned = expect.unconditioned == 0;
+    const bool band = expect.band_short == 0;
+    counts_.unconditioned += !conditioned;
+    counts_.condition_alone += !conditioned && band;
+    counts_.band += !band;
+    if (conditioned && !band && expect.unresolved == 0) counts_.band_only += __builtin_popcount(~expect.blind & 0xFF);
+    if (!conditioned || !band) return;
+    ++counts_.common_passed;
+    bool near = false;
+    unsigned alone = 0;
+    for (int m = 1; m <= kPatterns; ++m) {
+      const unsigned bit = 1u << (m - 1);
+      near |= expect.condition[m] > 0 && expect.det[m] < 2 * expect.condition[m];
+      const bool resolved = (expect.unresolved & bit) == 0;
+      const bool shared = (expect.blind & bit) == 0;
+      if (!resolved && shared) alone |= bit;
+      if (resolved && shared && expect.det[m] < 2 * expect.threshold[m]) ++counts_.near_bound_solved;
+      if (resolved && !shared) ++counts_.blind_alone;
+      if (resolved && shared) ++counts_.shared;
     }
-    if (expect.unresolved != 0 && expect.band_short == 0 && !expect.warming) {
-      counts_.resolution_only += __builtin_popcount(~(expect.unresolved | expect.blind) & 0xFF);
-    }
+    counts_.near_condition += near;
+    counts_.resolution_alone += __builtin_popcount(alone);
+    counts_.resolution_alone_windows += alone != 0;
   }
 
   // DIRECTED CASES
   // After a clear the window loads the average as it is, so with WARM_UP 1
-  // the tests see the window's own moments. The expected masks are worked
-  // out here from the band and resolution rules, and solve() also holds the
-  // RTL to the reference. A case built on the resolution rule also names the
-  // patterns that must fail it, and no other test may fail.
-  void directed_solve(const char* what, Window w, int det_shift, unsigned want, int unresolved = -1) {
+  // the tests see the window's own moments. The expected masks and reasons
+  // are worked out here from the tests of the specification, and solve()
+  // also holds the RTL to the reference.
+  struct Expected {
+    unsigned fallback = 0;
+    unsigned unconditioned = 0, unresolved = 0, blind = 0, band = 0;
+  };
+
+  void directed_solve(const std::string& what, Window w, int det_shift, int p2_shift, const Expected& want) {
     Config cfg = config_;
     cfg.mode = kHybrid;
     cfg.warm_up = 1;
     cfg.det_shift = det_shift;
-    cfg.p2_shift = 12;
+    cfg.p2_shift = p2_shift;
     config_ = cfg;
     w.valid = true;
     w.sat = 0;
@@ -619,91 +717,91 @@ class Harness {
     reference_.clear();
     ++counts_.clears;
     const int errors_before = errors_;
+    const char* name = what.c_str();
+    directed_ = true;
+    case_error_.clear();
     solve(w, cfg);
     ++counts_.windows;
     ++counts_.directed;
-    if (dut_->loop_regs_fallback != want) {
-      fail("%s: fallback 0x%02x, expected 0x%02x", what, dut_->loop_regs_fallback, want);
+    if (dut_->loop_regs_fallback != want.fallback) {
+      case_error_.clear();
+      fail("%s: fallback 0x%02x, expected 0x%02x", name, dut_->loop_regs_fallback, want.fallback);
     }
-    if (reference_.fallback != want) {
-      fail("%s: the reference gives fallback 0x%02x, expected 0x%02x", what, reference_.fallback, want);
+    if (reference_.fallback != want.fallback) {
+      fail("%s: the reference gives fallback 0x%02x, expected 0x%02x", name, reference_.fallback, want.fallback);
     }
-    if (unresolved >= 0 && (last_outcome_.unresolved != static_cast<unsigned>(unresolved) ||
-                            last_outcome_.blind != 0 || last_outcome_.band_short != 0)) {
-      fail("%s: the reference finds unresolved 0x%02x, blind 0x%02x, band 0x%02x", what, last_outcome_.unresolved,
-           last_outcome_.blind, last_outcome_.band_short);
+    if (last_outcome_.unconditioned != want.unconditioned || last_outcome_.unresolved != want.unresolved ||
+        last_outcome_.blind != want.blind || last_outcome_.band_short != want.band) {
+      fail("%s: the reference finds unconditioned 0x%02x, unresolved 0x%02x, blind 0x%02x, band 0x%02x", name,
+           last_outcome_.unconditioned, last_outcome_.unresolved, last_outcome_.blind, last_outcome_.band_short);
     }
-    if (errors_ != errors_before) failed_cases_.push_back(what);
+    directed_ = false;
+    if (errors_ != errors_before) failed_cases_.push_back(case_error_);
     idle(10);
   }
 
-  void directed_solve(const char* what, const std::array<i64, kPatterns + 1>& p0, unsigned want) {
+  Window crafted(const std::array<i64, kPatterns + 1>& p0) {
     Window w = stimulus_.window();
     Stimulus::set_moments(w, p0);
-    directed_solve(what, w, 14, want);
+    return w;
   }
 
-  // Pattern m takes the given normalized moments scaled by 2^20, so its
-  // normalizing shift gives them back exactly. The others stay well resolved.
-  Window resolution_window(int m, const std::array<i64, 4>& moments) {
-    constexpr int kScale = 20;
-    std::array<i64, kPatterns + 1> p0{};
-    p0.fill(moments[0] << kScale);
-    Window w = stimulus_.window();
-    Stimulus::set_moments(w, p0);
+  enum class Bound { kResolution, kCondition };
+
+  // Pattern m takes p0 = x or a little more and det at its own resolution
+  // or conditioning threshold plus offset, and the others the crafted
+  // moments of the given P0. x moves on when x p2 - det has a factor 4k + 3
+  // to an odd power that few p2 can cancel. On the resolution bound pattern
+  // m must stay conditioned.
+  Window bound_window(std::array<i64, kPatterns + 1> p0, int m, i64 x, int det_shift, i64 offset,
+                      Bound bound = Bound::kResolution) {
+    const bool resolution = bound == Bound::kResolution;
+    const int shift = resolution ? resolution_shift(det_shift, m) : condition_shift(det_shift, m);
+    std::array<i64, 4> moments{};
+    i64 scale = 0;
+    for (i64 candidate = x; candidate < x + 64 && moments[0] == 0; ++candidate) {
+      p0[m] = candidate << kScale;
+      scale = resolution ? std::min(sums_of(p0).capped >> kScale, kSigmaLimit) : candidate;
+      moments = threshold_moments(candidate, scale, shift, offset, candidate - candidate / 4);
+    }
+    if (moments[0] == 0 ||
+        det_of(moments) != static_cast<i64>((static_cast<i128>(moments[3]) * scale) >> shift) + offset) {
+      fail("no moments of pattern %d at its %s threshold at DET_SHIFT %d", m,
+           resolution ? "resolution" : "conditioning", det_shift);
+    }
+    if (resolution && det_of(moments) < ((moments[0] * moments[3]) >> condition_shift(det_shift, m))) {
+      fail("pattern %d at its resolution threshold at DET_SHIFT %d is not conditioned", m, det_shift);
+    }
+    Window w = crafted(p0);
     std::array<i64, 4> sums{};
     for (int i = 0; i < 4; ++i) sums[i] = moments[i] * (i64{1} << kScale);
     Stimulus::set_pattern(w, m, sums);
     return w;
   }
 
-  void directed_resolution() {
-    // Pattern m exactly at its own threshold, then one below it, at the
-    // reset DET_SHIFT. Below it every pattern falls back although the
-    // others pass every test.
-    for (int m = 1; m <= kPatterns; ++m) {
-      const int shift = resolution_shift(14, m);
-      for (const i64 offset : {i64{0}, i64{-1}}) {
-        const std::array<i64, 4> moments = threshold_moments(shift, offset, (i64{5} << 20) + 977 * m);
-        const i64 product = moments[0] * moments[3];
-        const i64 det = product - moments[1] * moments[1] - moments[2] * moments[2];
-        if (moments[0] == 0 || det != (product >> shift) + offset) {
-          fail("resolution case of pattern %d is not at its threshold", m);
-          continue;
-        }
-        char what[96];
-        std::snprintf(what, sizeof what, "pattern %d det %s its threshold at DET_SHIFT 14", m,
-                      offset == 0 ? "at" : "one below");
-        const int own = offset == 0 ? 0 : 1 << (m - 1);
-        directed_solve(what, resolution_window(m, moments), 14, offset == 0 ? 0x00 : 0xFF, own);
-      }
+  // Moments of a band that are conditioned at DET_SHIFT but fall short of
+  // the resolution threshold given by sigma: p1 = 0 when det = p0 p2 is
+  // short already, or else det one below the threshold
+  std::array<i64, 4> unresolved_moments(i64 x, i64 sigma, int det_shift, int m) {
+    const int shift = resolution_shift(det_shift, m);
+    std::array<i64, 4> moments = {x, 0, 0, x};
+    if (det_of(moments) >= static_cast<i64>((static_cast<i128>(x) * sigma) >> shift)) {
+      moments = threshold_moments(x, sigma, shift, -1, x - x / 4);
     }
-
-    // DET_SHIFT below R[m] leaves pattern m a shift of 0, so it is resolved
-    // only with p1 = 0. A shift that wraps instead would pass p1 = 1.
-    for (int m = 1; m <= kPatterns; ++m) {
-      for (const int det_shift : {0, kResolutionMargin[m] - 1}) {
-        for (const i64 p1 : {i64{0}, i64{1}}) {
-          const i64 x = (i64{3} << 21) + 131 * m;
-          std::array<i64, kPatterns + 1> p0{};
-          p0.fill(x << 20);
-          Window w = stimulus_.window();
-          for (int pattern = 1; pattern <= kPatterns; ++pattern) {
-            Stimulus::set_pattern(w, pattern, {p0[pattern], 0, 0, p0[pattern]});
-          }
-          Stimulus::set_pattern(w, m, {x << 20, p1 << 20, 0, (x - x / 4) << 20});
-          char what[96];
-          std::snprintf(what, sizeof what, "pattern %d with p1 = %lld at DET_SHIFT %d", m, (long long)p1,
-                        det_shift);
-          directed_solve(what, w, det_shift, p1 == 0 ? 0x00 : 0xFF, p1 == 0 ? 0 : 1 << (m - 1));
-        }
-      }
+    if (moments[0] == 0 || det_of(moments) < ((moments[0] * moments[3]) >> condition_shift(det_shift, m))) {
+      fail("no moments of pattern %d conditioned and unresolved at DET_SHIFT %d", m, det_shift);
     }
+    return moments;
   }
 
-  void directed() {
-    // One band at the threshold or one below it. With 127 x < 7 A < 127 x +
-    // 128, the threshold (7 A + x) >> 7 is x, and (7 A + x - 1) >> 7 is x too.
+  static std::string at_or_below(i64 offset) { return offset == 0 ? "at" : "one below"; }
+
+  // One band at the threshold or one below it, which makes every pattern
+  // fall back although each passes its own tests. With 127 x < 7 A < 127 x
+  // + 128, the threshold (7 A + x) >> 7 is x, and (7 A + x - 1) >> 7 is x
+  // too. DET_SHIFT is raised to 18 because a band at 2^-7 of S0 cannot
+  // resolve pattern 8 at the reset value.
+  void directed_band() {
     const i64 large = 7 * ((i64{1} << 55) - 1024) / 127;
     const i64 sizes[3] = {1000, (i64{1} << 23) + 3, large};
     const int shorts[3] = {8, 3, 1};
@@ -715,28 +813,304 @@ class Harness {
       }
       std::array<i64, kPatterns + 1> p0{};
       p0.fill(a);
-      p0[shorts[i]] = x;
-      char what[64];
-      std::snprintf(what, sizeof what, "band of pattern %d at the threshold %lld", shorts[i], (long long)x);
-      directed_solve(what, p0, 0x00);
-      p0[shorts[i]] = x - 1;
-      std::snprintf(what, sizeof what, "band of pattern %d one below the threshold %lld", shorts[i], (long long)x);
-      directed_solve(what, p0, 0xFF);
+      for (const i64 offset : {i64{0}, i64{-1}}) {
+        p0[shorts[i]] = x + offset;
+        const std::string what = "band of pattern " + std::to_string(shorts[i]) + " " + at_or_below(offset) +
+                                 " the threshold " + std::to_string(x);
+        Expected want;
+        want.fallback = offset == 0 ? 0x00 : 0xFF;
+        want.band = offset == 0 ? 0 : 1u << (shorts[i] - 1);
+        directed_solve(what, crafted(p0), 18, 10, want);
+      }
     }
 
     // A tone that fills patterns 3 and 4, with full-rank images in the
-    // others at 2^-10 of the tone, and the same with images at 2^-3
+    // others at 2^-10 of the tone, and the same with images at 2^-3. The
+    // faint images also leave det / (p2 sigma) near 2^-9, under the
+    // thresholds of patterns 7 and 8. Then the tone's bands take a rank of
+    // nearly one, det / (p0 p2) = 2^-14 as a strong tone leaves it, which
+    // fails their conditioning and resolution tests.
     std::array<i64, kPatterns + 1> tone{};
     for (int m = 1; m <= kPatterns; ++m) tone[m] = (i64{1} << 38) + (i64{m} << 30);
     tone[3] = i64{1} << 48;
     tone[4] = (i64{1} << 47) + (i64{1} << 45);
-    directed_solve("single tone", tone, 0xFF);
+    Expected empty;
+    empty.fallback = 0xFF;
+    empty.band = 0xF3;
+    empty.unresolved = 0xC0;
+    directed_solve("single tone", crafted(tone), 15, 10, empty);
     for (int m = 1; m <= kPatterns; ++m) {
       if (m != 3 && m != 4) tone[m] <<= 7;
     }
-    directed_solve("tone with images at 2^-3", tone, 0x00);
+    directed_solve("tone with images at 2^-3", crafted(tone), 15, 10, Expected{});
+    Window w = crafted(tone);
+    for (const int m : {3, 4}) {
+      const double explained = std::sqrt(1.0 - std::ldexp(1.0, -14));
+      Stimulus::set_pattern(w, m, {tone[m], static_cast<i64>(static_cast<double>(tone[m]) * explained), 0, tone[m]});
+    }
+    Expected strong;
+    strong.fallback = 0xFF;
+    strong.unconditioned = strong.unresolved = 0x0C;
+    directed_solve("strong tone with images at 2^-3", w, 15, 10, strong);
+  }
 
-    directed_resolution();
+  // Pattern m exactly at its own threshold, then one below it, at the reset
+  // DET_SHIFT. Below it pattern m falls back alone. The other bands hold
+  // twice pattern m's P0, which puts sigma near 14 p0 instead of the 8 p0
+  // of equal bands.
+  void directed_own() {
+    for (int m = 1; m <= kPatterns; ++m) {
+      const i64 x = (i64{5} << 20) + 977 * m;
+      std::array<i64, kPatterns + 1> p0{};
+      p0.fill(x << (kScale + 1));
+      for (const i64 offset : {i64{0}, i64{-1}}) {
+        Expected want;
+        want.fallback = want.unresolved = offset == 0 ? 0 : 1u << (m - 1);
+        const std::string what = "pattern " + std::to_string(m) + " det " + at_or_below(offset) +
+                                 " its threshold at DET_SHIFT 15";
+        directed_solve(what, bound_window(p0, m, x, 15, offset), 15, 10, want);
+      }
+    }
+  }
+
+  // One band holds 16 times the P0 of the others, so C0 is well under S0.
+  // Pattern m sits at the threshold that C0 gives, where one taken from S0
+  // would leave it unresolved.
+  void directed_capped() {
+    for (int m = 1; m <= kPatterns; ++m) {
+      const int loud = m % kPatterns + 1;
+      const i64 x = (i64{5} << 20) + 1231 * m;
+      std::array<i64, kPatterns + 1> p0{};
+      p0.fill(x << kScale);
+      p0[loud] = x << (kScale + 4);
+      for (const i64 offset : {i64{0}, i64{-1}}) {
+        const std::string what = "pattern " + std::to_string(m) + " det " + at_or_below(offset) +
+                                 " its threshold beside a loud band " + std::to_string(loud);
+        const Window w = bound_window(p0, m, x, 15, offset);
+        std::array<i64, kPatterns + 1> words{};
+        for (int pattern = 1; pattern <= kPatterns; ++pattern) words[pattern] = w.bank[kAddrMoment + 4 * (pattern - 1)];
+        const i64 uncapped = std::min(sums_of(words).total >> kScale, kSigmaLimit);
+        std::array<i64, 4> v{};
+        for (int i = 0; i < 4; ++i) v[i] = w.bank[kAddrMoment + 4 * (m - 1) + i] >> kScale;
+        if (det_of(v) >= static_cast<i64>((static_cast<i128>(v[3]) * uncapped) >> resolution_shift(15, m))) {
+          fail("%s: S0 would resolve it as well", what.c_str());
+        }
+        Expected want;
+        want.fallback = want.unresolved = offset == 0 ? 0 : 1u << (m - 1);
+        directed_solve(what, w, 15, 10, want);
+      }
+    }
+  }
+
+  // Pattern m with det exactly at its conditioning threshold at DET_SHIFT
+  // 15 passes the test, and one below it sends every pattern to fallback.
+  // The other bands hold 1/32 of its P0, which puts sigma near 0.37 p0, so
+  // that patterns 1 to 6 are resolved on their conditioning bound. sigma
+  // cannot fall under p0 / 8, and patterns 7 and 8, whose resolution
+  // thresholds lie 3 and 5 bits over it, stay unresolved there and fall
+  // back alone.
+  void directed_condition() {
+    for (int m = 1; m <= kPatterns; ++m) {
+      const i64 x = (i64{5} << 20) + 619 * m;
+      std::array<i64, kPatterns + 1> p0{};
+      p0.fill(x << (kScale - 5));
+      const unsigned bit = 1u << (m - 1);
+      const unsigned unresolved = kResolutionMargin[m] - kConditionMargin[m] >= 3 ? bit : 0u;
+      for (const i64 offset : {i64{0}, i64{-1}}) {
+        Expected want;
+        want.fallback = offset == 0 ? unresolved : 0xFF;
+        want.unresolved = unresolved;
+        want.unconditioned = offset == 0 ? 0 : bit;
+        const std::string what = "pattern " + std::to_string(m) + " det " + at_or_below(offset) +
+                                 " its conditioning threshold at DET_SHIFT 15";
+        directed_solve(what, bound_window(p0, m, x, 15, offset, Bound::kCondition), 15, 10, want);
+      }
+    }
+  }
+
+  // DET_SHIFT at R[m] and below it leaves pattern m a shift of 0, so the
+  // threshold is p2 sigma itself, which only a dominant band can reach.
+  // Pattern m takes p0 = x, p1 = 0 and p2 = 1, so det = x, and the other
+  // bands are set so that sigma is x, then x + 1. They hold 8/9 x at a
+  // scale of 2^17 with moments that are conditioned and unresolved, and
+  // fall back. A shift that wrapped would resolve the case one below.
+  // P2_SHIFT 63 keeps the P2 share test out of the way.
+  void directed_low_shift() {
+    constexpr int kOtherScale = kScale - 3;
+    for (int m = 1; m <= kPatterns; ++m) {
+      std::vector<int> shifts = {kResolutionMargin[m]};
+      if (kResolutionMargin[m] > 0) shifts.push_back(kResolutionMargin[m] - 1);
+      if (kResolutionMargin[m] > 1) shifts.push_back(0);
+      for (const int det_shift : shifts) {
+        const i64 x = (i64{3} << 21) + 131 * m;
+        for (const i64 offset : {i64{0}, i64{-1}}) {
+          std::array<i64, kPatterns + 1> p0{};
+          i64 other = 8 * x / 9 - 64;
+          for (; other < 8 * x / 9 + 64; ++other) {
+            p0.fill(other << kOtherScale);
+            p0[m] = x << kScale;
+            if (sums_of(p0).capped >> kScale == x - offset) break;
+          }
+          if (sums_of(p0).capped >> kScale != x - offset) fail("no bands for pattern %d", m);
+          Window w = crafted(p0);
+          Stimulus::set_pattern(w, m, {x << kScale, 0, 0, i64{1} << kScale});
+          const i64 sigma = sums_of(p0).capped >> kOtherScale;
+          for (int band = 1; band <= kPatterns; ++band) {
+            if (band == m) continue;
+            const std::array<i64, 4> moments = unresolved_moments(other, sigma, det_shift, band);
+            std::array<i64, 4> sums{};
+            for (int i = 0; i < 4; ++i) sums[i] = moments[i] * (i64{1} << kOtherScale);
+            Stimulus::set_pattern(w, band, sums);
+          }
+          Expected want;
+          want.fallback = want.unresolved = offset == 0 ? 0xFF & ~(1u << (m - 1)) : 0xFF;
+          const std::string what = "pattern " + std::to_string(m) + " det " + at_or_below(offset) +
+                                   " p2 sigma at DET_SHIFT " + std::to_string(det_shift);
+          directed_solve(what, w, det_shift, 63, want);
+        }
+      }
+    }
+  }
+
+  // DET_SHIFT at Q[m] and below it leaves pattern m a conditioning shift of
+  // 0, so only p1 = 0 passes. Pattern m's band dominates, with p0 = p2 = x,
+  // and the others hold 1/100 of it with p1 = 0, which passes at any shift.
+  // sigma is then near 20 p0 for the others, which leaves them unresolved
+  // at these shifts, and near 0.2 p0 for pattern m, which is resolved. One
+  // unit of p1 in pattern m sends every pattern to fallback, where a shift
+  // that wrapped would pass it.
+  void directed_condition_low() {
+    for (int m = 1; m <= kPatterns; ++m) {
+      for (const int det_shift : {kConditionMargin[m], kConditionMargin[m] - 1, 0}) {
+        const i64 x = (i64{5} << 20) + 409 * m;
+        std::array<i64, kPatterns + 1> p0{};
+        p0.fill((x << kScale) / 100);
+        p0[m] = x << kScale;
+        Window w = crafted(p0);
+        for (int band = 1; band <= kPatterns; ++band) Stimulus::set_pattern(w, band, {p0[band], 0, 0, p0[band]});
+        const unsigned bit = 1u << (m - 1);
+        for (const i64 p1 : {i64{0}, i64{1}}) {
+          w.bank[kAddrMoment + 4 * (m - 1) + 1] = p1 << kScale;
+          Expected want;
+          want.fallback = p1 == 0 ? 0xFF & ~bit : 0xFF;
+          want.unresolved = 0xFF & ~bit;
+          want.unconditioned = p1 == 0 ? 0 : bit;
+          const std::string what = "pattern " + std::to_string(m) + " with p1 = " + std::to_string(p1) +
+                                   " at DET_SHIFT " + std::to_string(det_shift);
+          directed_solve(what, w, det_shift, 10, want);
+        }
+      }
+    }
+  }
+
+  // p0 p2 <= 0 fails the conditioning test whatever det is. Each case puts
+  // det on or over its thresholds, so that only the sign decides: p2 = 0
+  // or p0 = 0 with p1 = 0 gives det = 0 against a zero threshold, and
+  // p0 p2 = -1 gives det = -1, which -1 >>> s still equals. p0 = 0 needs a
+  // window small enough that every band passes, and a negative P0 word
+  // reads as 2^56 less its magnitude, so the other bands are raised to pass
+  // against it. P2_SHIFT 63 keeps the P2 share test out of the way.
+  void directed_sign() {
+    for (int m = 1; m <= kPatterns; ++m) {
+      const i64 x = (i64{5} << 20) + 313 * m;
+      std::array<i64, kPatterns + 1> p0{};
+      p0.fill(x << kScale);
+      Window w = crafted(p0);
+      Stimulus::set_pattern(w, m, {x << kScale, 0, 0, 0});
+      Expected want;
+      want.fallback = 0xFF;
+      want.unconditioned = want.unresolved = 1u << (m - 1);
+      directed_solve("pattern " + std::to_string(m) + " with p2 = 0", w, 15, 63, want);
+    }
+    for (const int m : {1, 5, 8}) {
+      const std::string name = "pattern " + std::to_string(m);
+      const unsigned bit = 1u << (m - 1);
+      std::array<i64, kPatterns + 1> small{};
+      small.fill(15);
+      small[m] = 0;
+      Window w = crafted(small);
+      Stimulus::set_pattern(w, m, {0, 0, 0, 15});
+      Expected want;
+      want.fallback = 0xFF;
+      want.unconditioned = bit;
+      directed_solve(name + " with p0 = 0 at DET_SHIFT 63", w, 63, 63, want);
+
+      w = crafted(small);
+      Stimulus::set_pattern(w, m, {1, 0, 0, -1});
+      want.unresolved = bit;
+      directed_solve(name + " with p0 = 1 and p2 = -1", w, 15, 63, want);
+
+      std::array<i64, kPatterns + 1> loud{};
+      loud.fill(i64{1} << 52);
+      w = crafted(loud);
+      Stimulus::set_pattern(w, m, {-1, 0, 0, 1});
+      directed_solve(name + " with p0 = -1 and p2 = 1", w, 15, 63, want);
+    }
+  }
+
+  // A negative P0 and P2 give p0 p2 > 0, so pattern m is conditioned and
+  // fails its resolution test on p2 > 0 alone. Its sigma saturates, which
+  // changes nothing here. With a non-negative P0 that passes the band test,
+  // C0 >> s_m stays under 2^30, so only such a pattern can saturate sigma.
+  void directed_saturated() {
+    for (const int m : {1, 5, 8}) {
+      const i64 x = (i64{5} << 20) + 71 * m;
+      std::array<i64, kPatterns + 1> p0{};
+      p0.fill(i64{1} << 52);
+      Window w = crafted(p0);
+      Stimulus::set_pattern(w, m, {-(x << kScale), 0, 0, -(x << kScale)});
+      Expected want;
+      want.fallback = want.unresolved = 1u << (m - 1);
+      const std::string what = "pattern " + std::to_string(m) + " with a negative P0 and P2 and sigma saturated";
+      directed_solve(what, w, 15, 63, want);
+      if (last_outcome_.sigma[m] != kSigmaLimit) fail("%s: sigma is not saturated", what.c_str());
+    }
+  }
+
+  // One band's P2 is 64 times the others', so C2 is well under S2. Pattern
+  // m takes p1 = 0 and the least P2 that passes the share test against C2,
+  // which S2 would fail, and then one less.
+  void directed_blind() {
+    constexpr int kP2Shift = 10;
+    for (int m = 1; m <= kPatterns; ++m) {
+      const int loud = m % kPatterns + 1;
+      const i64 x = (i64{5} << 20) + 523 * m;
+      std::array<i64, kPatterns + 1> p0{};
+      p0.fill(x << kScale);
+      std::array<i64, kPatterns + 1> p2 = p0;
+      p2[loud] = x << (kScale + 6);
+      p2[m] = 0;
+      for (int step = 0; step < 64; ++step) {
+        const i64 next = sums_of(p2).capped >> kP2Shift;
+        if (next == p2[m]) break;
+        p2[m] = next;
+      }
+      const i64 least = p2[m];
+      if (least != sums_of(p2).capped >> kP2Shift) fail("no P2 bound for pattern %d", m);
+      if (least >= sums_of(p2).total >> kP2Shift) fail("S2 passes pattern %d as well", m);
+      for (const i64 offset : {i64{0}, i64{-1}}) {
+        Window w = crafted(p0);
+        w.bank[kAddrMoment + 4 * (loud - 1) + 3] = p2[loud];
+        Stimulus::set_pattern(w, m, {p0[m], 0, 0, least + offset});
+        Expected want;
+        want.fallback = want.blind = offset == 0 ? 0 : 1u << (m - 1);
+        const std::string what = "pattern " + std::to_string(m) + " P2 " + at_or_below(offset) +
+                                 " the capped share beside a loud band " + std::to_string(loud);
+        directed_solve(what, w, 15, kP2Shift, want);
+      }
+    }
+  }
+
+  void directed() {
+    directed_band();
+    directed_own();
+    directed_capped();
+    directed_condition();
+    directed_low_shift();
+    directed_condition_low();
+    directed_sign();
+    directed_saturated();
+    directed_blind();
   }
 
   void check_held(const char* what) {
@@ -757,14 +1131,13 @@ class Harness {
   }
 
   void fail(const char* format, ...) __attribute__((format(printf, 2, 3))) {
-    if (errors_ < 20) {
-      va_list args;
-      va_start(args, format);
-      std::printf("ERROR cycle %llu: ", (unsigned long long)cycle_);
-      std::vprintf(format, args);
-      std::printf("\n");
-      va_end(args);
-    }
+    char text[512];
+    va_list args;
+    va_start(args, format);
+    std::vsnprintf(text, sizeof text, format, args);
+    va_end(args);
+    if (errors_ < 20) std::printf("ERROR cycle %llu: %s\n", (unsigned long long)cycle_, text);
+    if (directed_ && case_error_.empty()) case_error_ = text;
     ++errors_;
   }
 
@@ -775,21 +1148,29 @@ class Harness {
     std::printf("patterns solved %d, fallen back %d; discards %d, cancels %d, clears %d, commits %d, "
                 "statistics-mode starts %d\n",
                 n.solved, n.fallback, n.discards, n.cancels, n.clears, n.commits, n.statistics);
-    std::printf("gradients past 70 bits %d, windows warming up %d, unresolved patterns %d, blind patterns %d\n",
-                n.overflow, n.warming, n.unresolved, n.blind);
-    std::printf("windows with an empty band %d, patterns that fell back on the band test alone %d, "
-                "on another pattern's resolution alone %d, directed windows %d\n",
-                n.band, n.band_only, n.resolution_only, n.directed);
+    std::printf("gradients past 70 bits %d, windows warming up %d, unresolved patterns %d, blind patterns %d, "
+                "directed windows %d\n",
+                n.overflow, n.warming, n.unresolved, n.blind, n.directed);
+    std::printf("random windows past the warm-up: %d unconditioned (%d on the conditioning test alone), %d with "
+                "an empty band, %d passing both common tests, %d of them with a pattern under twice its "
+                "conditioning threshold\n",
+                n.unconditioned, n.condition_alone, n.band, n.common_passed, n.near_condition);
+    std::printf("patterns that fell back on the band test alone %d, on their own resolution alone %d in %d "
+                "windows, on the P2 share test alone %d, patterns solved %d, %d of them with det under twice "
+                "their threshold\n",
+                n.band_only, n.resolution_alone, n.resolution_alone_windows, n.blind_alone, n.shared,
+                n.near_bound_solved);
     std::printf("cycles from start: gain write %llu, last trim load %llu, idle %llu, idle with the "
                 "evaluation ready on cycle 115 to 130 %llu\n",
                 (unsigned long long)max_gain_write_, (unsigned long long)max_last_command_,
                 (unsigned long long)max_busy_, (unsigned long long)max_busy_ready_);
-    for (const std::string& what : failed_cases_) std::printf("directed case failed: %s\n", what.c_str());
+    for (const std::string& text : failed_cases_) std::printf("directed case failed: %s\n", text.c_str());
     // Every kind of window must have come up, or the run proves little
     if (n.gain_writes == 0 || n.skew_loads == 0 || n.frozen == 0 || n.limits == 0 || n.held == 0 ||
         n.solved == 0 || n.fallback == 0 || n.discards == 0 || n.cancels == 0 || n.clears == 0 ||
         n.overflow == 0 || n.warming == 0 || n.unresolved == 0 || n.blind == 0 || n.commits == 0 ||
-        n.band == 0 || n.band_only == 0 || n.resolution_only == 0) {
+        n.condition_alone == 0 || n.near_condition == 0 || n.common_passed == 0 || n.band_only == 0 ||
+        n.resolution_alone == 0 || n.near_bound_solved == 0 || n.blind_alone == 0 || n.shared == 0) {
       fail("a kind of window never came up");
     }
   }
@@ -810,6 +1191,8 @@ class Harness {
   Solver reference_;
   Outcome last_outcome_;
   std::vector<std::string> failed_cases_;
+  bool directed_ = false;
+  std::string case_error_;
   Config config_;
   Counts counts_;
   std::array<i64, kAddrs> bank_{};

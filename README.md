@@ -361,6 +361,11 @@ arrival are printed for the chip's clock tree and are not bounded.
 | bdl_stats_sol_class, d | both | 2,982 | 587.0 ps | 69.5 ps | 1103.9 ps | 25.7 ps | 35.9 to 76.6 ps | 37.1 to 75.9 ps | signed off |
 | bdl_stats_sol_history, y | both | 21,258 | | | | | | | detailed routing not finished, see below |
 | bdl_stats_sol_lane | both | 9,993 | 302.8 ps | 54.6 ps | 976.7 ps | 16.0 ps | 57.7 to 120.0 ps | 59.9 to 117.2 ps | signed off |
+| bdl_loop_eval | both | 29,876 | 558.0 ps | 36.9 ps | 1094.3 ps | 12.6 ps | 119.8 to 234.0 ps | 125.2 to 222.8 ps | signed off |
+| bdl_loop_integrator | both | 14,419 | 566.9 ps | 33.1 ps | 742.1 ps | 14.7 ps | 88.2 to 188.6 ps | 90.8 to 176.2 ps | signed off |
+| bdl_loop_seq | both | 1,956 | 416.1 ps | 40.9 ps | 679.7 ps | 18.8 ps | 58.7 to 131.0 ps | 59.2 to 125.5 ps | signed off |
+| bdl_loop_skew | corrector | 7,741 | 664.0 ps | 36.4 ps | 1156.2 ps | 16.2 ps | 70.0 to 149.0 ps | 75.5 to 145.1 ps | signed off |
+| bdl_loop_skew | trim-only | 7,726 | 702.9 ps | 44.8 ps | 1170.6 ps | 11.1 ps | 67.9 to 149.4 ps | 71.9 to 143.6 ps | signed off |
 | bdl_loop_solver_engines (TEST_AT 3, 30 % core) | both | 34,790 | 121.3 ps | 66.3 ps | 529.5 ps | 10.3 ps | 92.8 to 197.3 ps | 96.3 to 174.6 ps | signed off |
 
 Every row was measured with `make pnr SYN_PNR_VARIANTS=<variant>
@@ -572,9 +577,7 @@ solver has been simulated at gate level.
   of trim-only (74,864 cells, +297 ps, of which bdl_trim_seek is 37,556),
   bdl_stats_sol_moment (65,084 cells, +562 ps) and bdl_loop_solver_steps
   (49,710 cells, +937 ps). bdl_loop is 229,185 cells in the corrector
-  (+136 ps) and 228,660 in trim-only. Of its parts, bdl_loop_seq (1,956
-  cells), bdl_loop_integrator (14,419), bdl_loop_skew (7,741) and
-  bdl_loop_eval (29,876) are small enough but were not run. The class sums
+  (+136 ps) and 228,660 in trim-only. The class sums
   are laid out only for residue 0, not for the fifteen residues of 12 taps.
 - Trim-only's bdl_loop synthesized alone misses setup at WC by 21 ps on 30
   endpoints (`make synth SYN_UNIT=bdl_loop SYN_VARIANTS=trim_only`). The path

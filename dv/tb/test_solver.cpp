@@ -11,6 +11,7 @@ namespace tb {
 namespace {
 
 constexpr double kNoiseRms = 350.0;     // LSB, band-limited to 3.2 GHz
+constexpr double kNoiseEdge = 3.2;      // GHz
 constexpr double kDriftTarget = 15.0;   // fs rms
 constexpr double kTrimOnlyFloor = 14.4;  // fs rms, one DTC step of 50 fs
 constexpr uint64_t kTargetCycles = 1u << 21;
@@ -35,9 +36,20 @@ void inject_mismatch(Bench& bench) {
   bench.adc.lane[6].skew_fs = -2000.0;
 }
 
-void noise_input(Bench& bench, double rms_lsb) {
-  bench.adc.set_noise(rms_lsb, bench.random().next());
+void noise_input(Bench& bench, double rms_lsb, double edge_ghz = kNoiseEdge) {
+  bench.adc.set_noise(rms_lsb, bench.random().next(), edge_ghz * 1e9);
   bench.figure("noise_lsb", rms_lsb, 0);
+  bench.figure("noise_edge_ghz", edge_ghz, 1);
+}
+
+// Noise edge of +edge, GHz
+double edge_option(Bench& bench) { return bench.options().real("edge", kNoiseEdge); }
+
+// Ends a target miss, so that a known failure can name its edge
+std::string edge_text(double edge_ghz) {
+  char text[48];
+  std::snprintf(text, sizeof text, " with the noise edge at %.1f GHz", edge_ghz);
+  return text;
 }
 
 // Every lane between two DTC codes, 0.3 to 0.4 of a step from the nearer one.
@@ -152,10 +164,10 @@ void report(Bench& bench, const Follow& run) {
 }
 
 // The residual target, with trim-only also reported against its floor
-void check_residual(Bench& bench, const Follow& run, uint64_t cycles) {
+void check_residual(Bench& bench, const Follow& run, uint64_t cycles, double edge_ghz = kNoiseEdge) {
   if (bench.trim_only()) bench.figure("trim_only_floor_fs", kTrimOnlyFloor, 1);
   bench.check(run.rms_fs < kSkewTarget, "residual skew target miss: " + std::to_string(run.rms_fs) + " fs rms after " +
-                                            std::to_string(cycles) + " cycles");
+                                            std::to_string(cycles) + " cycles" + edge_text(edge_ghz));
 }
 
 // FREEZE CHECKS
@@ -215,7 +227,8 @@ int64_t check_solver_sums(Bench& bench, const std::string& phase) {
 // checks that the residual falls.
 TB_TEST(solver_residual) {
   inject_mismatch(bench);
-  noise_input(bench, kNoiseRms);
+  const double edge = edge_option(bench);
+  noise_input(bench, kNoiseRms, edge);
   UpdateWatch watch(bench);
   bench.hardware_reset();
   const double initial = rms(skew_residual(bench, read_trim(bench, kResetQ)));
@@ -224,14 +237,15 @@ TB_TEST(solver_residual) {
   bench.figure("initial_rms_fs", initial);
   report(bench, run);
   bench.check(run.rms_fs < initial, "residual skew did not fall");
-  if (cycles >= kTargetCycles) check_residual(bench, run, cycles);
+  if (cycles >= kTargetCycles) check_residual(bench, run, cycles, edge);
 }
 
 // Acquisition for 2^21 cycles, then every lane drifts by 1 fs per 2^16 cycles
 // for another 2^21, and the worst residual must stay under 15 fs
 TB_TEST(solver_drift) {
   inject_mismatch(bench);
-  noise_input(bench, kNoiseRms);
+  const double edge = edge_option(bench);
+  noise_input(bench, kNoiseRms, edge);
   UpdateWatch watch(bench);
   bench.hardware_reset();
   const uint64_t acquire = static_cast<uint64_t>(bench.options().integer("cycles", kTargetCycles));
@@ -245,14 +259,15 @@ TB_TEST(solver_drift) {
   bench.figure("gain_rms_ppm", drifted.gain_ppm, 1);
   if (bench.trim_only()) bench.figure("trim_only_floor_fs", kTrimOnlyFloor, 1);
   bench.check(drifted.worst_fs < kDriftTarget,
-              "residual under drift reached " + std::to_string(drifted.worst_fs) + " fs rms");
+              "residual under drift reached " + std::to_string(drifted.worst_fs) + " fs rms" + edge_text(edge));
 }
 
 // A -10 dBFS tone at 1.3 GHz on noise at 300 LSB rms. The noise keeps every
 // pattern solvable, and the tone's images must not bias the solve.
 TB_TEST(solver_mixed) {
   inject_mismatch(bench);
-  noise_input(bench, 300.0);
+  const double edge = edge_option(bench);
+  noise_input(bench, 300.0, edge);
   bench.adc.tones = {{coherent(1.3e9), -10.0, 0.2}};
   UpdateWatch watch(bench);
   bench.hardware_reset();
@@ -260,7 +275,7 @@ TB_TEST(solver_mixed) {
   const Follow run = follow(bench, watch, cycles);
   report(bench, run);
   bench.figure("ovr_freezes", std::to_string(read_counter(bench, reg::kCntFrzOvr)));
-  check_residual(bench, run, cycles);
+  check_residual(bench, run, cycles, edge);
 }
 
 // Lane 5 at +5.2 ps and lane 6 at -4 ps put lane 5 past the code range after

@@ -106,13 +106,13 @@ struct Follow {
   int code_changes = 0;
 };
 
-// Runs update by update until the given input cycle and measures the
-// residual after every update
-Follow follow(Bench& bench, UpdateWatch& watch, uint64_t until, int exclude = -1) {
+// Runs update by update until the given input cycle, or the given number of
+// updates when that is not zero, and measures the residual after every update
+Follow follow(Bench& bench, UpdateWatch& watch, uint64_t until, int exclude = -1, int updates = 0) {
   Follow result;
   const int report = static_cast<int>(bench.options().integer("report", 32));
   ActiveCoefficients before = read_trim(bench, kResetQ);
-  while (bench.cycle() < until) {
+  while (bench.cycle() < until && (updates == 0 || result.windows < updates)) {
     watch.next_update();
     ++result.windows;
     const ActiveCoefficients active = read_trim(bench, kResetQ);
@@ -276,6 +276,102 @@ TB_TEST(solver_mixed) {
   report(bench, run);
   bench.figure("ovr_freezes", std::to_string(read_counter(bench, reg::kCntFrzOvr)));
   check_residual(bench, run, cycles, edge);
+}
+
+// TONE OVER NOISE AND NOISE EDGE
+
+// Offsets up to 10 LSB, gains up to 1 % and skews up to 2 ps
+constexpr Mismatch kCaseMismatch{10.0, 0.01, 2000.0, 0.03, false};
+
+// A -10 dBFS tone at bin 11833 (1300.0 MHz) on noise at 300 LSB rms that
+// reaches 3.2 GHz, from reset with no register write. Each band keeps its
+// noise, so every pattern stays resolved, and the residual skew after 40
+// updates must be at most half the injected one.
+TB_TEST(solver_tone_noise) {
+  inject(bench, kCaseMismatch);
+  noise_input(bench, 300.0);
+  bench.adc.tones = {{11833.0 * kSampleRate / 65536, -10.0, 0.2}};
+  UpdateWatch watch(bench);
+  bench.hardware_reset();
+  const double initial = rms(skew_residual(bench, read_trim(bench, kResetQ)));
+  const int updates = static_cast<int>(bench.options().integer("windows", 40));
+  const Follow run = follow(bench, watch, UINT64_MAX, -1, updates);
+  std::printf("update %d residual %.2f fs rms from %.2f, gain %.1f ppm rms, SOLVER_STATUS %s\n", run.windows,
+              run.rms_fs, initial, run.gain_ppm, hex(run.solver_status).c_str());
+  bench.figure("initial_rms_fs", initial);
+  bench.figure("bound_fs", initial / 2);
+  report(bench, run);
+  bench.check(run.rms_fs <= initial / 2, "residual skew " + std::to_string(run.rms_fs) + " fs rms after " +
+                                             std::to_string(run.windows) + " updates, above half of the injected " +
+                                             std::to_string(initial) + " fs rms, SOLVER_STATUS " +
+                                             hex(run.solver_status));
+}
+
+// The same mismatch on noise at 300 LSB rms whose edge is at 3.0 GHz, so that
+// pattern 1 has almost no input of its own. From update WARM_UP on, neither
+// the rms gain error nor the rms skew error may exceed its value after
+// update WARM_UP - 1 by more than 5 %, as in solver_few_tones.
+TB_TEST(solver_noise_edge) {
+  constexpr double kGrowth = 0.05;  // of the value at the end of the warm-up
+
+  const int warm_up = static_cast<int>((reg::kSolverCfgReset >> 24) & 0xFFu);
+  const int windows = static_cast<int>(bench.options().integer("windows", 48));
+  bench.check(windows > warm_up, "solver_noise_edge needs more +windows than the warm-up");
+  inject(bench, kCaseMismatch);
+  noise_input(bench, 300.0, bench.options().real("edge", 3.0));
+  UpdateWatch watch(bench);
+  bench.hardware_reset();
+
+  const int every = static_cast<int>(bench.options().integer("report", 8));
+  double gain_start = 0.0, skew_start = 0.0, gain_worst = 0.0, skew_worst = 0.0, gain = 0.0, skew = 0.0;
+  int gain_worst_at = 0, skew_worst_at = 0, pattern1_fallback = 0, other_fallback = 0;
+  uint32_t status = 0;
+  for (int w = 1; w <= windows; ++w) {
+    watch.next_update();
+    status = bench.read(reg::kSolverStatus);
+    const ActiveCoefficients active = read_trim(bench, kResetQ);
+    gain = gain_rms(bench, active) * 1e6;
+    skew = rms(skew_residual(bench, active));
+    if (w == warm_up - 1) {
+      gain_start = gain;
+      skew_start = skew;
+    }
+    if (w >= warm_up) {
+      if (gain > gain_worst) {
+        gain_worst = gain;
+        gain_worst_at = w;
+      }
+      if (skew > skew_worst) {
+        skew_worst = skew;
+        skew_worst_at = w;
+      }
+      pattern1_fallback += (reg::fallback_of(status) & 0x2u) != 0;
+      other_fallback += (reg::fallback_of(status) & ~0x2u) != 0;
+    }
+    if (w % every == 0 || w == windows) {
+      std::printf("update %d gain %.1f ppm rms, skew %.2f fs rms, SOLVER_STATUS %s\n", w, gain, skew,
+                  hex(status).c_str());
+    }
+  }
+
+  bench.figure("windows", std::to_string(windows));
+  bench.figure("gain_rms_ppm_warm_up", gain_start, 1);
+  bench.figure("skew_rms_fs_warm_up", skew_start, 2);
+  bench.figure("gain_rms_ppm", gain, 1);
+  bench.figure("skew_rms_fs", skew, 2);
+  bench.figure("gain_rms_ppm_worst", gain_worst, 1);
+  bench.figure("skew_rms_fs_worst", skew_worst, 2);
+  bench.figure("solver_status", hex(status));
+  bench.figure("pattern1_fallback_windows", std::to_string(pattern1_fallback));
+  bench.figure("other_fallback_windows", std::to_string(other_fallback));
+
+  const std::string tail = ", SOLVER_STATUS " + hex(status) + " at the end";
+  bench.check(gain_worst <= gain_start * (1.0 + kGrowth),
+              "gain error grew after the warm-up from " + std::to_string(gain_start) + " to " +
+                  std::to_string(gain_worst) + " ppm rms on update " + std::to_string(gain_worst_at) + tail);
+  bench.check(skew_worst <= skew_start * (1.0 + kGrowth),
+              "skew error grew after the warm-up from " + std::to_string(skew_start) + " to " +
+                  std::to_string(skew_worst) + " fs rms on update " + std::to_string(skew_worst_at) + tail);
 }
 
 // Lane 5 at +5.2 ps and lane 6 at -4 ps put lane 5 past the code range after

@@ -115,7 +115,7 @@ constexpr uint32_t win_log2(int w) { return static_cast<uint32_t>(w) << 8; }
 constexpr uint32_t kCalCtrlReset = 0x0C2F;
 
 // SOLVER_CFG and SOLVER_STATUS fields
-constexpr uint32_t kSolverCfgReset = 0x08660A0E;
+constexpr uint32_t kSolverCfgReset = 0x08660A0F;
 constexpr uint32_t solver_cfg(int det_shift, int p2_shift, int moment_leak, int gear_slack, int warm_up) {
   return static_cast<uint32_t>(det_shift) | static_cast<uint32_t>(p2_shift) << 8 |
          static_cast<uint32_t>(moment_leak) << 16 | static_cast<uint32_t>(gear_slack) << 20 |

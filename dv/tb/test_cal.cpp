@@ -416,8 +416,10 @@ TB_TEST(solver_tone_fallback) {
 
 // A few tones that fill the band of every pattern, each at one level so
 // that their sum peaks at -1 dBFS less 2 % and 20 LSB, with offsets, gains
-// and skews injected, from reset in hybrid mode. Every pattern falls back
-// on such input, so neither rms error may grow after the warm-up, and the
+// and skews injected, from reset in hybrid mode. A pattern whose band holds
+// one tone falls back, except the real pattern 8, and one whose band holds
+// two may be solved (on the eight-tone set only pattern 1 falls back, with
+// FALLBACK 0x002). Neither rms error may grow after the warm-up, and the
 // worst spur at the end must be no worse than statistics-only mode gives on
 // the same input after as many windows.
 TB_TEST(solver_few_tones) {

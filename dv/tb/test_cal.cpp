@@ -416,12 +416,14 @@ TB_TEST(solver_tone_fallback) {
 
 // A few tones that fill the band of every pattern, each at one level so
 // that their sum peaks at -1 dBFS less 2 % and 20 LSB, with offsets, gains
-// and skews injected, from reset in hybrid mode. A pattern whose band holds
-// one tone falls back, except the real pattern 8, and one whose band holds
-// two may be solved (on the eight-tone set only pattern 1 falls back, with
-// FALLBACK 0x002). Neither rms error may grow after the warm-up, and the
-// worst spur at the end must be no worse than statistics-only mode gives on
-// the same input after as many windows.
+// and skews injected, from reset in hybrid mode. A band that holds one tone
+// either fails the common conditioning test, and every pattern falls back,
+// or keeps its own pattern unresolved, while a band that holds two tones
+// can be solved. The four- and six-tone sets leave every pattern in
+// FALLBACK, and on the eight-tone set only pattern 1 falls back (FALLBACK
+// 0x002). Neither rms error may grow after the warm-up, and the worst spur
+// at the end must be no worse than statistics-only mode gives on the same
+// input after as many windows.
 TB_TEST(solver_few_tones) {
   constexpr double kGrowth = 0.05;   // of the value at the end of the warm-up
   constexpr double kSpurSlack = 3.0;  // dB over the statistics-only reference

@@ -576,17 +576,18 @@ solver has been simulated at gate level.
   layout unit: bdl_trim of the corrector (45,051 cells, +342 ps at WC) and
   of trim-only (74,864 cells, +297 ps, of which bdl_trim_seek is 37,556),
   bdl_stats_sol_moment (65,084 cells, +562 ps) and bdl_loop_solver_steps
-  (49,710 cells, +937 ps). bdl_loop is 229,185 cells in the corrector
-  (+136 ps) and 228,660 in trim-only. The class sums
+  (49,710 cells, +937 ps), and bdl_loop as a whole (below). The class sums
   are laid out only for residue 0, not for the fifteen residues of 12 taps.
-- Trim-only's bdl_loop synthesized alone misses setup at WC by 21 ps on 30
-  endpoints (`make synth SYN_UNIT=bdl_loop SYN_VARIANTS=trim_only`). The path
-  runs from the `regs_l_apply` port through the decision compare of
-  bdl_loop_seq to the front write-enable outputs, 910 ps against the 889 ps
-  that the two 30 % port budgets leave. The corrector meets the same path
-  with +136 ps. Registering the L_APPLY sums in bdl_loop_seq is the
-  candidate fix. The solver's own paths keep +442 ps in the corrector and
-  +341 ps in trim-only.
+- bdl_loop synthesized alone keeps +55 ps of setup slack at WC in the
+  corrector (238,627 cells) and +97 ps in trim-only (237,924 cells)
+  (`make synth SYN_UNIT=bdl_loop SYN_VARIANTS="corrector trim_only"`). In
+  both the worst path runs from the `regs_l_apply` port through the decision
+  compare of bdl_loop_seq to the front write-enable outputs, under the two
+  30 % port budgets. That RTL did not change since an earlier run, in which
+  trim-only missed by 21 ps and the corrector kept +136 ps, so the margin
+  depends on synthesis. Registering the L_APPLY sums in bdl_loop_seq is the
+  candidate fix. The solver's own paths keep +465 ps in the corrector and
+  +476 ps in trim-only.
 - bdl_timebase, bdl_front_lane and bdl_regs keep less than 15 % of the
   period (333 ps) as setup slack at WC (167.1, 175.7 and 156.8 ps), on paths
   from ports that the SDC budgets at 30 %.

@@ -135,7 +135,9 @@ is given in parentheses.
 | worst interleaving spur, offset and gain mismatch, 8 tones at -1 dBFS from 100 MHz to 3.2 GHz, each converged on itself with acquisition gears programmed (`spur_sweep +tone=0` to `7`) | 3199.8 MHz: -98.2 dBFS corrector, -101.5 dBFS trim-only; the other seven tones: -100.4 to -102.7 dBFS corrector, -98.2 to -104.6 dBFS trim-only | -78 dBFS | `make test` (3199.8 MHz), `make test-long` (the others) |
 | worst spur with offsets, gains and skews (+-2 ps) at their limits, each of 8 tones from 100 MHz to 3.2 GHz converged on itself for 1400 windows from reset (`spur_sweep_skew +tone=0` to `7`) | corrector -101.9 to -105.8 dBFS (worst on 3199.8 MHz, 0.68 to 13.87 fs rms), every pattern fallen back; trim-only -104.1, -94.5 and -89.2 dBFS on tones 0 to 2, tones 3 to 7 not run | -78 dBFS | `make test-long` |
 | one -1 dBFS tone (less 2 % and 20 LSB) at 100.1, 799.9 and 1000.1 MHz from reset, offsets, gains and skews injected, hybrid mode (`solver_tone_fallback`) | every pattern falls back on every solve after the warm-up (SOLVER_STATUS 0x1FE); worst spur -100.5, -103.4 and -102.1 dBFS corrector after 240 windows, -98.3, -88.6 and -86.5 dBFS trim-only after 600 windows | -78 dBFS | `make test` |
-| four tones at 209.9, 1129.9, 1990.0 and 2870.0 MHz and six at 174.1, 384.2, 879.7, 1692.7, 2114.5 and 2941.4 MHz, each set filling every pattern's band, summing to -1 dBFS less 2 % and 20 LSB, offsets, gains and skews injected, hybrid mode from reset, 48 windows (`solver_few_tones`) | every pattern falls back on every solve after the warm-up (SOLVER_STATUS 0x1FE); gain error from 6,868.5 to 383.1 ppm rms, no growth of the gain or skew error after the warm-up; worst spur -55.4 and -58.7 dBFS against -53.8 and -57.2 dBFS in statistics-only mode on the same input, both variants. A third set of eight tones, which leaves pattern 1 to the images, is solved and fails (see Known issues) | no growth after the warm-up (5 % allowed), worst spur within 3 dB of statistics-only mode | `make test` |
+| four tones at 209.9, 1129.9, 1990.0 and 2870.0 MHz, six at 174.1, 384.2, 879.7, 1692.7, 2114.5 and 2941.4 MHz, and eight at 130.0 to 2820.1 MHz, each set filling every pattern's band, summing to -1 dBFS less 2 % and 20 LSB, offsets, gains and skews injected, hybrid mode from reset, 48 windows (`solver_few_tones`) | four and six tones: every pattern falls back on every solve after the warm-up (SOLVER_STATUS 0x1FE), gain error from 6,868.5 to 383.1 ppm rms, worst spur -55.4 and -58.7 dBFS against -53.8 and -57.2 dBFS in statistics-only mode; eight tones: pattern 1 alone falls back (0x002) on 41 solves, gain error from 6,868.5 to 461.5 ppm rms, skew error from 1,249.15 to 320.37 fs rms (trim-only 313.16), worst spur -67.0 dBFS (trim-only -67.2) against -59.9 dBFS; no growth of either error after the warm-up, both variants | no growth after the warm-up (5 % allowed), worst spur within 3 dB of statistics-only mode | `make test` |
+| a -10 dBFS tone at 1300.0 MHz over noise of 300 LSB rms flat to 3.0 GHz, offsets up to 10 LSB, gains up to 1 %, skews up to 2 ps, 40 windows from reset (`solver_tone_noise`) | every pattern solved (SOLVER_STATUS 0); skew error from 1,249.15 to 133.50 fs rms (trim-only 240.54), gain error 1,510.4 ppm rms | at most half the injected skew error | `make test` |
+| the same mismatch on noise of 300 LSB rms flat to 2.8 GHz and stopping at 3.0 GHz, 48 windows from reset (`solver_noise_edge`) | pattern 1 alone falls back on all 41 solves after the warm-up (0x002); gain error from 4,133.0 to 779.8 ppm rms, skew error from 1,249.15 to 320.82 fs rms (trim-only 330.31), neither growing after the warm-up | no growth after the warm-up (5 % allowed) | `make test` |
 | residual skew on a -1 dBFS tone from +-2 ps, 240 windows (`skew_converge`) | 4.16 fs rms corrector, 18.4 fs rms trim-only | 10 fs rms | `make test` |
 | residual skew on white noise band-limited to 3.2 GHz, 2^21 cycles, skews, gains and offsets injected, 0.3 LSB rms of thermal noise per sub-ADC (`solver_residual`, seeds 1 to 3, run with the band and resolution tests, every pattern solved) | corrector 7.50, 8.13 and 6.82 fs rms (under 10 fs from window 397, 309 and 372 of 431), gain error 210, 164 and 166 ppm rms; trim-only 15.31, 13.61 and 16.12 fs rms | 10 fs rms | `make test-long` |
 | residual skew under a drift of 1 fs per 2^16 cycles on the same noise, worst after 2^21 cycles (`solver_drift`, seeds 1 to 3, run with the band and resolution tests) | corrector 12.13, 11.08 and 9.61 fs rms; trim-only 28.78 fs rms (seed 1) | 15 fs | `make test-long` |

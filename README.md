@@ -444,43 +444,39 @@ solver has been simulated at gate level.
   more. With 1 LSB rms the model ends at 9 to 35 fs rms on three seeds,
   against 10 fs.
 - On a -10 dBFS tone at 1.3 GHz over noise (`solver_mixed`, long) the
-  corrector ends at 145.84 fs rms and trim-only at 181.39 fs rms after 2^21
-  cycles, against 10 fs. The tone dominates the bands of the patterns that
-  hold it, which then fail their resolution test, so every pattern falls
-  back to the in-band errors. Before the resolution test was common, those
-  patterns fell back alone and the noise drove the others, to 31.89 and
-  40.74 fs rms. In the model study of this input, statistics-only mode
-  with the reset gears ends at 804 fs rms.
-- The resolution thresholds sit about two bits under what white noise below
-  3.2 GHz gives each pattern. Broadband input whose spectrum leaves a
-  pattern's band narrow or dominated by a few lines (noise that stops well
-  below 3.2 GHz, which narrows pattern 1's band of 2.75 to 3.2 GHz, or a
-  strong tone over noise) can leave one pattern unresolved, and then every
-  pattern falls back to the in-band errors, where before only that pattern
-  did. Only `solver_mixed` measures such an input.
-- The fallback decision still solves pattern 1 on an input that cannot
-  resolve it (`solver_few_tones` on eight tones at 2820.1, 2450.1, 2080.0,
-  1600.2, 1230.1, 830.0, 430.1 and 130.0 MHz, listed in
-  `dv/known_failures.txt`). Patterns 2 to 8 hold two tones each, and the band
-  of pattern 1 holds one tone whose regressor lies in the transition of G
-  near 3.27 GHz. Pattern 1's band reaches up to 3.55 GHz, where band-limited
-  input leaves only mismatch images, and those images resolve it on their
-  own: det/(P0 P2) reaches 9.4e-4 in the model with the tone at 2810 MHz,
-  as much as white noise gives (9.1e-4). Every pattern but the blind
-  pattern 8 is then solved, and the gain error grows from 6,868.5 ppm rms
-  after the warm-up to 10,856.5 (corrector) and 9,584.1 (trim-only) within
-  48 windows. In the model the images' share of resolving power, det/(P0 P2)
-  times the band's share of P0, stays near 1.05e-5 wherever the tone sits,
-  against 4.8e-5 on white noise, so no threshold on det/(P0 P2) alone can
-  separate the two for pattern 1, and a test on that product would keep
-  only a factor of 4.5. These model figures come from `make model-study`
-  with `--tones` and `--dets`, with the tone of pattern 1 moved from 2760 to
-  3190 MHz in steps of 10 MHz by a temporary script that is not in the tree.
-  A common test of that product against 2^-15, tried in a temporary copy of
-  the model only, made every pattern fall back over the whole scan (two
-  mismatch seeds) and left the noise runs of seeds 1 to 3 unchanged. It is
-  the candidate fix, and it needs two more products per pattern on the
-  solver's engines.
+  corrector ends at 14.63 fs rms and trim-only at 20.07 fs rms after 2^21
+  cycles, against 10 fs, with every pattern solved. The model study of this
+  input ends at 9.81 fs rms after 430 windows in the corrector.
+- The residual-skew target needs noise that reaches 3.2 GHz, as the
+  interface specification states under Calibration mode. Pattern 1's band
+  takes input from 2.75 to 3.2 GHz, and with noise that stops at 3.0 or
+  3.1 GHz (flat to 200 MHz below) pattern 1 fails its resolution test and
+  falls back alone. Its in-band steps start only when the gain gear is
+  final, by which time the solved patterns have taken the skew gear down,
+  and it keeps most of its injected error. `solver_residual` (seed 1, long)
+  ends at 331.58 and 327.30 fs rms in the corrector and 331.85 and 332.25
+  fs rms in trim-only at edges of 3.0 and 3.1 GHz, and `solver_drift` at
+  331.36 and 327.05 fs rms, against 10 and 15 fs. The model gives 146.70
+  to 507.11 fs on seeds 1 to 3 at both edges. Pattern 1 sits 0.8 bit above
+  its resolution threshold on noise that reaches 3.2 GHz, and at a 3.1 GHz
+  edge it is solved on some mismatch draws and not on others.
+- Some tones over noise still leave patterns out of the solve. In the model,
+  with a -10 dBFS tone over noise of 300 LSB rms, a tone at 150 MHz leaves
+  pattern 1 unresolved (280 fs rms after 400 windows), tones at 1.6 and
+  2.0 GHz leave pattern 8 short of P2 (124 and 63 fs), and tones at 2.9
+  and 3.1 GHz, like strong tones near 3 GHz in general, fail the
+  conditioning test and stop the whole solve (171 and 143 fs). A tone at
+  2.6 GHz sits 0.12 bit above its conditioning threshold and is solved
+  (9.61 fs), while at -9 dBFS over 250 LSB rms it falls back. Before the
+  conditioning test, such tones near 3 GHz were solved and walked the skew
+  error up to 1,300 to 2,900 fs rms. Only `solver_tone_noise` (1.3 GHz) and
+  `solver_mixed` run a tone over noise in RTL.
+- The residual-skew figures hold at the 350 LSB rms of `solver_residual`.
+  At lower levels the solve settles on a biased point: in the model, 30 LSB
+  rms of noise ends at 226 fs rms after 2^21 cycles, 60 LSB at 49 fs and
+  100 LSB at 21 fs, with no pattern falling back. The change of the
+  fallback decision did not change these figures, and the cause has not
+  been found.
 - With one lane's skew past the DTC code range the other lanes end at
   154.95 fs rms (`solver_held_lane`, long). The held part is applied in the
   statistics path, but the pattern transform still couples the held lane to

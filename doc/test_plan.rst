@@ -87,7 +87,10 @@ Tests in the suite
        ``solver_held_lane``
      - residual skew and drift on noise band-limited to 3.2 GHz from the
        reset configuration, with a tone added, and with one lane past the
-       code range
+       code range. The first three take other noise edges (``+edge``)
+   * - ``solver_tone_noise``, ``solver_noise_edge``
+     - the skew error halves within 40 windows on a tone over noise, and
+       neither error grows on noise that stops at 3.0 GHz
    * - ``solver_overrange``, ``solver_zero``, ``solver_nyquist``,
        ``solver_fs32``
      - freezes and fallback of the solver on overrange, zero input and tones
@@ -606,6 +609,15 @@ error as the rms of the lane gains against their mean. The targets are
 cycles. Trim-only is held to the same targets and reports its floor of
 14.4 fs rms, one DTC step of 50 fs.
 
+``solver_residual``, ``solver_drift`` and ``solver_mixed`` take the noise
+edge in GHz from ``+edge`` (3.2 by default), and the noise is flat to
+200 MHz below it. The long suite also runs ``solver_residual`` in both
+variants and ``solver_drift`` in the corrector on seed 1 with edges of 3.0
+and 3.1 GHz. Pattern 1 takes its input from 2.75 to 3.2 GHz, and without
+input up to 3.2 GHz it falls back and keeps skew errors of a few hundred
+fs, so the residual target is not expected to hold at either edge. A target
+miss names its edge, and the misses are listed in ``dv/known_failures.txt``.
+
 .. list-table::
    :header-rows: 1
    :widths: 25 75
@@ -620,6 +632,19 @@ cycles. Trim-only is held to the same targets and reports its floor of
    * - ``solver_mixed``
      - a -10 dBFS tone at 1.3 GHz on noise at 300 LSB rms, against the
        residual target
+   * - ``solver_tone_noise``
+     - offsets up to 10 LSB, gains up to 1 %, skews up to 2 ps and 0.3 LSB
+       rms of thermal noise per lane, on noise at 300 LSB rms to 3.2 GHz
+       with a -10 dBFS tone at bin 11833 (1300.0 MHz), from the reset
+       configuration. After 40 windows (``+windows``) the rms skew error,
+       in trim-only from the DTC codes alone, must be at most half the
+       injected one
+   * - ``solver_noise_edge``
+     - the mismatch of ``solver_tone_noise`` on noise at 300 LSB rms whose
+       edge is at 3.0 GHz (``+edge``), for 48 windows (``+windows``). From
+       window WARM_UP on, neither the rms gain error nor the rms skew error
+       may exceed its value after update WARM_UP - 1 by more than 5 %, as
+       in ``solver_few_tones``
    * - ``solver_held_lane``
      - lane 5 at +5.2 ps and lane 6 at -4 ps. Lane 5 must show as held in
        SOLVER_STATUS with TRIM_LIMIT set, and the other lanes must meet the
@@ -671,9 +696,11 @@ cycles. Trim-only is held to the same targets and reports its floor of
        3 dB above the worst spur of the statistics-only reference after as
        many windows, and the spurs of both runs must stay under their
        analytic bound. CI runs four tones at bins 1911, 10285, 18113 and
-       26123 (209.9, 1129.9, 1990.0 and 2870.0 MHz) and six at bins 1585,
+       26123 (209.9, 1129.9, 1990.0 and 2870.0 MHz), six at bins 1585,
        3497, 8007, 15407, 19247 and 26773 (174.1, 384.2, 879.7, 1692.7,
-       2114.5 and 2941.4 MHz)
+       2114.5 and 2941.4 MHz), and eight at bins 25669, 22301, 18933,
+       14565, 11197, 7555, 3915 and 1183 (2820.1, 2450.1, 2080.0, 1600.2,
+       1230.1, 830.0, 430.1 and 130.0 MHz)
    * - ``solver_readiness``
      - L_APPLY = 127 with windows of 2^12 beats on noise, run past window 48,
        whose gap is within 24 beats of the minimum. The loop checker's
@@ -682,11 +709,28 @@ cycles. Trim-only is held to the same targets and reports its floor of
 
 Each tone set of ``solver_few_tones`` fills the band of every pattern,
 which for pattern m is [3.2 - 0.45 m, min(4.0 - 0.45 m, 3.2)] GHz in signed
-frequency, where a tone at f counts at +f and -f. Every band holds a tone at
-least 30 MHz inside its edges, and no sum or difference of two tones lies
-within 10 MHz of a multiple of 450 MHz, so that no mismatch image of one tone
-falls near another tone. The band test therefore passes, and only the
-resolution test keeps the patterns out of the solve.
+frequency, where a tone at f counts at +f and -f, so the band test passes.
+Every band holds a tone at least 30 MHz inside its edges in all three sets.
+
+- The four-tone set puts one tone in every band.
+- The six-tone set puts two tones in the bands of patterns 4, 7 and 8 and
+  one in each of the others.
+- In both, no sum or difference of two tones lies within 10 MHz of a
+  multiple of 450 MHz, so no mismatch image of one tone falls near another
+  tone.
+- The eight-tone set puts two tones in the bands of patterns 2 to 8 and
+  only the 2820.1 MHz tone in the band of pattern 1, where its regressor
+  sits in the transition of G. Its tones at 2820.1 and 1230.1 MHz, and
+  those at 2450.1 and 1600.2 MHz, both sum to 4050.2 MHz, 0.2 MHz from nine
+  times 450 MHz, and 2820.1 less 130.0 MHz lies 9.9 MHz from 2700 MHz. The
+  mismatch images of these tones therefore fall on or near other tones.
+
+A band that holds one tone either fails the common conditioning test, so
+that every pattern falls back, or leaves its own pattern unresolved, while a
+band that holds two tones can be solved. On seed 1, in both variants, the
+four- and six-tone sets leave every pattern in FALLBACK (0x1FE) on every
+update from window WARM_UP on. The eight-tone set leaves pattern 1 alone in
+FALLBACK (0x002) at every eighth update from window 8 on.
 
 The statistics-only reference is a second instance of the transaction model
 driven by its own sub-ADC bank and DTC model, built from the seed, errors and
@@ -695,11 +739,42 @@ of windows and measures its spurs in the same way, and it never reads the
 design. The model drives its DTC port with each output beat, so the reference
 applies a strobe one cycle later than the testbench does.
 
-Every pattern falls back on both sets from the warm-up on. No skew moves in
-these 48 windows, because the skew steps of the patterns that fall back
-wait for the gain gear, so the skew check holds trivially there and bites
-only where a solved pattern moves skew. A run takes about a minute in either
-variant.
+The skew steps of the patterns that fall back wait for the gain gear, so
+in these 48 windows only solved patterns move skew. The skew check
+therefore holds trivially on the four- and six-tone sets and bites on the
+eight-tone set, where the skew error falls from 1249 fs rms to about
+320 fs rms. A run takes about 35 s in either variant.
+
+On seed 1 the tone-over-noise and noise-edge runs give the following. The
+rows at 3.0 and 3.1 GHz run in ``make test-long``, and pattern 1 falls back
+on every update they report (SOLVER_STATUS 0x002).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - run (seed 1)
+     - corrector
+     - trim-only
+   * - ``solver_tone_noise``, 40 windows
+     - 133.50 fs rms from 1249.15, SOLVER_STATUS 0
+     - 240.54 fs rms from 1249.15, SOLVER_STATUS 0
+   * - ``solver_noise_edge``, 48 windows
+     - gain 4133.0 ppm rms after update 7, 3842.1 at worst after it and
+       779.8 at the end, skew 1249.15 to 320.82 fs rms, SOLVER_STATUS 0x002
+     - as the corrector, with skew ending at 330.31 fs rms
+   * - ``solver_residual``, 3.0 GHz
+     - 331.58 fs rms
+     - 331.85 fs rms
+   * - ``solver_residual``, 3.1 GHz
+     - 327.30 fs rms
+     - 332.25 fs rms
+   * - ``solver_drift``, 3.0 GHz
+     - 331.36 fs rms at worst under drift
+     -
+   * - ``solver_drift``, 3.1 GHz
+     - 327.05 fs rms at worst under drift
+     -
 
 Cover points
 ~~~~~~~~~~~~

@@ -745,37 +745,6 @@ therefore holds trivially on the four- and six-tone sets and bites on the
 eight-tone set, where the skew error falls from 1249 fs rms to about
 320 fs rms. A run takes about 35 s in either variant.
 
-On seed 1 the tone-over-noise and noise-edge runs give the following. The
-rows at 3.0 and 3.1 GHz run in ``make test-long``, and pattern 1 falls back
-on every update they report (SOLVER_STATUS 0x002).
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 30 30
-
-   * - run (seed 1)
-     - corrector
-     - trim-only
-   * - ``solver_tone_noise``, 40 windows
-     - 133.50 fs rms from 1249.15, SOLVER_STATUS 0
-     - 240.54 fs rms from 1249.15, SOLVER_STATUS 0
-   * - ``solver_noise_edge``, 48 windows
-     - gain 4133.0 ppm rms after update 7, 3842.1 at worst after it and
-       779.8 at the end, skew 1249.15 to 320.82 fs rms, SOLVER_STATUS 0x002
-     - as the corrector, with skew ending at 330.31 fs rms
-   * - ``solver_residual``, 3.0 GHz
-     - 331.58 fs rms
-     - 331.85 fs rms
-   * - ``solver_residual``, 3.1 GHz
-     - 327.30 fs rms
-     - 332.25 fs rms
-   * - ``solver_drift``, 3.0 GHz
-     - 331.36 fs rms at worst under drift
-     -
-   * - ``solver_drift``, 3.1 GHz
-     - 327.05 fs rms at worst under drift
-     -
-
 Cover points
 ~~~~~~~~~~~~
 

@@ -554,12 +554,20 @@ differs from the study driver's, so they do not match the tables above.
    * - solver_drift, seed 1
      - trim-only
      - 28.78 fs rms
+   * - solver_residual and solver_drift, seed 1, noise edges of 3.0 and
+       3.1 GHz
+     - corrector
+     - 331.58 and 327.30 fs rms, under drift 331.36 and 327.05 fs rms,
+       pattern 1 falling back
+   * - solver_residual, seed 1, noise edges of 3.0 and 3.1 GHz
+     - trim-only
+     - 331.85 and 332.25 fs rms
    * - solver_mixed
      - corrector
-     - 31.89 fs rms
+     - 14.63 fs rms, every pattern solved
    * - solver_mixed
      - trim-only
-     - 40.74 fs rms
+     - 20.07 fs rms
    * - solver_held_lane
      - corrector
      - 154.95 fs rms
@@ -569,6 +577,10 @@ differs from the study driver's, so they do not match the tables above.
    * - solver_trim_tone
      - trim-only
      - 23 code changes in 40 updates
+
+The last three rows were run before the fallback decision took its present
+form, and have not been run since. On their inputs (noise, and one tone) no
+pattern's outcome depends on the change.
 
 The corrector's residual and drift runs meet their targets in the RTL.
 Trim-only hunts on a tone in the solver modes, because every pattern falls
@@ -585,8 +597,9 @@ Weak points
   tone it misses the spur target at -55.6 dBFS, which we put down to its
   codes hunting on tones in the solver modes.
 * On the RTL harness's mixed input (solver_mixed) the residual ends at
-  31.89 fs in the corrector and 40.74 fs in trim-only, far above the noise
-  figures.
+  14.63 fs in the corrector and 20.07 fs in trim-only after 2^21 cycles,
+  above the noise figures. The corrector gets under 10 fs from update 726
+  when run on to 6,291,456 cycles.
 * Pattern 1 sets the margins, through its valley and its noise, and its
   conditioning is about 0.001. The moment instants sample half the phases
   of a beat. Taking all sixteen helped alone but failed seed 8 at 11.19 fs

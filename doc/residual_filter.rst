@@ -579,8 +579,9 @@ differs from the study driver's, so they do not match the tables above.
      - 23 code changes in 40 updates
 
 The last three rows were run before the fallback decision took its present
-form, and have not been run since. On their inputs (noise, and one tone) no
-pattern's outcome depends on the change.
+form, and have not been run since. Their inputs are noise, on which every
+pattern was solved under both forms in the other runs, and one tone, on
+which every pattern falls back under both.
 
 The corrector's residual and drift runs meet their targets in the RTL.
 Trim-only hunts on a tone in the solver modes, because every pattern falls

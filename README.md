@@ -182,7 +182,7 @@ than its testbench. The report is `build/coverage/report.txt`.
 | --- | --- | --- |
 | bdl_front | 65 of 65 | 33 of 33 |
 | bdl_stats (with the solver statistics) | 668 of 670 | 454 of 458 |
-| bdl_loop (with bdl_loop_solver) | 1741 of 1741 | 1127 of 1129 |
+| bdl_loop (with bdl_loop_solver) | 1815 of 1815 | 1180 of 1183 |
 | bdl_skewfir | 95 of 95 | 45 of 45 |
 | bdl_trim | 461 of 461 | 428 of 428 |
 | bdl_timebase | 187 of 187 | 69 of 69 |

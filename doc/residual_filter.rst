@@ -213,7 +213,12 @@ The model study gave these outcomes:
   to 8, and those patterns are solved and converge, while pattern 1, whose
   band holds one tone in the transition of G, stays at 2^-16.3 of its
   resolution test and falls back. The gain error falls from 4,800 ppm rms at
-  window 8 to 412 ppm at window 64.
+  window 8 to 412 ppm at window 64. With that tone moved from 2760 to
+  3190 MHz in steps of 10 MHz and the other seven kept, every pattern fell
+  back at 41 of the 44 points and pattern 1 alone at the other three. The
+  gain error grew only at 2770 MHz, from 5,780 to 7,130 ppm rms in 64
+  windows, under the in-band steps with every pattern falling back. The
+  scan ran from a temporary script that is not in the tree.
 * A -10 dBFS tone at 1.3 GHz over noise of 300 LSB rms takes pattern 5 to
   2^-9.2 of the conditioning test and leaves every pattern solved. After 400
   windows the residual is 8.72 and 9.45 fs rms on two draws of the errors,

@@ -368,7 +368,7 @@ arrival are printed for the chip's clock tree and are not bounded.
 | bdl_loop_seq | both | 1,956 | 416.1 ps | 40.9 ps | 679.7 ps | 18.8 ps | 58.7 to 131.0 ps | 59.2 to 125.5 ps | signed off |
 | bdl_loop_skew | corrector | 7,741 | 664.0 ps | 36.4 ps | 1156.2 ps | 16.2 ps | 70.0 to 149.0 ps | 75.5 to 145.1 ps | signed off |
 | bdl_loop_skew | trim-only | 7,726 | 702.9 ps | 44.8 ps | 1170.6 ps | 11.1 ps | 67.9 to 149.4 ps | 71.9 to 143.6 ps | signed off |
-| bdl_loop_solver_engines (TEST_AT 3, 30 % core) | both | 34,790 | 121.3 ps | 66.3 ps | 529.5 ps | 10.3 ps | 92.8 to 197.3 ps | 96.3 to 174.6 ps | signed off |
+| bdl_loop_solver_engines (TEST_AT 3, 30 % core) | both | 35,836 | 70.6 ps | 23.1 ps | 509.6 ps | 13.6 ps | 100.1 to 198.8 ps | 106.8 to 192.3 ps | signed off |
 
 Every row was measured with `make pnr SYN_PNR_VARIANTS=<variant>
 SYN_PNR_UNITS_<variant>=<unit> SYN_PNR_MISSING= SYN_CORES=2`, one layout
@@ -383,11 +383,12 @@ replaced that layout. With 60 ps its clock-tree repair took 3,605 hold
 buffers and its global route repair 554, both reaching the margin, and it
 was stopped at the start of detailed routing.
 
-bdl_loop_solver_engines was laid out again with the TEST_AT of its instance
-(3) on a 30 % core (`make pnr SYN_PNR_VARIANTS=both
-SYN_PNR_UNITS_both=bdl_loop_solver_engines SYN_PNR_MISSING= SYN_CORES=4`).
-Detailed routing went from 6,983 violations after its first pass to none.
-Its earlier layout on a 40 % core had been stopped at 5,588 violations.
+bdl_loop_solver_engines is laid out with the TEST_AT of its instance (3) on
+a 30 % core (`make pnr SYN_PNR_VARIANTS=both
+SYN_PNR_UNITS_both=bdl_loop_solver_engines SYN_PNR_MISSING= SYN_CORES=2`),
+from the RTL of the present fallback decision. Detailed routing went from
+8,034 violations after its first pass to none. An earlier layout on a
+40 % core had been stopped at 5,588 violations.
 
 Two more layouts were stopped in detailed routing to free memory and time
 for the others, so they count as not laid out:

@@ -139,8 +139,8 @@ is given in parentheses.
 | a -10 dBFS tone at 1300.0 MHz over noise of 300 LSB rms flat to 3.0 GHz, offsets up to 10 LSB, gains up to 1 %, skews up to 2 ps, 40 windows from reset (`solver_tone_noise`) | every pattern solved (SOLVER_STATUS 0); skew error from 1,249.15 to 133.50 fs rms (trim-only 240.54), gain error 1,510.4 ppm rms | at most half the injected skew error | `make test` |
 | the same mismatch on noise of 300 LSB rms flat to 2.8 GHz and stopping at 3.0 GHz, 48 windows from reset (`solver_noise_edge`) | pattern 1 alone falls back on all 41 solves after the warm-up (0x002); gain error from 4,133.0 to 779.8 ppm rms, skew error from 1,249.15 to 320.82 fs rms (trim-only 330.31), neither growing after the warm-up | no growth after the warm-up (5 % allowed) | `make test` |
 | residual skew on a -1 dBFS tone from +-2 ps, 240 windows (`skew_converge`) | 4.16 fs rms corrector, 18.4 fs rms trim-only | 10 fs rms | `make test` |
-| residual skew on white noise band-limited to 3.2 GHz, 2^21 cycles, skews, gains and offsets injected, 0.3 LSB rms of thermal noise per sub-ADC (`solver_residual`, seeds 1 to 3, run with the band and resolution tests, every pattern solved) | corrector 7.50, 8.13 and 6.82 fs rms (under 10 fs from window 397, 309 and 372 of 431), gain error 210, 164 and 166 ppm rms; trim-only 15.31, 13.61 and 16.12 fs rms | 10 fs rms | `make test-long` |
-| residual skew under a drift of 1 fs per 2^16 cycles on the same noise, worst after 2^21 cycles (`solver_drift`, seeds 1 to 3, run with the band and resolution tests) | corrector 12.13, 11.08 and 9.61 fs rms; trim-only 28.78 fs rms (seed 1) | 15 fs | `make test-long` |
+| residual skew on white noise band-limited to 3.2 GHz, 2^21 cycles, skews, gains and offsets injected, 0.3 LSB rms of thermal noise per sub-ADC (`solver_residual`, seeds 1 to 3, every pattern solved) | corrector 7.50, 8.13 and 6.82 fs rms (under 10 fs from window 397, 309 and 372 of 431), gain error 210, 164 and 166 ppm rms; trim-only 15.31, 13.61 and 16.12 fs rms | 10 fs rms | `make test-long` |
+| residual skew under a drift of 1 fs per 2^16 cycles on the same noise, worst after 2^21 cycles (`solver_drift`, seeds 1 to 3) | corrector 12.13, 11.08 and 9.61 fs rms; trim-only 28.78 fs rms (seed 1) | 15 fs | `make test-long` |
 | output step at a trim handover, 3.2 GHz tone under drift, corrector (`handover_drift`, `handover_lapply127`) | statistics-only mode 0.37 LSB worst over 17 handovers, 0.35 LSB over 15 with L_apply = 127; hybrid 0.86 LSB over 43 and 0.85 LSB over 24 | under 1 LSB | `make test` |
 | handover under the specified drift of 1 fs per 2^16 cycles, 3.2 GHz tone, corrector, statistics-only mode (`handover_drift` seed 2, release 1.0 figure) | 17 handovers, 0.35 LSB worst step, residual 18.4 fs rms worst over the run and 2.5 fs rms at its end | under 1 LSB | `make test-long` |
 | offset and gain acquisition from +-20 LSB and +-2 %, lane 0 at +2 % and lane 9 at -2 % (`cal_converge`) | within bound after 48 (offset) and 132 (gain) windows, 0.028 LSB rms and 47.4 ppm rms left | | `make test` |

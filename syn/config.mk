@@ -64,9 +64,10 @@ export PRE_GLOBAL_ROUTE_TCL = $(BDL_ROOT)/syn/repair.tcl
 # Units with many ports run out of pin slots on a 40 % core, so their core is
 # sized for the pins instead. bdl_reset_sync needs room for one power strap.
 # The solver engines left thousands of violations after two passes of detailed
-# routing on a 40 % core.
+# routing on a 40 % core, and the moments have as many ports.
 BDL_UTILIZATION_bdl_egress = 20
 BDL_UTILIZATION_bdl_loop_solver_engines = 30
+BDL_UTILIZATION_bdl_loop_solver_moments = 30
 BDL_UTILIZATION_bdl_regs = 30
 BDL_UTILIZATION_bdl_reset_sync = 2
 

@@ -369,6 +369,7 @@ arrival are printed for the chip's clock tree and are not bounded.
 | bdl_loop_skew | corrector | 7,741 | 664.0 ps | 36.4 ps | 1156.2 ps | 16.2 ps | 70.0 to 149.0 ps | 75.5 to 145.1 ps | signed off |
 | bdl_loop_skew | trim-only | 7,726 | 702.9 ps | 44.8 ps | 1170.6 ps | 11.1 ps | 67.9 to 149.4 ps | 71.9 to 143.6 ps | signed off |
 | bdl_loop_solver_engines (TEST_AT 3, 30 % core) | both | 35,836 | 70.6 ps | 23.1 ps | 509.6 ps | 13.6 ps | 100.1 to 198.8 ps | 106.8 to 192.3 ps | signed off |
+| bdl_loop_solver_moments (30 % core) | both | 39,104 | 208.4 ps | 19.8 ps | 917.4 ps | 16.4 ps | 126.0 to 252.4 ps | 137.3 to 243.5 ps | signed off |
 
 Every row was measured with `make pnr SYN_PNR_VARIANTS=<variant>
 SYN_PNR_UNITS_<variant>=<unit> SYN_PNR_MISSING= SYN_CORES=2`, one layout
@@ -388,7 +389,10 @@ a 30 % core (`make pnr SYN_PNR_VARIANTS=both
 SYN_PNR_UNITS_both=bdl_loop_solver_engines SYN_PNR_MISSING= SYN_CORES=2`),
 from the RTL of the present fallback decision. Detailed routing went from
 8,034 violations after its first pass to none. An earlier layout on a
-40 % core had been stopped at 5,588 violations.
+40 % core had been stopped at 5,588 violations. bdl_loop_solver_moments,
+laid out for the first time, takes a 30 % core as well for its 1,101 ports,
+and its detailed routing went from 9,118 violations to none. Its first run,
+beside the engines, was killed for memory in detailed routing.
 
 Two more layouts were stopped in detailed routing to free memory and time
 for the others, so they count as not laid out:
@@ -569,8 +573,7 @@ solver has been simulated at gate level.
   routing.
 - Some units have no layout. bdl_stats_sol_history (y form, 21,258 cells)
   was stopped in detailed routing. The d form of bdl_stats_sol_history and
-  the loop solver's moments (35,971 cells) and vector (9,294 cells) modules were
-  not run. Synthesized alone (`make synth SYN_UNIT=<unit>
+  the loop solver's vector module (9,294 cells) were not run. Synthesized alone (`make synth SYN_UNIT=<unit>
   SYN_VARIANTS=<variant>`), these are past 40,000 cells with no smaller
   layout unit: bdl_trim of the corrector (45,051 cells, +342 ps at WC) and
   of trim-only (74,864 cells, +297 ps, of which bdl_trim_seek is 37,556),

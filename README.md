@@ -351,7 +351,7 @@ arrival are printed for the chip's clock tree and are not bounded.
 | bdl_front_lane | both | 2,741 | 175.7 ps | 44.3 ps | 922.5 ps | 14.3 ps | 51.7 to 126.1 ps | 53.9 to 121.1 ps | signed off |
 | bdl_skewfir_lane | corrector | 5,629 | 572.4 ps | 42.9 ps | 1111.3 ps | 19.5 ps | 60.4 to 129.3 ps | 63.0 to 124.7 ps | signed off |
 | bdl_egress | both | 2,218 | 930.0 ps | 37.1 ps | 1216.5 ps | 16.4 ps | 63.5 to 146.9 ps | 68.6 to 144.1 ps | signed off |
-| bdl_regs | corrector | 15,227 | 156.8 ps | 23.9 ps | 555.0 ps | 10.7 ps | 89.2 to 186.5 ps | 92.2 to 173.5 ps | signed off |
+| bdl_regs | corrector | 15,227 | 137.1 ps | 19.2 ps | 547.6 ps | 12.1 ps | 86.3 to 185.4 ps | 99.4 to 181.1 ps | signed off |
 | bdl_regs | trim-only | 15,069 | 71.7 ps | 53.1 ps | 525.9 ps | 9.8 ps | 89.2 to 184.2 ps | 94.1 to 178.0 ps | signed off |
 | bdl_snap | corrector | 5,646 (four of them RAM macros) | | | | | | | detailed routing not finished, see below |
 | bdl_snap | trim-only | 5,709 (four of them RAM macros) | 226.1 ps | 30.8 ps | 570.4 ps | -12.5 ps | 106.6 to 345.7 ps | 135.1 to 228.0 ps | routed, no DRC violation, misses hold at BC (20 ps margin) |
@@ -389,7 +389,11 @@ a 30 % core (`make pnr SYN_PNR_VARIANTS=both
 SYN_PNR_UNITS_both=bdl_loop_solver_engines SYN_PNR_MISSING= SYN_CORES=2`),
 from the RTL of the present fallback decision. Detailed routing went from
 8,034 violations after its first pass to none. An earlier layout on a
-40 % core had been stopped at 5,588 violations. bdl_loop_solver_moments,
+40 % core had been stopped at 5,588 violations. The corrector's bdl_regs was
+laid out again with the reset SOLVER_CFG of 0x0866_0A0F. Trim-only's
+bdl_regs row is from the reset value before (0x0866_0A0E, one bit of one
+reset constant), because its run with the new value was stopped in detailed
+routing to free memory and was not repeated. bdl_loop_solver_moments,
 laid out for the first time, takes a 30 % core as well for its 1,101 ports,
 and its detailed routing went from 9,118 violations to none. Its first run,
 beside the engines, was killed for memory in detailed routing.
@@ -591,7 +595,7 @@ solver has been simulated at gate level.
   candidate fix. The solver's own paths keep +465 ps in the corrector and
   +476 ps in trim-only.
 - bdl_timebase, bdl_front_lane and bdl_regs keep less than 15 % of the
-  period (333 ps) as setup slack at WC (167.1, 175.7 and 156.8 ps), on paths
+  period (333 ps) as setup slack at WC (167.1, 175.7 and 137.1 ps), on paths
   from ports that the SDC budgets at 30 %.
 - The out-of-band statistics are large. Synthesized alone, the corrector's
   bdl_stats takes 744,439 cells at +258 ps of setup slack at the slow corner

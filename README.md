@@ -577,7 +577,9 @@ solver has been simulated at gate level.
   routing.
 - Some units have no layout. bdl_stats_sol_history (y form, 21,258 cells)
   was stopped in detailed routing. The d form of bdl_stats_sol_history and
-  the loop solver's vector module (9,294 cells) were not run. Synthesized alone (`make synth SYN_UNIT=<unit>
+  the loop solver's vector module (9,294 cells) were not run, and
+  trim-only's bdl_regs was not laid out again after its SOLVER_CFG reset
+  value changed. Synthesized alone (`make synth SYN_UNIT=<unit>
   SYN_VARIANTS=<variant>`), these are past 40,000 cells with no smaller
   layout unit: bdl_trim of the corrector (45,051 cells, +342 ps at WC) and
   of trim-only (74,864 cells, +297 ps, of which bdl_trim_seek is 37,556),

@@ -50,14 +50,14 @@ They make the properties inductive within the length of one access.
 one line per task as `<sby file>:<task>`, two at a time (`FORMAL_JOBS`). It
 fails on any task that does not pass. Logs are placed in
 `build/formal/<task>.log`. The list runs the longest task first, and the whole
-target took about three minutes on two busy cores.
+target took about one minute on two busy cores.
 
 | task | sizes | engine | result | time |
 | --- | --- | --- | --- | --- |
-| `prove_full` | shipped (LOW_W = 30, MIN_LEAD = 1024) | smtbmc bitwuzla, k-induction, depth 6 | proven, unbounded | 57 s |
-| `prove_small` | LOW_W = 8, MIN_LEAD = 4 | smtbmc bitwuzla, k-induction, depth 6 | proven, unbounded | 69 s |
-| `cover_small` | LOW_W = 8, MIN_LEAD = 4 | smtbmc yices, steps 20 to 24 | all 8 covers reached | 4 s |
-| `prove_handover` | shipped, every lane, L_apply and f | smtbmc yices, k-induction, depth 1 | proven, unbounded | 80 to 110 s |
+| `prove_full` | shipped (LOW_W = 30, MIN_LEAD = 1024) | smtbmc bitwuzla, k-induction, depth 6 | proven, unbounded | 26 s |
+| `prove_small` | LOW_W = 8, MIN_LEAD = 4 | smtbmc bitwuzla, k-induction, depth 6 | proven, unbounded | 32 s |
+| `cover_small` | LOW_W = 8, MIN_LEAD = 4 | smtbmc yices, steps 20 to 24 | all 8 covers reached | 2 s |
+| `prove_handover` | shipped, every lane, L_apply and f | smtbmc yices, k-induction, depth 1 | proven, unbounded | 41 s |
 
 The covers reach a landing with f not 0, a landing with f = 0 and L_apply not
 0, a NOW commit, a realignment of an armed commit (also on F itself), a CANCEL
@@ -144,8 +144,12 @@ Each restates a rule of the specification on the inputs of the trim.
 
 Invariants tie the trim's port, strobe and recompute state, the filter lane's
 pending flag and value, and the DTC model to the reference through a flight,
-so induction closes at depth 1. The products q Q and q' Q' of a commit are
-read from the trim's pipeline registers (`product_s2`, `subtrahend_s3`), and
+so induction closes at depth 1. The port, the strobes and the recompute
+control are read from `bdl_trim_control`, the commit payload and the
+multiplier from the watched lane's `bdl_trim_lane`. The lane keeps its own
+copies of the recompute strobes and of Q, and further invariants hold them
+equal to those of the control. The products q Q and q' Q' of a commit are
+read from the lane's pipeline registers (`product_s2`, `subtrahend_s3`), and
 the harness checks the multiplier's operands on the cycles they are formed.
 The multiply itself is taken as correct. A second multiplier on equal operands
 would make the solver prove the multiply again, which it does not manage in
@@ -187,8 +191,8 @@ Each property has a twin in `bdl_snap_chk` or `bdl_loop_chk`.
 
 | task | sizes | engine | result | time |
 | --- | --- | --- | --- | --- |
-| `snap_prove_corrector` | shipped, latency 16 | smtbmc bitwuzla, k-induction, depth 6 | proven, unbounded | 8 s |
-| `snap_prove_trim_only` | shipped, latency 6 | smtbmc bitwuzla, k-induction, depth 6 | proven, unbounded | 8 s |
-| `snap_cover` | shipped | smtbmc yices, depth 20 | all 10 covers reached | 2 s |
-| `window_prove` | shipped, WIN_LOG2 12 to 24 | smtbmc bitwuzla, k-induction, depth 4 | proven, unbounded | 2 s |
-| `window_cover` | shipped | smtbmc yices, depth 12 | all 4 covers reached | 1 s |
+| `snap_prove_corrector` | shipped, latency 16 | smtbmc bitwuzla, k-induction, depth 6 | proven, unbounded | 3 s |
+| `snap_prove_trim_only` | shipped, latency 6 | smtbmc bitwuzla, k-induction, depth 6 | proven, unbounded | 4 s |
+| `snap_cover` | shipped | smtbmc yices, depth 20 | all 10 covers reached | under 1 s |
+| `window_prove` | shipped, WIN_LOG2 12 to 24 | smtbmc bitwuzla, k-induction, depth 4 | proven, unbounded | under 1 s |
+| `window_cover` | shipped | smtbmc yices, depth 12 | all 4 covers reached | under 1 s |

@@ -160,10 +160,9 @@ which is exact because abs(q Q + c) < 64 x 4095 + 32768 < 2^19.
 `cover_handover` reaches a handover landing with L_apply not 0, an update
 landing with no handover, a restart while an update is in flight, committed
 code moves on lanes below and above a nonzero f, a clamped SKEW commit and a
-commit that leaves the lane alone. All seven were reached, the handover at
-step 42 after a commit has set c, in about half an hour. It is therefore not
-part of `make formal`. Run it with
-`make formal FORMAL_TASKS=bdl_trim_handover:cover_handover`.
+commit that leaves the lane alone. All seven were reached at step 36, the
+first step searched, in 98 s. The task is not part of `make formal`. Run it
+with `make formal FORMAL_TASKS=bdl_trim_handover:cover_handover`.
 
 # Snapshot trigger and window schedule proofs
 

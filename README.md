@@ -135,9 +135,10 @@ is given in parentheses.
 | worst interleaving spur, offset and gain mismatch, 8 tones at -1 dBFS from 100 MHz to 3.2 GHz, each converged on itself with acquisition gears programmed (`spur_sweep +tone=0` to `7`) | 3199.8 MHz: -98.2 dBFS corrector, -101.5 dBFS trim-only; the other seven tones: -100.4 to -102.7 dBFS corrector, -98.2 to -104.6 dBFS trim-only | -78 dBFS | `make test` (3199.8 MHz), `make test-long` (the others) |
 | worst spur with offsets, gains and skews (+-2 ps) at their limits, each of 8 tones from 100 MHz to 3.2 GHz converged on itself for 1400 windows from reset (`spur_sweep_skew +tone=0` to `7`) | corrector -101.9 to -105.8 dBFS (worst on 3199.8 MHz, 0.68 to 13.87 fs rms), every pattern fallen back; trim-only -104.1, -94.5 and -89.2 dBFS on tones 0 to 2, tones 3 to 7 not run | -78 dBFS | `make test-long` |
 | one -1 dBFS tone (less 2 % and 20 LSB) at 100.1, 799.9 and 1000.1 MHz from reset, offsets, gains and skews injected, hybrid mode (`solver_tone_fallback`) | every pattern falls back on every solve after the warm-up (SOLVER_STATUS 0x1FE); worst spur -100.5, -103.4 and -102.1 dBFS corrector after 240 windows, -98.3, -88.6 and -86.5 dBFS trim-only after 600 windows | -78 dBFS | `make test` |
-| four tones at 209.9, 1129.9, 1990.0 and 2870.0 MHz, six at 174.1, 384.2, 879.7, 1692.7, 2114.5 and 2941.4 MHz, and eight at 130.0 to 2820.1 MHz, each set filling every pattern's band, summing to -1 dBFS less 2 % and 20 LSB, offsets, gains and skews injected, hybrid mode from reset, 48 windows (`solver_few_tones`) | four and six tones: every pattern falls back on every solve after the warm-up (SOLVER_STATUS 0x1FE), gain error from 6,868.5 to 383.1 ppm rms, worst spur -55.4 and -58.7 dBFS against -53.8 and -57.2 dBFS in statistics-only mode; eight tones: pattern 1 alone falls back (0x002) on 41 solves, gain error from 6,868.5 to 461.5 ppm rms, skew error from 1,249.15 to 320.37 fs rms (trim-only 313.16), worst spur -67.0 dBFS (trim-only -67.2) against -59.9 dBFS; no growth of either error after the warm-up, both variants | no growth after the warm-up (5 % allowed), worst spur within 3 dB of statistics-only mode | `make test` |
-| a -10 dBFS tone at 1300.0 MHz over noise of 300 LSB rms flat to 3.0 GHz, offsets up to 10 LSB, gains up to 1 %, skews up to 2 ps, 40 windows from reset (`solver_tone_noise`) | every pattern solved (SOLVER_STATUS 0); skew error from 1,249.15 to 133.50 fs rms (trim-only 240.54), gain error 1,510.4 ppm rms | at most half the injected skew error | `make test` |
-| the same mismatch on noise of 300 LSB rms flat to 2.8 GHz and stopping at 3.0 GHz, 48 windows from reset (`solver_noise_edge`) | pattern 1 alone falls back on all 41 solves after the warm-up (0x002); gain error from 4,133.0 to 779.8 ppm rms, skew error from 1,249.15 to 320.82 fs rms (trim-only 330.31), neither growing after the warm-up | no growth after the warm-up (5 % allowed) | `make test` |
+| four tones at 209.9, 1129.9, 1990.0 and 2870.0 MHz, six at 174.1, 384.2, 879.7, 1692.7, 2114.5 and 2941.4 MHz, and eight at 130.0 to 2820.1 MHz, each set filling every pattern's band, summing to -1 dBFS less 2 % and 20 LSB, offsets, gains and skews injected, hybrid mode from reset, 48 windows (`solver_few_tones`) | every pattern falls back on every solve after the warm-up (SOLVER_STATUS 0x1FE) on all three sets, skew error unmoved at 1,249.15 fs rms; gain error from 6,868.5 to 383.1, 383.1 and 380.1 ppm rms; worst spur -55.4, -58.7 and -61.6 dBFS against -53.8, -57.2 and -59.9 dBFS in statistics-only mode; no growth of either error after the warm-up, both variants | no growth after the warm-up (5 % allowed), worst spur within 3 dB of statistics-only mode | `make test` |
+| a -10 dBFS tone at 1300.0 MHz over noise of 300 LSB rms flat to 3.0 GHz, offsets up to 10 LSB, gains up to 1 %, skews up to 2 ps, 40 windows from reset (`solver_tone_noise`) | every pattern solved (SOLVER_STATUS 0); skew error from 1,249.15 to 132.86 fs rms (trim-only 221.80), gain error 1,408.5 ppm rms | at most half the injected skew error | `make test` |
+| the same mismatch on noise of 300 LSB rms flat to 2.8 GHz and stopping at 3.0 GHz, 48 windows from reset (`solver_noise_edge`) | every pattern falls back on all 41 solves after the warm-up (0x1FE); gain error from 4,133.0 to 2,532.7 ppm rms (4,307.7 at worst), skew error unmoved at 1,249.15 fs rms, both variants, neither growing after the warm-up | no growth after the warm-up (5 % allowed) | `make test` |
+| a pattern-1 gain error of 2,000 ppm alone, held, on 192 tones of 30 LSB rms to 3.2 GHz, 120 windows (`solver_gain_coupling`) | pattern 1 solved on 113 of 113 updates, mean pattern-1 skew signs +0.257 and +0.150 (imaginary), both variants | each within 0.5 of zero | `make test` |
 | residual skew on a -1 dBFS tone from +-2 ps, 240 windows (`skew_converge`) | 4.16 fs rms corrector, 18.4 fs rms trim-only | 10 fs rms | `make test` |
 | residual skew on white noise band-limited to 3.2 GHz, 2^21 cycles, skews, gains and offsets injected, 0.3 LSB rms of thermal noise per sub-ADC (`solver_residual`, seeds 1 to 3, every pattern solved) | corrector 7.50, 8.13 and 6.82 fs rms (under 10 fs from window 397, 309 and 372 of 431), gain error 210, 164 and 166 ppm rms; trim-only 15.31, 13.61 and 16.12 fs rms | 10 fs rms | `make test-long` |
 | residual skew under a drift of 1 fs per 2^16 cycles on the same noise, worst after 2^21 cycles (`solver_drift`, seeds 1 to 3) | corrector 12.13, 11.08 and 9.61 fs rms; trim-only 28.78 fs rms (seed 1) | 15 fs | `make test-long` |
@@ -471,8 +472,10 @@ solver has been simulated at gate level.
   edge it is solved on some mismatch draws and not on others.
 - Some tones over noise still leave patterns out of the solve. In the model,
   with a -10 dBFS tone over noise of 300 LSB rms, a tone at 150 MHz leaves
-  pattern 1 unresolved (280 fs rms after 400 windows), tones at 1.6 and
-  2.0 GHz leave pattern 8 short of P2 (124 and 63 fs), and tones at 2.9
+  pattern 1 solved but only 0.02 to 0.05 bit above its resolution
+  threshold (6.23 to 8.45 fs rms after 400 windows on seeds 1 to 3), tones
+  at 1.6 and 2.0 GHz leave pattern 8 short of P2 (104.52 and 89.08 fs), and
+  tones at 2.9
   and 3.1 GHz, like strong tones near 3 GHz in general, fail the
   conditioning test and stop the whole solve (171 and 143 fs). A tone at
   2.6 GHz sits 0.12 bit above its conditioning threshold and is solved
@@ -480,12 +483,36 @@ solver has been simulated at gate level.
   conditioning test, such tones near 3 GHz were solved and walked the skew
   error up to 1,300 to 2,900 fs rms. Only `solver_tone_noise` (1.3 GHz) and
   `solver_mixed` run a tone over noise in RTL.
-- The residual-skew figures hold at the 350 LSB rms of `solver_residual`.
-  At lower levels the solve settles on a biased point: in the model, 30 LSB
-  rms of noise ends at 226 fs rms after 2^21 cycles, 60 LSB at 49 fs and
-  100 LSB at 21 fs, with no pattern falling back. The change of the
-  fallback decision did not change these figures, and the cause has not
-  been found.
+- The residual-skew figures need a strong input, and the requirements give
+  no level. On 192 tones to 3.2 GHz the corrector ends at @R100@ fs rms at
+  100 LSB rms and @R30@ fs rms at 30 LSB rms after 2^21 cycles
+  (`solver_residual +input=tones +level=100` and `+level=30`, long), against
+  10 fs, with every pattern solved. The limit is the information in the
+  guard band, not a bias. For 2^21 cycles at the stated converter noise,
+  `dv/scripts/oob_bound.py` bounds the skew over all patterns at 8.7 fs rms
+  at 100 LSB and 28.9 fs at 30 LSB for an ideal estimator, and at 11.8 and
+  39.3 fs for the least-squares fit through G that the statistics form. No
+  loop on these statistics reaches 10 fs below about 118 LSB rms, and the
+  sign steps with the reset gears need about 330 LSB rms. On ten seeds of
+  the model the medians are 29.0, 80.8 and 179.7 fs at 100, 60 and 30 LSB
+  rms, 92 % of it in pattern 1. At 30 LSB some draws walk off: seed 2 of the
+  model study ends at 2,148.93 fs and 18,126 ppm of gain error, and two
+  seeds of ten stay near 600 fs after 2^23 cycles, frozen by the power-spread
+  rule. The residual filter note (Input level) gives the bound and the gear
+  and moment changes that were tried and not taken.
+- With the lane parts rounded by 4 bits, pattern 1's det(M_1) is no longer
+  raised by rounding where its band holds one tone or noise stops at
+  3.0 GHz, so it falls under its conditioning threshold and every pattern
+  falls back, where pattern 1 alone fell back before. The eight-tone set of
+  `solver_few_tones` now ends with the skew error unmoved (1,249.15 fs rms)
+  and a worst spur of -61.6 dBFS, against 320.37 fs and -67.0 dBFS before,
+  and `solver_noise_edge` with the skew unmoved and 2,532.7 ppm rms of gain
+  error, against 320.82 fs and 779.8 ppm. Both still pass their checks. The
+  conditioning thresholds cannot separate these inputs from strong tones
+  near 3 GHz over noise (2^-12.2 to 2^-16.4 of P0 P2), which must stop the
+  solve. Restricting the conditioning test to the patterns that pass their
+  own tests brought back the old outcomes in the model, but let such tones
+  run away to 1,950 to 3,270 fs rms, so it was not taken.
 - With one lane's skew past the DTC code range the other lanes end at
   154.95 fs rms (`solver_held_lane`, long). The held part is applied in the
   statistics path, but the pattern transform still couples the held lane to

@@ -140,8 +140,8 @@ is given in parentheses.
 | the same mismatch on noise of 300 LSB rms flat to 2.8 GHz and stopping at 3.0 GHz, 48 windows from reset (`solver_noise_edge`) | every pattern falls back on all 41 solves after the warm-up (0x1FE); gain error from 4,133.0 to 2,532.7 ppm rms (4,307.7 at worst), skew error unmoved at 1,249.15 fs rms, both variants, neither growing after the warm-up | no growth after the warm-up (5 % allowed) | `make test` |
 | a pattern-1 gain error of 2,000 ppm alone, held, on 192 tones of 30 LSB rms to 3.2 GHz, 120 windows (`solver_gain_coupling`) | pattern 1 solved on 113 of 113 updates, mean pattern-1 skew signs +0.257 and +0.150 (imaginary), both variants | each within 0.5 of zero | `make test` |
 | residual skew on a -1 dBFS tone from +-2 ps, 240 windows (`skew_converge`) | 4.16 fs rms corrector, 18.4 fs rms trim-only | 10 fs rms | `make test` |
-| residual skew on white noise band-limited to 3.2 GHz, 2^21 cycles, skews, gains and offsets injected, 0.3 LSB rms of thermal noise per sub-ADC (`solver_residual`, seeds 1 to 3, every pattern solved) | corrector 7.50, 8.13 and 6.82 fs rms (under 10 fs from window 397, 309 and 372 of 431), gain error 210, 164 and 166 ppm rms; trim-only 15.31, 13.61 and 16.12 fs rms | 10 fs rms | `make test-long` |
-| residual skew under a drift of 1 fs per 2^16 cycles on the same noise, worst after 2^21 cycles (`solver_drift`, seeds 1 to 3) | corrector 12.13, 11.08 and 9.61 fs rms; trim-only 28.78 fs rms (seed 1) | 15 fs | `make test-long` |
+| residual skew on white noise band-limited to 3.2 GHz, 2^21 cycles, skews, gains and offsets injected, 0.3 LSB rms of thermal noise per sub-ADC (`solver_residual`, seeds 1 to 3, every pattern solved) | corrector 5.37, 9.70 and 5.23 fs rms (under 10 fs from window 187, 306 and 230 of 431), gain error 84.5, 181.2 and 107.4 ppm rms; trim-only 18.47, 16.60 and 15.01 fs rms | 10 fs rms | `make test-long` |
+| residual skew under a drift of 1 fs per 2^16 cycles on the same noise, worst after 2^21 cycles (`solver_drift`, seeds 1 to 3) | corrector 16.55, 10.86 and 11.53 fs rms; trim-only 24.95 fs rms (seed 1) | 15 fs | `make test-long` |
 | output step at a trim handover, 3.2 GHz tone under drift, corrector (`handover_drift`, `handover_lapply127`) | statistics-only mode 0.37 LSB worst over 17 handovers, 0.35 LSB over 15 with L_apply = 127; hybrid 0.86 LSB over 43 and 0.85 LSB over 24 | under 1 LSB | `make test` |
 | handover under the specified drift of 1 fs per 2^16 cycles, 3.2 GHz tone, corrector, statistics-only mode (`handover_drift` seed 2, release 1.0 figure) | 17 handovers, 0.35 LSB worst step, residual 18.4 fs rms worst over the run and 2.5 fs rms at its end | under 1 LSB | `make test-long` |
 | offset and gain acquisition from +-20 LSB and +-2 %, lane 0 at +2 % and lane 9 at -2 % (`cal_converge`) | within bound after 48 (offset) and 132 (gain) windows, 0.028 LSB rms and 47.4 ppm rms left | | `make test` |
@@ -164,9 +164,9 @@ windows for the reset skew gear to reach its final step.
 
 The transaction model alone gives the residual skew of the reset
 configuration on nine seeds of the study's noise (`make model-study
-MODEL_STUDY_ARGS="--seed=N --drift=1 --drift-cycles=2097152"`): 7.29, 7.77,
-6.35, 9.82, 9.22, 10.76, 5.78, 7.91 and 5.44 fs rms after 2^21 cycles, and
-11.51, 11.15, 10.80, 12.62, 13.54, 11.68, 11.37, 13.76 and 10.90 fs rms worst
+MODEL_STUDY_ARGS="--seed=N --drift=1 --drift-cycles=2097152"`): 6.76, 7.19,
+8.20, 8.41, 8.56, 6.33, 7.06, 4.88 and 7.48 fs rms after 2^21 cycles, and
+10.81, 10.59, 12.09, 12.31, 13.71, 10.41, 11.85, 13.41 and 11.99 fs rms worst
 under drift. Every pattern is solved on every warm window of these runs. The
 residual filter note has the forms that were not taken.
 
@@ -442,32 +442,36 @@ solver has been simulated at gate level.
 ## Known issues
 
 - The residual-skew target is met by the RTL on seeds 1 to 3 of
-  `solver_residual` and the drift target on seeds 1 to 3 of `solver_drift`
-  (`make test-long`), but the model's nine-seed study of the reset
-  configuration misses 10 fs on seed 6 (10.76 fs rms). Every seed stays
-  under 15 fs under drift (13.76 fs rms at worst). P2_SHIFT = 12 failed the
+  `solver_residual` (9.70 fs rms at worst) and by the model's nine-seed
+  study of the reset configuration (8.56 fs at worst). The drift target is
+  missed by the RTL on seed 1 of `solver_drift` (16.55 fs rms against
+  15 fs, `make test-long`), which reached 12.13 fs before the lane parts
+  kept 4 more bits, and met on seeds 2 and 3 (10.86 and 11.53 fs) and by
+  every seed of the model study (13.71 fs at worst). Seed 2 of
+  `solver_residual` also rose from 8.13 to 9.70 fs. P2_SHIFT = 12 failed the
   tone cases (1970 fs on seed 2) before the band test existed, and has not
   been tried since, so the reset value is 10. The margin of the noise target rests on
-  pattern 1, whose det(M_1) is about 0.001 of P0 P2.
+  pattern 1, whose det(M_1) is about 2^-10.7 of P0 P2 and 1.2 bits above
+  its resolution threshold.
 - The residual-skew figures hold for 0.3 LSB rms of thermal noise per
   sub-ADC, 0.173 LSB^2 a sample with quantization, and fall off quickly with
   more. With 1 LSB rms the model ends at 9 to 35 fs rms on three seeds,
   against 10 fs.
-- On a -10 dBFS tone at 1.3 GHz over noise (`solver_mixed`, long) the
-  corrector ends at 14.63 fs rms and trim-only at 20.07 fs rms after 2^21
-  cycles, against 10 fs, with every pattern solved. The model study of this
-  input ends at 9.81 fs rms after 430 windows in the corrector.
+- On a -10 dBFS tone at 1.3 GHz over noise (`solver_mixed`, long)
+  trim-only ends at 15.96 fs rms after 2^21 cycles, against 10 fs, with
+  every pattern solved. The corrector ends at 4.54 fs rms.
 - The residual-skew target needs noise that reaches 3.2 GHz, as the
   interface specification states under Calibration mode. Pattern 1's band
-  takes input from 2.75 to 3.2 GHz, and with noise that stops at 3.0 or
-  3.1 GHz (flat to 200 MHz below) pattern 1 fails its resolution test and
-  falls back alone. Its in-band steps start only when the gain gear is
+  takes input from 2.75 to 3.2 GHz. With noise that stops at 3.1 GHz (flat
+  to 200 MHz below) pattern 1 fails its resolution test and falls back
+  alone, and with noise that stops at 3.0 GHz its det(M_1) falls under the
+  conditioning threshold and every pattern falls back. Its in-band steps start only when the gain gear is
   final, by which time the solved patterns have taken the skew gear down,
   and it keeps most of its injected error. `solver_residual` (seed 1, long)
-  ends at 331.58 and 327.30 fs rms in the corrector and 331.85 and 332.25
+  ends at 434.65 and 327.35 fs rms in the corrector and 432.00 and 329.92
   fs rms in trim-only at edges of 3.0 and 3.1 GHz, and `solver_drift` at
-  331.36 and 327.05 fs rms, against 10 and 15 fs. The model gives 146.70
-  to 507.11 fs on seeds 1 to 3 at both edges. Pattern 1 sits 0.8 bit above
+  434.69 and 327.11 fs rms, against 10 and 15 fs. The model gives 248.38
+  to 370.73 fs on seeds 1 to 3 at the 3.0 GHz edge. Pattern 1 sits 1.2 bits above
   its resolution threshold on noise that reaches 3.2 GHz, and at a 3.1 GHz
   edge it is solved on some mismatch draws and not on others.
 - Some tones over noise still leave patterns out of the solve. In the model,
@@ -484,8 +488,8 @@ solver has been simulated at gate level.
   error up to 1,300 to 2,900 fs rms. Only `solver_tone_noise` (1.3 GHz) and
   `solver_mixed` run a tone over noise in RTL.
 - The residual-skew figures need a strong input, and the requirements give
-  no level. On 192 tones to 3.2 GHz the corrector ends at @R100@ fs rms at
-  100 LSB rms and @R30@ fs rms at 30 LSB rms after 2^21 cycles
+  no level. On 192 tones to 3.2 GHz the corrector ends at 30.40 fs rms at
+  100 LSB rms and 210.77 fs rms at 30 LSB rms after 2^21 cycles
   (`solver_residual +input=tones +level=100` and `+level=30`, long), against
   10 fs, with every pattern solved. The limit is the information in the
   guard band, not a bias. For 2^21 cycles at the stated converter noise,

@@ -182,10 +182,10 @@ than its testbench. The report is `build/coverage/report.txt`.
 | unit | lines | branches |
 | --- | --- | --- |
 | bdl_front | 65 of 65 | 33 of 33 |
-| bdl_stats (with the solver statistics) | 668 of 670 | 454 of 458 |
-| bdl_loop (with bdl_loop_solver) | 1815 of 1815 | 1180 of 1183 |
+| bdl_stats (with the solver statistics) | 699 of 701 | 513 of 517 |
+| bdl_loop (with bdl_loop_solver) | 1854 of 1854 | 1054 of 1058 |
 | bdl_skewfir | 95 of 95 | 45 of 45 |
-| bdl_trim | 461 of 461 | 428 of 428 |
+| bdl_trim | 478 of 478 | 381 of 381 |
 | bdl_timebase | 187 of 187 | 69 of 69 |
 | bdl_regs (with bdl_snap) | 499 of 499 | 441 of 441 |
 | bdl_egress | 24 of 24 | 15 of 15 |
@@ -291,17 +291,28 @@ lane parts and products was about 245,000 cells against about 350,000 here.
 
 The table was taken before the commit lead check moved from bdl_regs into
 bdl_timebase. The layout run below synthesizes bdl_timebase alone to 4,546
-cells after the move, against 4,696 before, and the two full variants have
-not been synthesized since.
+cells after the move, against 4,696 before. `make synth` of both variants
+passed on the RTL before the lane parts kept 4 more bits and before bdl_loop
+and bdl_trim were split, and has not been run since. The modules split out
+of them were synthesized alone (`make synth SYN_UNIT=<module>
+SYN_VARIANTS=<variant>`), with the figures of the layout table below. The
+moment engine synthesized alone and flattened takes 72,375 cells at +398 ps
+(65,084 before the finer lane parts).
 
 ### Place and route
 
 `make pnr` runs the stock ORFS flow on ASAP7 from `syn/config.mk` and
-`syn/constraint.sdc`, one layout at a time. bdl_front, bdl_skewfir and
+`syn/constraint.sdc`. Each layout is its own target (`make
+pnr/<variant>/<unit>`), and `make -j4 pnr SYN_CORES=2` runs them side by
+side, each running the flow serially. `make pnr` runs every layout, even past
+a failed one, and fails if any layout fails. bdl_front, bdl_skewfir and
 bdl_stats are laid out as one lane module each (`bdl_front_lane`,
-`bdl_skewfir_lane`, `bdl_stats_lane`), the solver statistics as their lane
-modules and the loop solver as its engines, moments and vector modules. Their
-shared control is timed with the whole unit by `make synth`. Every layout is
+`bdl_skewfir_lane`, `bdl_stats_lane`), and the solver statistics as their
+lane, class, history, correction, differentiator and moment modules. Their
+shared control (`bdl_front`, `bdl_skewfir`, `bdl_stats`, and the rotation and
+bank of the solver statistics) is timed with the whole unit by `make synth`
+only. bdl_loop and bdl_trim are laid out as every module under them, whose
+parents only instantiate and wire. Every layout is
 elaborated with the parameters that its instance has in the variant, which
 `syn/syn.mk` lists per unit and variant. A unit whose RTL and parameters are
 the same in both variants is laid out once, and its row serves both.
@@ -354,16 +365,21 @@ arrival are printed for the chip's clock tree and are not bounded.
 | bdl_egress | both | 2,218 | 930.0 ps | 37.1 ps | 1216.5 ps | 16.4 ps | 63.5 to 146.9 ps | 68.6 to 144.1 ps | signed off |
 | bdl_regs | corrector | 15,227 | 137.1 ps | 19.2 ps | 547.6 ps | 12.1 ps | 86.3 to 185.4 ps | 99.4 to 181.1 ps | signed off |
 | bdl_regs | trim-only | 15,069 | 71.7 ps | 53.1 ps | 525.9 ps | 9.8 ps | 89.2 to 184.2 ps | 94.1 to 178.0 ps | signed off |
-| bdl_snap | corrector | 5,646 (four of them RAM macros) | | | | | | | detailed routing not finished, see below |
-| bdl_snap | trim-only | 5,709 (four of them RAM macros) | 226.1 ps | 30.8 ps | 570.4 ps | -12.5 ps | 106.6 to 345.7 ps | 135.1 to 228.0 ps | routed, no DRC violation, misses hold at BC (20 ps margin) |
+| bdl_snap | corrector | 5,646 (four of them RAM macros) | 143.5 ps | 131.7 ps | 544.8 ps | 49.6 ps | 120.3 to 238.7 ps | 122.9 to 208.7 ps | signed off |
+| bdl_snap | trim-only | 5,709 (four of them RAM macros) | 77.7 ps | 69.8 ps | 524.2 ps | 42.7 ps | 96.8 to 296.8 ps | 128.6 to 217.3 ps | signed off |
 | bdl_stats_lane | both | 6,275 | 567.5 ps | 40.1 ps | 1111.7 ps | 17.3 ps | 57.9 to 121.6 ps | 61.0 to 117.8 ps | signed off |
 | bdl_stats_sol_correct | both | 4,151 | 381.0 ps | 35.8 ps | 1012.2 ps | 16.1 ps | 56.3 to 121.6 ps | 57.3 to 120.0 ps | signed off |
 | bdl_stats_sol_diff_lane, HALF = 16 | both | 8,263 | 346.5 ps | 74.5 ps | 986.6 ps | 25.1 ps | 45.4 to 97.1 ps | 46.6 to 94.9 ps | signed off |
 | bdl_stats_sol_diff_lane, HALF = 7 | trim-only | 4,021 | 554.7 ps | 61.8 ps | 1088.3 ps | 17.3 ps | 46.7 to 118.3 ps | 47.7 to 116.5 ps | signed off |
 | bdl_stats_sol_class, y | both | 2,571 | 593.3 ps | 47.8 ps | 1108.8 ps | 22.7 ps | 34.7 to 72.4 ps | 35.7 to 71.9 ps | signed off |
 | bdl_stats_sol_class, d | both | 2,982 | 587.0 ps | 69.5 ps | 1103.9 ps | 25.7 ps | 35.9 to 76.6 ps | 37.1 to 75.9 ps | signed off |
-| bdl_stats_sol_history, y | both | 21,258 | | | | | | | detailed routing not finished, see below |
-| bdl_stats_sol_lane | both | 9,993 | 302.8 ps | 54.6 ps | 976.7 ps | 16.0 ps | 57.7 to 120.0 ps | 59.9 to 117.2 ps | signed off |
+| bdl_stats_sol_history, y (25 % core) | both | 21,258 | | | | | | | not finished, see below |
+| bdl_stats_sol_history, d (25 % core) | both | 23,444 | | | | | | | not finished, see below |
+| bdl_stats_sol_lane | both | 13,256 | 422.2 ps | 46.4 ps | 1032.6 ps | 18.7 ps | 69.5 to 142.3 ps | 72.0 to 135.2 ps | signed off |
+| bdl_stats_sol_moment_transform | both | 27,676 | 332.6 ps | 65.9 ps | 1214.2 ps | 15.3 ps | 102.9 to 213.8 ps | 106.6 to 190.7 ps | signed off |
+| bdl_stats_sol_moment_products, CROSS = 0 | both | 17,695 | 515.8 ps | 41.3 ps | 1310.9 ps | 16.3 ps | 65.6 to 136.5 ps | 71.9 to 133.4 ps | signed off |
+| bdl_stats_sol_moment_products, CROSS = 1 | both | 18,228 | 444.2 ps | 51.6 ps | 1358.8 ps | 11.2 ps | 68.7 to 147.4 ps | 73.8 to 138.9 ps | signed off |
+| bdl_stats_sol_moment_ring | both | 12,216 | 469.5 ps | 35.4 ps | 1028.1 ps | 10.8 ps | 91.3 to 192.9 ps | 101.3 to 191.2 ps | signed off |
 | bdl_loop_eval | both | 29,876 | 558.0 ps | 36.9 ps | 1094.3 ps | 12.6 ps | 119.8 to 234.0 ps | 125.2 to 222.8 ps | signed off |
 | bdl_loop_integrator | both | 14,419 | 566.9 ps | 33.1 ps | 742.1 ps | 14.7 ps | 88.2 to 188.6 ps | 90.8 to 176.2 ps | signed off |
 | bdl_loop_seq | both | 1,956 | 416.1 ps | 40.9 ps | 679.7 ps | 18.8 ps | 58.7 to 131.0 ps | 59.2 to 125.5 ps | signed off |
@@ -371,46 +387,31 @@ arrival are printed for the chip's clock tree and are not bounded.
 | bdl_loop_skew | trim-only | 7,726 | 702.9 ps | 44.8 ps | 1170.6 ps | 11.1 ps | 67.9 to 149.4 ps | 71.9 to 143.6 ps | signed off |
 | bdl_loop_solver_engines (TEST_AT 3, 30 % core) | both | 35,836 | 70.6 ps | 23.1 ps | 509.6 ps | 13.6 ps | 100.1 to 198.8 ps | 106.8 to 192.3 ps | signed off |
 | bdl_loop_solver_moments (30 % core) | both | 39,104 | 208.4 ps | 19.8 ps | 917.4 ps | 16.4 ps | 126.0 to 252.4 ps | 137.3 to 243.5 ps | signed off |
+| bdl_loop_solver_vector | both | 9,294 | 249.4 ps | 81.8 ps | 558.4 ps | 23.5 ps | 61.1 to 129.1 ps | 67.8 to 128.7 ps | signed off |
+| bdl_loop_solver_control (20 % core) | corrector | 1,824 | 538.9 ps | 35.5 ps | 723.8 ps | 16.3 ps | 66.3 to 152.6 ps | 67.8 to 147.2 ps | signed off |
+| bdl_loop_solver_control (20 % core) | trim-only | 1,838 | 614.2 ps | 33.0 ps | 762.9 ps | 14.3 ps | 66.2 to 155.6 ps | 71.5 to 153.3 ps | signed off |
+| bdl_loop_solver_inband (30 % core) | both | 14,416 | 146.5 ps | 48.4 ps | 581.1 ps | 19.6 ps | 40.0 to 82.8 ps | 42.4 to 80.0 ps | signed off |
+| bdl_loop_solver_gradient | both | 18,900 | 309.5 ps | 48.6 ps | 782.7 ps | 19.0 ps | 89.7 to 180.1 ps | 95.0 to 177.4 ps | signed off |
+| bdl_loop_solver_results (30 % core) | both | 11,499 | 68.4 ps | 30.5 ps | 556.0 ps | 12.5 ps | 85.7 to 191.2 ps | 88.2 to 170.6 ps | signed off |
+| bdl_loop_solver_lane_steps | both | 20,707 | 773.8 ps | 36.5 ps | 1193.7 ps | 16.9 ps | 99.6 to 197.1 ps | 100.7 to 186.2 ps | signed off |
+| bdl_loop_solver_wanted (30 % core) | both | 29,565 | 92.2 ps | 36.4 ps | 463.5 ps | 10.5 ps | 118.7 to 253.0 ps | 129.6 to 234.9 ps | signed off |
+| bdl_loop_join (3 % core) | both | 939 | | | | | | | not finished, see below |
+| bdl_trim_lane | both | 2,329 | 290.3 ps | 45.3 ps | 620.4 ps | 17.2 ps | 57.8 to 124.6 ps | 59.0 to 122.5 ps | signed off |
+| bdl_trim_control (20 % core) | corrector | 11,636 | 420.9 ps | 49.1 ps | 709.5 ps | 6.9 ps | 89.7 to 189.8 ps | 100.5 to 185.0 ps | signed off |
+| bdl_trim_control (20 % core) | trim-only | 6,129 | 350.5 ps | 48.4 ps | 638.8 ps | 13.0 ps | 58.5 to 134.0 ps | 60.8 to 122.1 ps | signed off |
+| bdl_trim_seek (ERR_W 60, SENS_W 56) | trim-only | 37,556 | 375.9 ps | 53.9 ps | 679.6 ps | 16.4 ps | 123.3 to 240.0 ps | 130.3 to 231.3 ps | signed off |
 
-Every row was measured with `make pnr SYN_PNR_VARIANTS=<variant>
-SYN_PNR_UNITS_<variant>=<unit> SYN_PNR_MISSING= SYN_CORES=2`, one layout
-per run and up to four runs side by side, and its summary was taken again
-with the present `syn/report.tcl`. The layouts that had passed the clock
-tree when the buffer limit and the bdl_snap margin were raised did not reach
-that limit. The clock insertion and the reference arrival run from the least
-delay at BC to the most at WC. Trim-only's bdl_snap row is from the 20 ps
-margin, with the summary of the route report before the per-port check (no
-port delay without the reference, 1,530 in all), because its run with 60 ps
-replaced that layout. With 60 ps its clock-tree repair took 3,605 hold
-buffers and its global route repair 554, both reaching the margin, and it
-was stopped at the start of detailed routing.
+The rows of the new units, of bdl_snap, bdl_loop_solver_vector and
+bdl_stats_sol_lane were run on the present RTL and flow, one layout per
+target with `SYN_CORES=2` and two to four side by side. The other rows are
+from earlier runs whose unit RTL and flow settings have not changed since,
+and were not run again. bdl_snap now takes the library's hold buffers
+(HB1xp67 to HB4xp67), which the platform keeps on its don't-use list, and
+20 um clock sink clusters, and routes with hold met at both corners under
+its 60 ps margin. The clock insertion and the reference arrival run from the
+least delay at BC to the most at WC.
 
-bdl_loop_solver_engines is laid out with the TEST_AT of its instance (3) on
-a 30 % core (`make pnr SYN_PNR_VARIANTS=both
-SYN_PNR_UNITS_both=bdl_loop_solver_engines SYN_PNR_MISSING= SYN_CORES=2`),
-from the RTL of the present fallback decision. Detailed routing went from
-8,034 violations after its first pass to none. An earlier layout on a
-40 % core had been stopped at 5,588 violations. The corrector's bdl_regs was
-laid out again with the reset SOLVER_CFG of 0x0866_0A0F. Trim-only's
-bdl_regs row is from the reset value before (0x0866_0A0E, one bit of one
-reset constant), because its run with the new value was stopped in detailed
-routing to free memory and was not repeated. bdl_loop_solver_moments,
-laid out for the first time, takes a 30 % core as well for its 1,101 ports,
-and its detailed routing went from 9,118 violations to none. Its first run,
-beside the engines, was killed for memory in detailed routing.
-
-Two more layouts were stopped in detailed routing to free memory and time
-for the others, so they count as not laid out:
-
-- bdl_snap of the corrector, with 3,913 hold buffers from the clock tree
-  repair and 851 from the global route repair to reach the 60 ps margin,
-  had 3,204 violations after the first routing pass and 2,337 at 40 % of the
-  second.
-- bdl_stats_sol_history in its y form, with 2,345 hold buffers, had 8,910
-  violations after the first pass and 6,854 at 30 % of the second, mostly
-  end-of-line spacing and shorts on M2. Its 3,015 outputs each needed hold
-  buffers for the -56 ps output minimum, which filled 46 % of the 40 % core
-  after the clock tree. A 30 % core, as bdl_regs has, is the candidate.
+@LAYOUT_OPEN@
 
 ### Gate level
 
@@ -596,27 +597,14 @@ solver has been simulated at gate level.
   whole design times such paths, without wires. The figures were read from
   the routed layouts with a temporary OpenROAD script, and no make target
   gives them.
-- `make pnr` does not sign off. bdl_snap misses in both variants: trim-only
-  routed with hold at -12.5 ps at BC on the write data into the RAM macros
-  under the 20 ps margin, and both variants with the 60 ps margin were
-  stopped in detailed routing for time (see Place and route). The reference
-  flop of bdl_snap sits on the earliest leaf of its tree, so every input-fed
-  flop pays the unit's own skew in hold buffers. In trials of the clock-tree stage alone,
-  the corrector's bdl_snap reached the 20 ps margin with 1,321 buffers with
-  a CTS cluster diameter of 20 um, and with 854 cells with the library's
-  hold buffers (HB1xp67 to HB4xp67) allowed. Neither was taken through
-  routing.
-- Some units have no layout. bdl_stats_sol_history (y form, 21,258 cells)
-  was stopped in detailed routing. The d form of bdl_stats_sol_history and
-  the loop solver's vector module (9,294 cells) were not run, and
-  trim-only's bdl_regs was not laid out again after its SOLVER_CFG reset
-  value changed. Synthesized alone (`make synth SYN_UNIT=<unit>
-  SYN_VARIANTS=<variant>`), these are past 40,000 cells with no smaller
-  layout unit: bdl_trim of the corrector (45,051 cells, +342 ps at WC) and
-  of trim-only (74,864 cells, +297 ps, of which bdl_trim_seek is 37,556),
-  bdl_stats_sol_moment (65,084 cells, +562 ps) and bdl_loop_solver_steps
-  (49,710 cells, +937 ps), and bdl_loop as a whole (below). The class sums
-  are laid out only for residue 0, not for the fifteen residues of 12 taps.
+@PNR_KNOWN@
+- Only `make synth` times the shared control that no layout holds
+  (`bdl_front`, `bdl_skewfir`, `bdl_stats` with the rotation and bank of the
+  solver statistics, and `bdl_top`), and `make synth` of both variants has
+  not been run since the lane parts kept 4 more bits and bdl_loop and
+  bdl_trim were split (it takes about 3.5 hours). The new modules were
+  synthesized alone and laid out. The class sums are laid out only for
+  residue 0, not for the fifteen residues of 12 taps.
 - bdl_loop synthesized alone keeps +55 ps of setup slack at WC in the
   corrector (238,627 cells) and +97 ps in trim-only (237,924 cells)
   (`make synth SYN_UNIT=bdl_loop SYN_VARIANTS="corrector trim_only"`). In
@@ -641,7 +629,9 @@ solver has been simulated at gate level.
 - The statistics-path front keeps its own copy of the 33-tap taps, which the
   generated `bdl_solver_taps_pkg` also holds.
 - The mutant table has no row in the solver's files. No row's line went away
-  with the solver, so no draw was made and the table stays at 30 rows.
+  with the solver or with the split of bdl_trim, so no draw was made and the
+  table stays at 30 rows. m29, m30 and m39 moved with their lines into
+  `bdl_trim_lane.sv` and `bdl_trim_control.sv`.
 - The trim saturates the total of a solver load to 32 bits, but the loop
   saturates it first, so that saturation and its cover point
   (`c_load_saturated`) cannot be reached. The cover point is listed in

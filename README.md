@@ -411,7 +411,23 @@ and were not run again. bdl_snap now takes the library's hold buffers
 its 60 ps margin. The clock insertion and the reference arrival run from the
 least delay at BC to the most at WC.
 
-@LAYOUT_OPEN@
+Four layouts have no result on the present flow, so `make pnr` fails on
+them:
+
+- bdl_stats_sol_history in its y and d forms (25 % core, placement density
+  0.35, the library's hold buffers) got past io placement, which had failed
+  on a 40 % core for the d form's 3,968 pins. The y form was ended in
+  detailed routing with 3,349 violations at 80 % of a pass, and both forms
+  were started again and had not finished.
+- The loop's joins (939 cells, 1,783 ports, nearly every path from a port
+  to a port) ran out of pin slots on a 5 % core. On a 3 % core the hold
+  repair after the clock tree stopped at the buffer limit (RSZ-0060) with
+  828 hold buffers. The flow now gives that unit the library's hold buffers
+  and a limit of four buffers an instance, and its run had not finished.
+- Trim-only's bdl_regs was ended in detailed routing with 2,511 violations
+  at 70 % of a pass, and its run again had not finished. Its row above is
+  from the reset SOLVER_CFG before 0x0866_0A0F, one bit of one reset
+  constant.
 
 ### Gate level
 
@@ -597,7 +613,12 @@ solver has been simulated at gate level.
   whole design times such paths, without wires. The figures were read from
   the routed layouts with a temporary OpenROAD script, and no make target
   gives them.
-@PNR_KNOWN@
+- `make pnr` does not sign off. The two forms of bdl_stats_sol_history, the
+  loop's joins and trim-only's bdl_regs have no finished layout on the
+  present flow (see Place and route), and the layout rows of units that did
+  not change were not run again. Every other layout unit, the new ones among
+  them, is routed with no DRC violation, setup and hold met at both corners
+  and every port on budget.
 - Only `make synth` times the shared control that no layout holds
   (`bdl_front`, `bdl_skewfir`, `bdl_stats` with the rotation and bank of the
   solver statistics, and `bdl_top`), and `make synth` of both variants has
